@@ -1,0 +1,39 @@
+# Wakefield-FEC: lint, test and elaboration entry points
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+NPROC ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+CC ?= gcc
+
+TOP ?= wk_fec
+RTL_F := rtl/wk_fec.f
+LINT_CFG := rtl/lint.vlt
+
+# Simulation: SystemVerilog testbenches with the C model over DPI
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -j $(NPROC) \
+	-CFLAGS "-O1 -std=gnu11" -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model
+MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
+
+UNIT_TESTS :=
+TOP_TESTS :=
+-include $(sort $(wildcard dv/*/rules.mk))
+-include tools/tools.mk
+
+.PHONY: all lint test elab clean
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP) -GNumSiso=2
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Weverything --quiet
+	$(SLANG) -f $(RTL_F) --top $(TOP) -GNumSiso=2 -Weverything --quiet
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,333 @@
+Code definition
+===============
+
+This page defines the code that Wakefield-FEC encodes and decodes, and the
+fixed-point decoder that the RTL and the reference model both implement. The
+reference model follows this page bit for bit, and where the model and the RTL
+disagree this page decides which one is fixed.
+
+The component code, the MAP recursions and the almost regular permutation
+follow *Classical turbo codes and interleaver design* (the reference thesis),
+chapters on the turbo encoder, the MAP algorithm and interleaver design. The
+block sizes, the CRC, rate matching and all fixed-point rules below are ours.
+
+Block and bit order
+-------------------
+
+A code block has K bits, where K runs from 256 to 8,192 in steps of 64. The
+last 24 bits are the CRC, so a payload has K-24 bits, which is always a whole
+number of bytes. We number the block bits c[0] to c[K-1].
+
+Payload bytes map to bits most significant bit first: c[8n+j] is bit 7-j of
+payload byte n. Decoded output bytes use the same order. For example, a
+payload that starts with byte 0xA0 has c[0]=1, c[1]=0, c[2]=1 and c[3] to c[7]
+equal to 0.
+
+CRC-24
+------
+
+The CRC polynomial is 0x864CFB (x^24 + x^23 + x^18 + x^17 + x^14 + x^11 +
+x^10 + x^7 + x^6 + x^5 + x^4 + x^3 + x + 1). The register starts at 0xFFFFFF,
+takes the payload bits c[0] to c[K-25] in order, is not reflected and gets no
+final XOR. The 24-bit result is appended most significant bit first as c[K-24]
+to c[K-1]. Running the same register over all K bits then leaves zero, and a
+block passes its CRC exactly when that remainder is zero.
+
+Because the register starts at all ones, a block of all zeros fails its CRC.
+An erased burst therefore can never pass.
+
+Component code
+--------------
+
+Both component encoders are the same 8-state recursive systematic
+convolutional code with feedback polynomial 15 and forward polynomial 13
+(octal, the most significant bit is the D^0 coefficient). In the usual
+notation the feedback is 1 + D + D^3 and the forward polynomial 1 + D^2 + D^3.
+
+The encoder keeps the three last feedback bits a1, a2 and a3 (a1 the newest)
+and its state number is S = 4*a1 + 2*a2 + a3. For an input bit u:
+
+====================  ==========================
+quantity              value
+====================  ==========================
+feedback bit a        u xor a1 xor a3
+parity bit c          a xor a2 xor a3
+next state            4*a + 2*a1 + a2
+====================  ==========================
+
+Each encoder starts in state 0. After the K block bits it runs three tail
+steps with u = a1 xor a3, which drives a to 0 and brings the encoder back to
+state 0. Each tail step emits its input u as a systematic tail bit x and its
+parity as z.
+
+Encoder 1 takes c[0..K-1]. Encoder 2 takes the interleaved block
+c'[i] = c[pi(i)]. The outputs are the systematic stream s[k] = c[k], the
+parity streams p1[k] and p2[k] of encoders 1 and 2, and twelve tail bits in
+this order:
+
+=====  ======  ======  ======  ======  ======  ======
+index  0       1       2       3       4       5
+bit    x1[0]   z1[0]   x1[1]   z1[1]   x1[2]   z1[2]
+index  6       7       8       9       10      11
+bit    x2[0]   z2[0]   x2[1]   z2[1]   x2[2]   z2[2]
+=====  ======  ======  ======  ======  ======  ======
+
+Interleaver
+-----------
+
+The interleaver is an almost regular permutation
+
+    pi(i) = (P*i + Q[i mod 4]) mod K
+
+with 1 <= P < K and 0 <= Q[r] < K. The parameters for block size K are table
+entry K/64-1 of a 128-entry table. Entries 0 to 2 are never used. The table
+resets to the default table and firmware can overwrite any entry (see the
+interface specification).
+
+Bijection
+  An entry is a bijection exactly when gcd(P, K) = 1 and the map
+  r -> (P*r + Q[r]) mod 4 permutes 0..3. Because K is a multiple of 4, pi(i)
+  mod 4 depends only on i mod 4 and equals (P*r + Q[r]) mod 4 for r = i mod 4,
+  so the second condition makes the four residue classes land on four
+  different classes. Inside one class, i = 4m + r maps to 4Pm + const, which
+  runs over the whole class exactly when gcd(P, K/4) = 1. With P odd (needed
+  for the mod-4 map to be a permutation) this is the same as gcd(P, K) = 1. An
+  entry that is not a bijection is refused when it is committed and marked
+  invalid, and a job whose entry is invalid ends with TABLE_INVALID.
+
+Window property
+  Let L = K/8. Because 4 divides L, (d*L + t) mod 4 = t mod 4, so
+
+      pi(d*L + t) = (pi(t) + L*((P*d) mod 8)) mod K.
+
+  The eight decoders (windows) therefore read the same offset pi(t) mod L of
+  eight different segments in every step, and decoder d reads segment
+  (seg(pi(t)) + P*d) mod 8, where seg(j) = floor(j/L). P is odd, so d -> P*d
+  mod 8 is a permutation.
+
+Contention-free condition
+  A radix-4 step s reads positions 2s and 2s+1 of each window. Each segment
+  bank is split into an even and an odd sub-bank by offset parity, and since
+  L is even, offset parity equals position parity. P is odd, so
+  pi(2s) mod 2 = Q[2s mod 4] mod 2 and pi(2s+1) mod 2 = (1 + Q[(2s+1) mod 4])
+  mod 2. Step s is served in one cycle exactly when the two positions have
+  different parity, that is when Q[2s mod 4] and Q[(2s+1) mod 4] have the same
+  parity. An entry is contention-free for eight windows when it is a bijection
+  and Q[0], Q[1] have the same parity and Q[2], Q[3] have the same parity. The
+  default table meets the stronger rule that all four Q have one parity, so
+  the even-step access always uses one sub-bank array. When all Q are odd,
+  pi(2s) is odd and the even-step access is served by the odd array.
+
+  For example, K=256, P=45, Q=(0,8,4,12) is contention-free. At step 0,
+  decoder 0 reads pi(0)=0 (segment 0, even) and pi(1)=53 (segment 1, odd), and
+  decoder 1 reads segments 5 and 6. The even-step and odd-step accesses need
+  different crossbar rotations, which is why each direction has two
+  crossbars.
+
+Entries that are not contention-free
+  A bijective entry that is not contention-free is accepted. Its job runs
+  every interleaved half-iteration serialized, each step taking two clocks,
+  and the completion carries IL_CONFLICT. Serializing costs K/16 clocks per
+  full iteration, so the job's iteration limit is lowered to
+  min(limit, floor(64000/K)), which keeps the added clocks within 4,000 (at
+  K=8,192 the limit becomes 7). The decoded values are the same as for an
+  unserialized decode with that limit. For example K=8192, P=1,
+  Q=(0,1,3,0) is a bijection (the mod-4 map gives 0, 2, 1, 3) but Q[0] and
+  Q[1] differ in parity.
+
+Spread
+  The minimum spread of an entry is the smallest |i-j| + |pi(i)-pi(j)| over
+  pairs i != j, with both distances taken cyclically modulo K. The reference
+  thesis bounds it by sqrt(2K) (chapter on interleaver design). The table
+  generator maximizes it and the reference model reports it against the
+  bound.
+
+Rate matching
+-------------
+
+Each of the three streams of K bits goes through the same sub-block
+interleaver: 32 columns, R = K/32 rows, written row by row and read column by
+column in bit-reversed column order, with no filler bits. Output j of a
+stream y is
+
+    v[j] = y[(j mod R)*32 + BR5(floor(j/R))]
+
+where BR5 reverses the five bits of the column number (0, 16, 8, 24, 4, ...).
+
+The circular buffer has Ncb = 3K + 12 positions:
+
+=======================  =========================
+position                 content
+=======================  =========================
+j, j < K                 v_s[j]
+K + 2j                   v_p1[j]
+K + 2j + 1               v_p2[j]
+3K + m, m < 12           tail bit m
+=======================  =========================
+
+A burst of E positions with redundancy version rv (0 to 3) starts at
+k0 = rv*Ncb/4 (always an integer, because 4 divides Ncb) and its e-th position
+is (k0 + e) mod Ncb. E runs from ceil(6K/5) to Ncb, so no position is sent
+twice in one burst, and a burst whose k0 + E exceeds Ncb wraps to position 0.
+
+An encode job writes the E burst bits packed most significant bit first,
+ceil(E/8) bytes, with the unused low bits of the last byte zero.
+
+For example K=256 gives R=8 and Ncb=780. Systematic position 9 is row 1 of
+column BR5(1)=16, so it carries c[48]. With rv=3, k0=585 and E=308, the burst
+covers positions 585 to 779 and then 0 to 112.
+
+Channel LLRs
+------------
+
+A burst LLR is a signed byte, positive for a likely 0 (LLR = ln P(0)/P(1) in
+the demapper's own scale). On entry it saturates to [-31, 31]. Positions of
+the circular buffer outside the burst get LLR 0. When a job combines with a
+stored soft buffer, each position becomes sat31(stored + new) when both
+exist, and the one that exists otherwise. All saturations are symmetric, so
+-32 never appears.
+
+The decoder inputs are then read back through the sub-block interleaver:
+Ls[k] for c[k], Lp1[k] and Lp2[k] for the parity of step k of each encoder,
+and the twelve tail LLRs T[0..11] in tail-bit order.
+
+Fixed-point decoder
+-------------------
+
+Half-iterations are numbered h = 0, 1, 2, ... An even h runs decoder 1 on the
+natural trellis, an odd h runs decoder 2 on the interleaved trellis. Trellis
+step t of decoder 2 carries bit c[pi(t)].
+
+Inputs of a step
+  For decoder 1 at step t: A[t] = Ls[t] + La1[t] and P[t] = Lp1[t]. For
+  decoder 2: A[t] = Ls[pi(t)] + La2[t] and P[t] = Lp2[t]. La is 0 in h=0.
+  |A| <= 126 and |P| <= 31.
+
+Branch metric
+  For a transition with input u and parity c:
+  gamma_t(u, c) = (u == 0 ? A[t] : 0) + (c == 0 ? P[t] : 0).
+
+State metrics
+  Alpha and beta are 10-bit values modulo 1024. Addition wraps, and the
+  comparison takes x >= y when (x - y) mod 1024 < 512. A radix-4 step
+  computes
+
+      alpha[t+2](s) = MAX over the four paths s'' -> s'
+                      -> s of (alpha[t](s'') + gamma[t] + gamma[t+1])
+
+      beta[t](s) = MAX over the four paths s -> s' -> s''
+                   of (gamma[t] + gamma[t+1] + beta[t+2](s''))
+
+  with every sum taken modulo 1024. There is no normalization step. The
+  maximum is a value, so the order of the comparisons does not change it.
+
+Span bound
+  The modulo compare is correct when the four candidates of a state differ by
+  less than 512. Within one step the branch metrics of the 16 transitions
+  differ by at most |A| + |P| <= 157. Every state is reached from every state
+  in exactly three steps, so the state metrics of one time differ by at most
+  3 x 157 = 471, and the same argument applied to the four candidate paths,
+  which meet in one state and have their last three steps inside one
+  three-step window, bounds their spread by 3 x 157 = 471 < 512. The bound
+  needs |La| <= 95, which the 3/4 scaling below guarantees; with La allowed to
+  reach 127 it becomes 3 x 189 = 567. The reference model checks the spread
+  at every compare and stops with an error if it ever reaches 512.
+
+Initial values
+  Decoder 1 and decoder 2 both start in state 0: at t=0 alpha(0) = 0 and
+  alpha(s) = 896 (that is, -128) for s != 0. The penalty 128 respects the
+  bound of 197 that keeps the first spans under 512. A uniform start sets
+  every state to 0.
+
+Tail beta
+  For each job and each component code, the beta at step K is computed once
+  from the tail LLRs by three radix-2 backward steps. beta[K+3](0) = 0 and
+  beta[K+3](s) = 896 for s != 0. Step K+j (j = 0, 1, 2) uses A = T[2j] and
+  P = T[2j+1] for code 1, and A = T[6+2j] and P = T[7+2j] for code 2, with no
+  a-priori value. A radix-2 step is
+  beta[t](s) = MAX over u of (gamma[t](u, c) + beta[t+1](next(s, u))).
+
+Output of a step pair
+  For t even, let the normalized metrics be
+  an(s) = signed10((alpha[t](s) - alpha[t](0)) mod 1024) and
+  bn(s) = signed10((beta[t+2](s) - beta[t+2](0)) mod 1024), where signed10
+  maps 512..1023 to -512..-1. With exact integers,
+
+      M(u1, u2) = max over the paths with inputs (u1, u2) of
+                  an(s'') + gamma[t](u1, c1) + gamma[t+1](u2, c2) + bn(s)
+
+      LLR[t]   = max(M(0,0), M(0,1)) - max(M(1,0), M(1,1))
+      LLR[t+1] = max(M(0,0), M(1,0)) - max(M(0,1), M(1,1))
+
+  The extrinsic is Le[t] = LLR[t] - A[t], saturated to [-127, 127] when it is
+  written. The hard decision is 1 when LLR[t] < 0 and 0 otherwise.
+
+A-priori scaling
+  A stored extrinsic e becomes the next a-priori value
+  La = sign(e) * floor((3*|e| + 2)/4), so |La| <= 95. Decoder 1 of h >= 2 reads
+  La1[k] = scale(LeA[k]). Decoder 2 reads La2[t] = scale(LeB[pi(t)]).
+
+Extrinsic planes
+  Decoder 1 writes its extrinsic and decision of step k to copy B at position
+  k. Decoder 2 writes those of step t to copy A at position pi(t). Copy B
+  therefore carries decoder 1's decisions and copy A decoder 2's, both in
+  natural order.
+
+Windows and boundaries
+----------------------
+
+Decoder d owns steps d*L to d*L + L - 1. Its segment is split into
+sub-windows of 32 steps, sub-window w covering steps d*L + 32w up to
+d*L + min(32w + 32, L) - 1. The last one has L mod 32 steps when that is not
+zero (always 8, 16 or 24, because L is a multiple of 8). Within a sub-window
+beta runs backward from the sub-window's end and alpha runs forward. Alpha
+continues from one sub-window to the next inside the segment.
+
+A component code's i-th half-iteration (i = floor(h/2), counting from 0) is
+called iteration i of that code. Boundary metrics are stored per decoder and
+per code in two banks, and iteration i writes bank i mod 2 and reads bank
+(i-1) mod 2. Every boundary read in iteration i therefore returns the value
+written in iteration i-1, whatever K and the pipeline timing.
+
+==================================  =============================================
+boundary                            start value
+==================================  =============================================
+alpha at step 0 (decoder 0)         state 0 start, in every iteration
+alpha at d*L, d > 0                 uniform in iteration 0, else the alpha[d*L]
+                                    that decoder d-1 reached in iteration i-1
+beta at step K (decoder 7, last     tail beta of the code, in every iteration
+sub-window)
+beta at any other sub-window end e  uniform in iteration 0, else the beta[e]
+                                    computed in iteration i-1 by the sub-window
+                                    that starts at e
+==================================  =============================================
+
+For example with K=1024 (L=128), decoder 3's last sub-window ends at step
+512, which is where decoder 4's first sub-window starts. In iteration 2 of a
+code, decoder 3 starts that backward pass from the beta[512] that decoder 4
+computed in iteration 1, even if decoder 4 has already written the iteration-2
+value to the other bank.
+
+Stopping and the reported count
+-------------------------------
+
+A job has an iteration limit N from 1 to 16 (lowered for an entry that is not
+contention-free, see above), so at most 2N half-iterations run.
+
+CRC(h) is the CRC-24 check of the decisions of half-iteration h in natural
+order. HD(h) agrees with HD(h-1) when every decision of h equals the decision
+that h-1 made for the same block bit. With early termination on, the decode
+stops after half-iteration h when h >= 2, CRC(h) passes and HD(h) agrees with
+HD(h-1). Otherwise it stops after h = 2N-1.
+
+The delivered bits are the decisions of the last half-iteration that counts,
+and the completion reports h+1 half-iterations and the CRC check of the
+delivered bits. For an even h the delivered plane is copy B, and for an odd h
+copy A. The CRC of an odd h is known only while h+1 reads copy A, so the
+decoder takes that stop during h+1, abandons h+1 and still reports h+1
+half-iterations. For example a decode that stops on decoder 2 at h=3 reports
+4 half-iterations and delivers copy A, and one that stops on decoder 1 at
+h=4 reports 5 and delivers copy B.
+
+A job ends with status OK when the delivered bits pass the CRC and with
+CRC_FAIL otherwise.

@@ -1,0 +1,83 @@
+/* Wakefield-FEC reference model: code, rate matching, decoders and channel */
+#ifndef WK_MODEL_H
+#define WK_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define WK_K_MIN 256
+#define WK_K_MAX 8192
+#define WK_NCB(k) (3 * (k) + 12)
+#define WK_TABLE_ENTRIES 128
+
+typedef struct {
+  int p;
+  int q[4];
+} wk_entry;
+
+/* Interleaver table */
+int wk_tbl_default(int index, wk_entry *entry);
+int wk_tbl_check(int k, const wk_entry *entry, int *contention_free, int *min_spread);
+int wk_pi(int k, const wk_entry *entry, int i);
+
+/* CRC-24 over bits (one bit per byte, 0 or 1); returns the remainder */
+uint32_t wk_crc24_bits(const uint8_t *bits, int nbits, uint32_t init);
+/* CRC-32 of the HARQ record over bytes */
+uint32_t wk_crc32(const uint8_t *bytes, int nbytes, uint32_t crc);
+
+/* Encoder: (k-24)/8 payload bytes to Ncb code bits in circular-buffer order */
+void wk_encode(int k, const wk_entry *entry, const uint8_t *payload, uint8_t *cbits);
+/* Rate matching: e burst bits from the circular buffer, starting at rv */
+void wk_rate_match(int k, int rv, int e, const uint8_t *cbits, uint8_t *bits);
+/* Packed burst bytes of an encode job, most significant bit first */
+void wk_pack_bits(int nbits, const uint8_t *bits, uint8_t *bytes);
+
+/* BPSK over AWGN at es_n0_db; llr = sat127(round(scale * 2y/sigma^2)) */
+void wk_awgn(uint64_t seed, double es_n0_db, double scale, int e, const uint8_t *bits,
+             int8_t *llr, double *llr_float);
+
+/* De-rate-matching of a burst into Ncb LLRs, optionally combined with a stored buffer */
+void wk_derate(int k, int rv, int e, const int8_t *burst, const int8_t *stored, int8_t *cb);
+
+/* Fixed-point decoder */
+typedef struct {
+  int k;
+  int nwin;          /* 8, or 2 for the reduced build */
+  wk_entry entry;
+  int max_iter;      /* 1 to 16 */
+  int early_term;
+} wk_dec_cfg;
+
+typedef struct {
+  int half_iters;
+  int crc_pass;
+  uint32_t crc_rem;
+  int conflict;      /* entry not contention-free: serialized and flagged */
+  int max_span;      /* largest candidate span seen by any modulo compare */
+} wk_dec_res;
+
+int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_res *res);
+
+/* Step-level access for the decoder-array testbenches */
+enum { WK_IN_SYS = 0, WK_IN_PAR = 1, WK_IN_APR = 2, WK_IN_OTH = 3 };
+enum { WK_OUT_EXT = 0, WK_OUT_DEC = 1 };
+void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb);
+void wk_dec_run_half(void *dec, int h);
+int wk_dec_in(void *dec, int field, int t);
+int wk_dec_out(void *dec, int field, int t);
+int wk_dec_tail_beta(void *dec, int code, int state);
+int wk_dec_stop_check(void *dec, int h, int *crc_pass, int *agree);
+void wk_dec_close(void *dec);
+
+/* Floating-point log-MAP decoder, same iteration limit, no early stop */
+int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                    uint8_t *payload);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,68 @@
+// DMA read client: one request at a time, data back as a byte stream
+interface wk_dma_rd_if;
+  import wk_pkg::*;
+
+  logic req_valid;
+  logic req_ready;
+  logic [AddrWidth-1:0] req_addr;
+  logic [XferLenWidth-1:0] req_len;
+
+  logic dat_valid;
+  logic dat_ready;
+  logic [AxiDataWidth-1:0] dat_data;
+  logic [BeatCountWidth-1:0] dat_count;
+  logic dat_last;
+  logic dat_error;
+
+  logic abort;
+  logic busy;
+  logic axi_pending;
+  logic axi_beat;
+
+  modport client(
+      output req_valid,
+      input req_ready,
+      output req_addr,
+      output req_len,
+      input dat_valid,
+      output dat_ready,
+      input dat_data,
+      input dat_count,
+      input dat_last,
+      input dat_error,
+      output abort,
+      input busy,
+      input axi_pending,
+      input axi_beat
+  );
+
+  modport dma(
+      input req_valid,
+      output req_ready,
+      input req_addr,
+      input req_len,
+      output dat_valid,
+      input dat_ready,
+      output dat_data,
+      output dat_count,
+      output dat_last,
+      output dat_error,
+      input abort,
+      output busy,
+      output axi_pending,
+      output axi_beat
+  );
+
+  modport monitor(
+      input req_valid,
+      input req_ready,
+      input dat_valid,
+      input dat_ready,
+      input dat_last,
+      input dat_error,
+      input abort,
+      input busy,
+      input axi_pending,
+      input axi_beat
+  );
+endinterface

@@ -1,0 +1,13 @@
+// Queue arbiter to scheduler: the next descriptor to fetch
+interface wk_fetch_if;
+  import wk_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic [QueueWidth-1:0] qid;
+  logic [AddrWidth-1:0] addr;
+  logic [RingIndexWidth-1:0] index;
+
+  modport regs(output valid, input ready, output qid, output addr, output index);
+  modport sched(input valid, output ready, input qid, input addr, input index);
+endinterface

@@ -1,0 +1,71 @@
+// SISO array to the LLR and extrinsic memories: step reads and extrinsic writes
+interface wk_siso_mem_if #(
+    parameter int NumSiso = 8
+);
+  import wk_pkg::*;
+
+  localparam int PairWidth = $clog2(KMax / NumSiso / 2);
+
+  logic stall;
+
+  logic rd_valid;
+  logic [PairWidth-1:0] rd_pair;
+  logic rd_data_valid;
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] rd_sys;
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] rd_par;
+  logic [NumSiso-1:0][1:0][ExtWidth-1:0] rd_apr;
+  logic [NumSiso-1:0][1:0] rd_oth;
+
+  logic wr_valid;
+  logic [PairWidth-1:0] wr_pair;
+  logic [NumSiso-1:0][1:0][ExtWidth-1:0] wr_ext;
+  logic [NumSiso-1:0][1:0] wr_dec;
+  logic [NumSiso-1:0][1:0] wr_oth;
+
+  logic [NumTail-1:0][LlrWidth-1:0] tail_llr;
+
+  modport siso(
+      input stall,
+      output rd_valid,
+      output rd_pair,
+      input rd_data_valid,
+      input rd_sys,
+      input rd_par,
+      input rd_apr,
+      input rd_oth,
+      output wr_valid,
+      output wr_pair,
+      output wr_ext,
+      output wr_dec,
+      output wr_oth,
+      input tail_llr
+  );
+
+  modport mem(
+      output stall,
+      input rd_valid,
+      input rd_pair,
+      output rd_data_valid,
+      output rd_sys,
+      output rd_par,
+      output rd_apr,
+      output rd_oth,
+      input wr_valid,
+      input wr_pair,
+      input wr_ext,
+      input wr_dec,
+      input wr_oth,
+      output tail_llr
+  );
+
+  modport monitor(
+      input stall,
+      input rd_valid,
+      input rd_pair,
+      input rd_data_valid,
+      input wr_valid,
+      input wr_pair,
+      input wr_dec,
+      input wr_oth
+  );
+endinterface
