@@ -1,0 +1,395 @@
+Interface specification
+=======================
+
+Wakefield-FEC is seen by software through an AXI4-Lite register port and
+through data structures in system memory: four descriptor rings, four
+completion rings, the data buffers that descriptors point to, and the HARQ
+soft-buffer records. This page defines all of them, fully enough to write
+firmware and tests without the RTL. The coding rules (block sizes, CRC,
+interleaver, rate matching, fixed point) are in the code definition.
+
+Ports
+-----
+
+The block has one clock and one synchronous reset.
+
+===================  =========  ============  ===========================================
+port                 direction  width         description
+===================  =========  ============  ===========================================
+``clk``              in         1             the only clock, 400 MHz
+``rst_n``            in         1             synchronous reset, active low
+``s_axil_*``         slave      16-bit        AXI4-Lite register port (AW, W, B, AR, R
+                                address,      channels with ``awprot`` and ``arprot``)
+                                32-bit data
+``m_axi_*``          master     48-bit        AXI4 memory port (AW, W, B, AR, R with ID,
+                                address,      LEN, SIZE, BURST, LOCK, CACHE, PROT)
+                                256-bit data,
+                                4-bit ID
+``irq``              out        4             one level interrupt per queue
+===================  =========  ============  ===========================================
+
+While ``rst_n`` is low, and in the cycle in which it is sampled low, the block
+asserts no ``valid`` or ``ready`` output, so no transfer takes place on either
+port. The first cycle after ``rst_n`` is sampled high can already carry a
+transfer on both ports. Reset returns every register to its reset value and
+drops every job. Because the block may have AXI transactions in flight when
+reset is asserted, the memory system must be reset with the block, as AXI
+requires.
+
+The master issues INCR bursts of one to four beats of 32 bytes
+(``m_axi_arsize`` = ``m_axi_awsize`` = 5), never crossing a 128-byte
+boundary, with ``awlock`` = ``arlock`` = 0, ``awcache`` = ``arcache`` = 0011
+and ``awprot`` = ``arprot`` = 000. Write strobes mark the bytes written in
+the first and last beat of an unaligned transfer. Up to 16 read and 8 write
+bursts are outstanding. The block accepts R and B responses in any order
+across IDs and in order within an ID, and always keeps ``m_axi_rready`` and
+``m_axi_bready`` high after reset.
+
+Register access
+---------------
+
+Registers are 32 bits at 4-byte aligned addresses. The write address and
+write data may arrive in either order, and the write takes effect when both
+have arrived. Byte strobes are honoured. A read and a write may be in
+progress at once, and when both reach the same register in the same cycle,
+the read returns the value from before the write. Every access gets a
+response: OKAY for a mapped register, and SLVERR with read data 0 for an
+address that maps to nothing. Writes to read-only registers and read-only
+bits are ignored with an OKAY response. Reserved bits read as 0.
+
+Access types in the tables: RO read-only, RW read-write, W1C write 1 to
+clear, WO write-only (reads as 0), W1S write 1 to start.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  =============  ======  ==========  ==================================================
+offset   name           access  reset       fields
+=======  =============  ======  ==========  ==================================================
+0x000    ID             RO      0x57464543  block identifier ("WFEC")
+0x004    CAPS           RO      see text    [7:0] number of decoders, [15:8] number of
+                                            queues (4), [23:16] K_MAX/64 (128), [31:24]
+                                            version (1)
+0x008    CTRL           RW      0           [0] ENABLE: descriptors are fetched only while set
+0x00C    STATUS         RO      0x1         [0] IDLE: no job anywhere in the block,
+                                            [1] TBL_BUSY: a table commit is being validated
+0x010    WDOG_LIMIT     RW      2000        [15:0] watchdog window in cycles, 0 disables
+0x014    SB_BASE_LO     RW      0           [31:0] soft-buffer base address, bits 4:0 ignored
+0x018    SB_BASE_HI     RW      0           [15:0] soft-buffer base address bits 47:32
+0x01C    SB_STRIDE      RW      0           [31:0] bytes between HARQ records, bits 4:0
+                                            ignored
+0x020    TBL_INDEX      RW      0           [6:0] table entry for staging and read-back
+0x024    TBL_P          RW      0           [12:0] staged P
+0x028    TBL_Q01        RW      0           [12:0] staged Q[0], [28:16] staged Q[1]
+0x02C    TBL_Q23        RW      0           [12:0] staged Q[2], [28:16] staged Q[3]
+0x030    TBL_COMMIT     W1S/RO  0           write [0]=1: commit the staged entry to entry
+                                            TBL_INDEX. Read: [0] BUSY, [1] OK and [2] CF of
+                                            the last commit
+0x034    TBL_RD_P       RO      \-          entry TBL_INDEX: [12:0] P, [16] OK (bijection),
+                                            [17] CF (contention-free)
+0x038    TBL_RD_Q01     RO      \-          entry TBL_INDEX: [12:0] Q[0], [28:16] Q[1]
+0x03C    TBL_RD_Q23     RO      \-          entry TBL_INDEX: [12:0] Q[2], [28:16] Q[3]
+0x040    WR_DRAIN       RO      0           [3:0] write bursts of stopped jobs still waiting
+                                            for their B response
+=======  =============  ======  ==========  ==================================================
+
+CAPS reads 0x01800408 in the full build and 0x01800402 in the two-decoder
+build.
+
+The interleaver table resets to the default table. A commit copies the staged
+P and Q into the validator, which sets BUSY for up to 40 cycles while it
+checks the bijection and contention-free conditions of the code definition
+for K = 64 x (TBL_INDEX + 1), and then writes the entry with its OK and CF
+bits. A commit written while BUSY is ignored. The staging registers can be
+rewritten at once, because the validator has its own copy. A job copies its
+entry when it is validated, so a later commit never changes a job that was
+already accepted, and a job validated in the cycle in which a commit writes
+the table uses the old entry. An entry with OK clear makes every job of that K
+end with TABLE_INVALID. Entries 0 to 2 are never used by a job.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q (0 to 3) has a page at 0x100 x (q + 1).
+
+=======  =============  ======  ======  =====================================================
+offset   name           access  reset   fields
+=======  =============  ======  ======  =====================================================
+0x00     DQ_BASE_LO     RW      0       [31:0] descriptor ring base, bits 5:0 ignored
+0x04     DQ_BASE_HI     RW      0       [15:0] descriptor ring base bits 47:32
+0x08     DQ_SIZE        RW      0       [12:0] ring entries, 2 to 4096
+0x0C     DQ_HEAD        RO      0       [11:0] next entry the block fetches
+0x10     DQ_TAIL        RW      0       [11:0] entry after the last one firmware posted
+0x14     CQ_BASE_LO     RW      0       [31:0] completion ring base, bits 4:0 ignored
+0x18     CQ_BASE_HI     RW      0       [15:0] completion ring base bits 47:32
+0x1C     CQ_SIZE        RW      0       [12:0] ring entries, 2 to 4096
+0x20     CQ_PROD        RO      0       [11:0] entry the block writes next
+0x24     CQ_CONS        RW      0       [11:0] entry firmware reads next
+0x28     PRIO           RW      0x100   [0] STRICT, [15:8] WEIGHT (0 counts as 1)
+0x2C     COAL_COUNT     RW      1       [15:0] completions per interrupt (0 counts as 1)
+0x30     COAL_TIMER     RW      0       [23:0] cycles from the first pending completion to
+                                        the interrupt, 0 disables the timer
+0x34     CTRL           RW/W1S  0       [0] ENABLE (RW), [1] RESET (W1S, reads 1 while the
+                                        queue reset runs)
+0x38     STATUS         RO/W1C  0       [0] ACTIVE: enabled and not in reset or error,
+                                        [1] ERROR, [2] RESET_DONE (W1C), [3] RESET_BUSY,
+                                        [15:8] jobs of this queue in flight
+0x3C     INT_CAUSE      W1C     0       [0] COUNT, [1] TIMER, [2] ERROR, [3] RESET_DONE
+0x40     INT_MASK       RW      0xF     [3:0] a set bit masks the same bit of INT_CAUSE
+=======  =============  ======  ======  =====================================================
+
+``irq[q]`` is high while INT_CAUSE & ~INT_MASK of queue q is not zero.
+
+DQ_BASE, DQ_SIZE, CQ_BASE and CQ_SIZE can be written only while the queue is
+not enabled, and writes to them while it is enabled are ignored. A size
+outside 2 to 4096 makes the queue stay inactive when enabled. A write of
+DQ_TAIL or CQ_CONS with a value not below the ring size is ignored.
+
+Rings
+-----
+
+The descriptor ring of queue q holds DQ_SIZE descriptors of 64 bytes at
+DQ_BASE. Firmware writes descriptors at DQ_TAIL and onward, then writes the
+new DQ_TAIL (modulo DQ_SIZE). The ring is empty when DQ_HEAD equals DQ_TAIL,
+so at most DQ_SIZE - 1 descriptors are posted at once. The block reads each
+descriptor exactly once and advances DQ_HEAD when the read has been issued.
+Firmware must not change a descriptor between posting it and seeing DQ_HEAD
+pass it.
+
+The completion ring holds CQ_SIZE records of 32 bytes at CQ_BASE. The block
+writes the record of every descriptor at CQ_PROD, in descriptor order within
+the queue, and advances CQ_PROD (modulo CQ_SIZE) after the record's own B
+response. It writes only while (CQ_PROD + 1) mod CQ_SIZE differs from
+CQ_CONS, so a full ring stalls that queue alone. Firmware reads records up to
+CQ_PROD and then writes CQ_CONS.
+
+Every descriptor yields exactly one completion record, unless its queue is
+reset first. Records of one queue appear in descriptor order. Queues are
+independent, so records of different queues are ordered freely.
+
+A queue is eligible for the next fetch when the block and the queue are
+enabled, the queue is not in reset or error, DQ_HEAD differs from DQ_TAIL,
+and the queue has fewer than four jobs in flight. Among eligible queues the
+arbiter takes STRICT queues first, lowest index first, and shares the rest by
+weighted round robin, where queue q gets up to WEIGHT consecutive fetches
+before the turn passes to the next eligible queue.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, read as sixteen little-endian 32-bit words.
+
+=====  =======  ===========  ===================================================
+word   bits     field        meaning
+=====  =======  ===========  ===================================================
+0      7:0      OPCODE       1 decode, 2 encode
+0      8        COMBINE      decode: combine with the stored HARQ record
+0      9        HARQ         decode: write the record back if the decode fails
+0      10       NDI          new-data flag of the packet, kept in the record
+0      11       EARLY_TERM   decode: early termination on
+0      20:16    MAX_ITER     decode: iteration limit, 1 to 16
+0      27:24    RV           redundancy version, 0 to 3
+1      13:0     K            block size in bits, 256 to 8192, multiple of 64
+1      31:16    TAG          returned in the completion
+2      14:0     E            burst length in positions, ceil(6K/5) to 3K+12
+3      7:0      PID          HARQ process, 0 to 255
+3      31:16    SEQ          packet sequence number, kept in the record
+4      31:0     IN_ADDR      input buffer, bits 31:0 (any byte alignment)
+5      15:0     IN_ADDR      bits 47:32
+6      31:0     OUT_ADDR     output buffer, bits 31:0 (any byte alignment)
+7      15:0     OUT_ADDR     bits 47:32
+=====  =======  ===========  ===================================================
+
+All other bits, including words 8 to 15, are reserved and must be zero. A
+decode job reads E signed LLR bytes from IN_ADDR and writes (K-24)/8 payload
+bytes to OUT_ADDR. An encode job reads (K-24)/8 payload bytes from IN_ADDR and
+writes ceil(E/8) bytes of rate-matched bits to OUT_ADDR.
+
+Validation checks the fields in the order of the field codes below and reports
+the first one that fails. A job that fails validation moves no data.
+
+====  ==========  ===================================================================
+code  field       fails when
+====  ==========  ===================================================================
+1     OPCODE      not 1 or 2
+2     K           below 256, above 8192 or not a multiple of 64
+3     E           below ceil(6K/5) or above 3K+12
+4     RV          above 3
+5     MAX_ITER    decode job with 0 or above 16
+6     HARQ        COMBINE or HARQ set on an encode job, or set on a decode job while
+                  SB_STRIDE is below 32768
+7     RESERVED    a reserved bit is set
+8     ADDRESS     an input or output buffer runs past 2^48 - 1
+====  ==========  ===================================================================
+
+Completion record
+-----------------
+
+A completion record is 32 bytes, eight little-endian words. Words 3 to 7 are
+zero.
+
+=====  =======  ==========  ==========================================================
+word   bits     field       meaning
+=====  =======  ==========  ==========================================================
+0      7:0      STATUS      job status, table below
+0      15:8     FLAGS       [0] SB_DISCARDED, [1] IL_CONFLICT, [2] CRC_PASS,
+                            [3] WRITES_PENDING
+0      23:16    DETAIL      field code of DESC_INVALID, or the phase of a DMA error or
+                            TIMEOUT
+0      31:24    HALF_ITERS  half-iterations that the reported decisions count
+1      15:0     TAG         the descriptor's TAG
+1      27:16    INDEX       the descriptor's ring entry
+2      23:0     CRC_REM     CRC-24 remainder of the delivered block, 0 when it passes
+=====  =======  ==========  ==========================================================
+
+====  ==================  ==========================================================
+code  status              meaning
+====  ==================  ==========================================================
+0     OK                  decoded and the CRC passes, or encoded
+1     CRC_FAIL            decoded and the CRC fails, payload written all the same
+2     DESC_INVALID        a field failed validation, DETAIL has its code
+3     TABLE_INVALID       the table entry for K is not a bijection
+4     DMA_READ_ERROR      SLVERR or DECERR on a read, DETAIL has the phase
+5     DMA_WRITE_ERROR     SLVERR or DECERR on a data write, DETAIL has the phase
+6     TIMEOUT             the watchdog expired, DETAIL has the phase
+====  ==================  ==========================================================
+
+=====  ==================  =====  ==================
+phase  name                phase  name
+=====  ==================  =====  ==================
+1      descriptor read     6      record write
+2      record read         7      encoded output
+3      LLR read            8      decode
+4      payload read        9      encode
+5      decoded output
+=====  ==================  =====  ==================
+
+A descriptor whose read fails ends with DMA_READ_ERROR, phase 1, and TAG 0,
+since its TAG was never read. HALF_ITERS and CRC_REM are zero for jobs that
+did not decode. For a DMA error or a timeout in the decoded-output phase the
+record still carries the decode's HALF_ITERS and CRC_REM.
+
+Decode results
+--------------
+
+The payload bytes, HALF_ITERS, CRC_REM, CRC_PASS and IL_CONFLICT of a decode
+job are those of the code definition's fixed-point decoder for the job's K,
+table entry, burst LLRs, MAX_ITER and EARLY_TERM. IL_CONFLICT is set when the
+entry is not contention-free. SB_DISCARDED is set when COMBINE was requested
+and the stored record was refused, in which case the job decodes from the
+burst alone.
+
+HARQ records
+------------
+
+The record of process p lives at SB_BASE + p x SB_STRIDE. It holds a 32-byte
+header followed by Ncb = 3K+12 LLR bytes in circular-buffer order.
+
+=======  =====  ========  =========================================================
+offset   bytes  field     meaning
+=======  =====  ========  =========================================================
+0        4      MAGIC     0x31425357 (bytes "WSB1")
+4        1      PID       process
+5        1      FLAGS     [0] NDI
+6        2      K         block size
+8        2      SEQ       packet sequence number
+10       18     \-        zero
+28       4      CRC32     CRC-32 over bytes 0 to 27 and then the Ncb LLR bytes
+=======  =====  ========  =========================================================
+
+Multi-byte fields are little-endian. CRC-32 is the common reflected CRC with
+polynomial 0x04C11DB7, initial value and final XOR 0xFFFFFFFF.
+
+A decode job with COMBINE set reads the header first. When MAGIC, PID, K,
+NDI or SEQ differ from the job's, the record is refused at once. Otherwise the
+LLRs are combined and the CRC-32 is checked at the end of the walk, and a
+mismatch makes the job walk again with the burst alone. A refused record
+gives SB_DISCARDED. When a decode with HARQ set fails its CRC, the combined
+LLRs are written back, payload first and header last, so a write-back that is
+cut short leaves a header whose CRC no longer matches. A successful decode
+never writes its record. Two jobs of one process never overlap: a job waits
+before taking an input buffer until every older job of the same PID has
+finished, including its write-back. Firmware must not write a record while a
+job of its process is queued.
+
+Because SEQ is part of the check, a record left by an older packet of the
+same process is refused even when PID, K and NDI happen to match.
+
+Errors, watchdog and fault timing
+---------------------------------
+
+A job that stops on an error writes no more data, releases its input buffer,
+its completion slot and its HARQ interlock, and its DMA transfers already on
+AXI are completed or drained. Other jobs are not affected.
+
+The watchdog of a job counts only while the job waits on its own AXI
+responses (a transfer of its own outstanding and no beat of it arriving) or
+on a handshake with a unit. It restarts at every beat. It does not count while
+the job waits for a decoder, an input buffer, the HARQ interlock or its turn
+in the completion order, because the job holding that resource has its own
+watchdog. When it reaches WDOG_LIMIT the job ends with TIMEOUT. A TIMEOUT
+record does not wait for the job's outstanding write responses. When some of
+them are still missing it carries WRITES_PENDING, and firmware must not reuse
+any buffer of that job until WR_DRAIN reads 0.
+
+Every job-stopping fault (an error response, a rejected descriptor, the last
+cycle of a watchdog window) ends its job within 4,000 cycles, counted from the
+fault at the ports to the cycle in which CQ_PROD moves past its record, when
+no older job of its queue is pending. When older jobs are pending, the record
+is complete in its slot within 4,000 cycles and is written as soon as they
+are. A fault that the job survives (a refused record, a serialized table
+entry) adds at most 4,000 cycles to the job.
+
+An error response to a completion write puts the queue in ERROR. The queue
+then stops fetching, raises INT_CAUSE.ERROR, writes no further records and
+keeps its jobs' results until it is reset. Other queues run on.
+
+Queue reset
+-----------
+
+Writing CTRL.RESET of queue q starts a reset of that queue alone. The queue
+stops fetching at once. Its jobs in flight are stopped and write no
+completion record, and their AXI transfers are completed or drained. When
+nothing of the queue is left in the block, DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS,
+ENABLE and ERROR are cleared, RESET_BUSY falls and RESET_DONE is set in STATUS
+and INT_CAUSE. The ring bases, sizes, PRIO, coalescing settings and INT_MASK
+keep their values. While RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and
+CTRL.ENABLE are ignored and a new RESET write has no effect. The other queues
+keep running throughout.
+
+Interrupts
+----------
+
+Each queue counts the completion records it has written since its last
+COUNT or TIMER event. When the count reaches COAL_COUNT, INT_CAUSE.COUNT is
+set and the count restarts. When COAL_TIMER is not zero, a timer starts with
+the first record counted and sets INT_CAUSE.TIMER when it reaches COAL_TIMER
+cycles, which also restarts the count. ERROR and RESET_DONE set their cause
+bits at once.
+
+Where requests meet
+-------------------
+
+==============================================  ==========================================
+case                                            outcome
+==============================================  ==========================================
+W1C of an INT_CAUSE or STATUS bit in the cycle  the bit stays set
+the block sets it
+DQ_TAIL written in the cycle the arbiter reads  the new value is used from the next cycle
+it
+CQ_CONS written in the cycle a record is        the ring-full check uses the old value
+checked for room
+register read and write to one register in one  the read returns the old value
+cycle
+TBL_COMMIT written while BUSY                   ignored
+job validated in the cycle a commit writes its  the job uses the old entry
+entry
+CTRL.RESET written while RESET_BUSY             ignored
+CTRL.ENABLE cleared with jobs in flight         no new fetch, jobs in flight complete
+                                                normally
+two jobs whose output buffers overlap           the order of their writes is free
+firmware writes a posted descriptor             the block reads old or new bytes, firmware
+                                                must not do this
+two jobs of one HARQ process                    the younger waits for the older one's
+                                                write-back, see HARQ records
+==============================================  ==========================================
