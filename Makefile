@@ -24,8 +24,23 @@ TOP_TESTS :=
 -include $(sort $(wildcard dv/*/rules.mk))
 -include tools/tools.mk
 
-.PHONY: all lint test elab clean
+# Protocol models, outside CI
+RUMUR ?= rumur
+MODELS := harq_messages job_pipeline
+
+model: $(addprefix model-,$(MODELS))
+
+model-%: dv/protocol/%.m
+	@mkdir -p $(BUILD)/protocol
+	$(RUMUR) --deadlock-detection stuck $< -o $(BUILD)/protocol/$*.c
+	$(CC) -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
+	timeout 300 $(BUILD)/protocol/$* | tee $(BUILD)/protocol/$*.log | grep -v "^\s*thread\|further liveness"
+	grep -q "No error found" $(BUILD)/protocol/$*.log
+
+.PHONY: all ci lint test elab clean model
 all: lint test elab
+
+ci: lint test elab
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)

@@ -308,9 +308,10 @@ gives SB_DISCARDED. When a decode with HARQ set fails its CRC, the combined
 LLRs are written back, payload first and header last, so a write-back that is
 cut short leaves a header whose CRC no longer matches. A successful decode
 never writes its record. Two jobs of one process never overlap: a job waits
-before taking an input buffer until every older job of the same PID has
-finished, including its write-back. Firmware must not write a record while a
-job of its process is queued.
+before taking an input buffer until every older job (in fetch order) of the
+same PID has finished, including its write-back. A job that was stopped holds
+this interlock until every record write it issued has its response. Firmware
+must not write a record while a job of its process is queued.
 
 Because SEQ is part of the check, a record left by an older packet of the
 same process is refused even when PID, K and NDI happen to match.

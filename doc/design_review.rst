@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+and a second set of cases came from a later reading of the plan and the
+requirements. Each row gives the failing case, its severity, what was changed,
+and the test or run that covers it. A row whose cover says "not yet run" has
+no test on main yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - K=256, P=45, Q=(0,8,4,12): at one step the even-step and odd-step
+       accesses of a window need different crossbar rotations, so one
+       rotation feeds a decoder the wrong LLR while no sub-bank collides.
+       With all Q odd the even and odd arrays also swap roles.
+     - breaks function
+     - Even-step and odd-step crossbars in each direction, each with its own
+       base per step, plus the parity swap. The conflict detector also checks
+       that each lane maps to the segment of its position.
+     - not yet run (decoder-core test with P+Q step over L and all-Q-odd
+       entries, lane-to-segment assertion)
+   * - DR-2
+     - K=1024: decoder 4 overwrites the beta at step 512 in the current
+       iteration before decoder 3 reads it for its last sub-window, so
+       decoder 3 mixes iterations. Near K=320 to 512 the outcome depends on
+       pipeline depth.
+     - breaks bit-exactness
+     - Boundary metrics in two banks selected by iteration parity, so every
+       read in iteration i returns iteration i-1 (code definition, Windows
+       and boundaries).
+     - not yet run (SISO-array test at K=256, 320, 1088, 6144, 8192 over
+       several iterations)
+   * - DR-3
+     - Two jobs of one HARQ process: the younger one waits inside the rate
+       recovery unit on the interlock while the older one needs the same unit
+       for its write-back. Both time out.
+     - hang
+     - The interlock holds the younger job while it is staged, before it
+       takes a buffer or the loader, and write-back read-out has priority
+       over loads.
+     - not yet run (record protocol models, back-to-back same-process jobs
+       once the soft-buffer manager exists)
+   * - DR-4
+     - The output pass reads two bits per segment per clock, so in-order
+       bytes leave at 2 bits per clock and both throughput targets are
+       missed (0.75 and 0.44 bits per clock).
+     - breaks a target
+     - An output reorder store of one lane bank per segment, filled at 16 bits
+       per clock and drained in byte order while the next job decodes.
+     - not yet run (throughput runs at K=6144 and 512, output bytes at
+       K=320 and 1088)
+   * - DR-5
+     - A K=8192 decode with 16 iterations runs about 17,700 cycles. A
+       no-progress watchdog short enough for the 4,000-cycle bound times out
+       healthy jobs waiting behind it.
+     - breaks function
+     - The watchdog counts only while a job waits on its own AXI responses or
+       a unit handshake (interface specification, Errors, watchdog and fault
+       timing).
+     - not yet run (top-level long-decode test with jobs queued on every
+       queue)
+   * - DR-6
+     - Decoder 2's CRC for half-iteration h is only known during h+1, from
+       decisions read in reverse step order.
+     - count mismatch
+     - A second set of CRC lanes after the reversal buffer, and the stop
+       rule and count of the code definition (Stopping and the reported
+       count).
+     - not yet run (early-termination decodes stopping on each decoder,
+       counts against the model)
+   * - DR-7
+     - With a-priori values up to 127 the four radix-4 candidates of a state
+       can span 567, over the 511 that the 10-bit modulo compare allows.
+     - breaks function
+     - Extrinsics saturate to 8 bits when written and are scaled by 3/4 when
+       read, so |La| is at most 95 and the span at most 471. The start
+       penalty is 128, under the 197 limit.
+     - not yet run (model span check at every compare, saturated-input SISO
+       and decoder-core tests)
+   * - DR-8
+     - A read error of a job queued behind a long decode of the same queue
+       can only be reported after that decode, about 18,000 cycles later. A
+       refused record or a serialized conflict yields status only at the end
+       of a decode.
+     - breaks a target
+     - The bound is defined from the fault at the ports to the record written
+       when no older job of the queue is pending, else to the record complete
+       in its slot. A fault that the job survives adds at most 4,000 cycles.
+     - not yet run (fault-injection tests with and without an older job
+       pending)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - Process 5: an old failed packet's record stays valid after later
+       packets decode without touching it. A new packet with the same
+       new-data flag whose first job failed on a read error combines with the
+       old record, and the mixture may be written back.
+     - data corruption
+     - A 16-bit packet sequence number in the descriptor and the record
+       header, covered by the record CRC. A record whose SEQ differs is
+       refused (interface specification, HARQ records).
+     - not yet run (needs the soft-buffer manager)
+   * - R2-2
+     - After a TIMEOUT, the late response of the stopped job's burst blocks
+       the next job on the same AXI ID, which then times out too.
+     - breaks function
+     - The DMA retires the ID of an aborted request until it drains and
+       gives the client a spare ID, and late bursts hold no FIFO space of the
+       next request.
+     - not yet run (top-level late-response test, DMA unit abort test)
+   * - R2-3
+     - A TIMEOUT completion is written while a write of the job is still
+       outstanding. Firmware reuses the buffer and the late write corrupts
+       the next job.
+     - data corruption
+     - TIMEOUT records do not wait for write responses, carry
+       WRITES_PENDING when some are missing, and WR_DRAIN shows when the
+       stopped jobs' writes have all returned. Firmware must not reuse the
+       buffers until then.
+     - not yet run (top-level delayed-B test)
+   * - R2-4
+     - K=8192, P=1, Q=(0,1,3,0) is a bijection that collides in every
+       interleaved step, so serializing adds 512 clocks per iteration and
+       4,096 to 8,192 over a decode, past the 4,000-cycle bound.
+     - breaks a target
+     - A job whose entry is not contention-free runs with its iteration
+       limit lowered to min(limit, floor(64000/K)), 7 at K=8192 (code
+       definition, Interleaver).
+     - not yet run (model test, decoder-core and top-level mixed-parity
+       decodes)
