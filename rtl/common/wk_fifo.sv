@@ -16,6 +16,8 @@ module wk_fifo #(
 );
   localparam int PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int CountWidth = $clog2(Depth + 1);
+  localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
+  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
 
   logic [Width-1:0] store[Depth];
   logic [PtrWidth-1:0] wr_ptr;
@@ -23,7 +25,7 @@ module wk_fifo #(
   logic push;
   logic pop;
 
-  assign push_ready = (count != CountWidth'(Depth));
+  assign push_ready = (count != FullCount);
   assign pop_valid = (count != '0);
   assign pop_data = store[rd_ptr];
   assign push = push_valid && push_ready;
@@ -37,10 +39,10 @@ module wk_fifo #(
       count  <= '0;
     end else begin
       if (push) begin
-        wr_ptr <= (wr_ptr == PtrWidth'(Depth - 1)) ? '0 : wr_ptr + 1'b1;
+        wr_ptr <= (wr_ptr == LastPtr) ? '0 : wr_ptr + 1'b1;
       end
       if (pop) begin
-        rd_ptr <= (rd_ptr == PtrWidth'(Depth - 1)) ? '0 : rd_ptr + 1'b1;
+        rd_ptr <= (rd_ptr == LastPtr) ? '0 : rd_ptr + 1'b1;
       end
       count <= count + CountWidth'(push) - CountWidth'(pop);
     end

@@ -76,7 +76,7 @@ package wk_pkg;
 
   // Decoder array
   localparam int SegPairWidth = 9;
-  localparam int SegLenWidth = 11;
+  localparam int SegLenWidth = 13;
   localparam int SisoRdLatency = 4;
   localparam int SisoWrLatency = 4;
 

@@ -182,7 +182,9 @@ module wk_fec
   assign wr_encoded.dat_last = 1'b0;
   assign wr_encoded.abort = 1'b0;
 
-  wk_regs_queues u_regs_queues (
+  wk_regs_queues #(
+      .NumSiso(NumSiso)
+  ) u_regs_queues (
       .clk         (clk),
       .rst_n       (rst_n),
       .axil        (axil.slave),

@@ -1,0 +1,25 @@
+# Register block unit test: register map, rings, arbitration, completion order, interrupts and queue reset
+REGS_IF := rtl/if/wk_axil_if.sv rtl/if/wk_fetch_if.sv rtl/if/wk_cpl_if.sv rtl/if/wk_qctl_if.sv \
+	rtl/if/wk_tbl_if.sv rtl/if/wk_dma_wr_if.sv
+REGS_RTL := rtl/pkg/wk_pkg.sv $(REGS_IF) rtl/common/wk_fifo.sv -f rtl/regs/regs.f
+REGS_TB_SRC := $(REGS_RTL) -f dv/regs/checkers.f dv/regs/tb_regs.sv
+REGS_TB_DEPS := rtl/pkg/wk_pkg.sv $(REGS_IF) rtl/common/wk_fifo.sv rtl/regs/regs.f \
+	$(wildcard rtl/regs/*.sv) dv/regs/checkers.f $(wildcard dv/regs/*.sv dv/regs/*.svh)
+REGS_JOBS ?= 2
+REGS_SIM_FLAGS := $(subst -j $(NPROC),-j $(REGS_JOBS) --build-jobs $(REGS_JOBS),$(SIM_FLAGS))
+
+UNIT_TESTS += test-regs
+.PHONY: test-regs lint-regs
+
+$(BUILD)/regs/tb/Vtb_regs: $(REGS_TB_DEPS)
+	$(VERILATOR) $(REGS_SIM_FLAGS) --top-module tb_regs --Mdir $(BUILD)/regs/tb -o Vtb_regs \
+		-Idv/regs $(REGS_TB_SRC)
+
+test-regs: $(BUILD)/regs/tb/Vtb_regs
+	$(BUILD)/regs/tb/Vtb_regs +verilator+error+limit+1
+
+# Unit lint through a flat-port shell
+lint-regs:
+	$(VERILATOR) --lint-only -Wall $(LINT_CFG) $(REGS_RTL) dv/regs/wk_regs_lint_top.sv \
+		--top-module wk_regs_lint_top
+	$(SLANG) $(REGS_RTL) dv/regs/wk_regs_lint_top.sv --top wk_regs_lint_top -Weverything --quiet
