@@ -1,0 +1,942 @@
+// Decoder core testbench: whole decodes through the real core against the reference model
+module tb_deccore;
+  import wk_pkg::*;
+  import wk_model_dpi_pkg::*;
+
+  parameter int NumSiso = 8;
+
+  localparam int LaneBits = KMax / NumSiso;
+  localparam int PairWidth = $clog2(LaneBits / 2);
+  localparam int MaxJobs = 96;
+  localparam int MaxPayload = (KMax - 24) / 8;
+  localparam int NumSlots = 4;
+  localparam longint OutBase = 48'h1000_0000;
+  localparam longint OutStride = 48'h1_0000;
+  localparam int JobWatchdog = 200000;
+
+  localparam int ChanAwgn = 0;
+  localparam int ChanRandom = 1;
+  localparam int ChanSaturated = 2;
+  localparam int ChanZero = 3;
+
+  // Stopping wanted from the seed search
+  localparam int WantAny = 0;
+  localparam int WantDecoder1 = 1;
+  localparam int WantDecoder2 = 2;
+  localparam int WantLimit = 3;
+
+  // Abort points
+  localparam int AbortNone = 0;
+  localparam int AbortDecode = 1;
+  localparam int AbortDrain = 2;
+
+  typedef struct {
+    string name;
+    int k;
+    int rv;
+    int e;
+    bit custom;
+    int p;
+    int q[4];
+    int channel;
+    real snr;
+    int seed;
+    int max_iter;
+    bit early_term;
+    int want;
+    int abort_at;
+    int abort_cycles;
+    bit dma_error;
+  } case_t;
+
+  // Job record
+  typedef struct {
+    case_t c;
+    int slot;
+    int buf_sel;
+    int seed;
+    bit ready;
+    bit started;
+    bit released;
+    bit retired;
+    bit aborted;
+    bit failed;
+    string why;
+    int exp_half_iters;
+    int exp_crc_pass;
+    int exp_crc_rem;
+    int exp_conflict;
+    int lk_cf;
+    longint t_start;
+    longint t_first_hi;
+    longint t_last_hi;
+    longint t_pass;
+    longint t_released;
+    longint t_next_hi;
+    bit next_waiting;
+    int max_hi;
+    int num_hi;
+    bit interleaved_serial;
+  } job_rec_t;
+
+  case_t cases[$];
+  job_rec_t jobs[MaxJobs];
+  int num_jobs;
+  bit long_run;
+  string long_text;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Interfaces as in the top level
+  wk_tbl_if tbl ();
+  wk_dec_if dec ();
+  wk_dma_wr_if out_wr ();
+  wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
+  wk_siso_ctl_if siso_ctl ();
+  wk_siso_mem_if #(.NumSiso(NumSiso)) siso_mem ();
+  wk_mem_ctl_if #(.NumSiso(NumSiso)) mem_ctl ();
+  wk_route_if #(.NumSiso(NumSiso)) route ();
+
+  wk_il_agen #(
+      .NumSiso(NumSiso)
+  ) u_il_agen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tbl  (tbl.agen),
+      .mctl (mem_ctl.agen),
+      .smem (siso_mem.monitor),
+      .route(route.agen)
+  );
+
+  wk_llr_mem #(
+      .NumSiso(NumSiso)
+  ) u_llr_mem (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .llr_wr(llr_wr.mem),
+      .smem  (siso_mem.mem),
+      .mctl  (mem_ctl.mem),
+      .route (route.mem)
+  );
+
+  wk_siso_array #(
+      .NumSiso(NumSiso)
+  ) u_siso_array (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (siso_ctl.siso),
+      .smem (siso_mem.siso)
+  );
+
+  wk_iter_ctrl #(
+      .NumSiso(NumSiso)
+  ) u_iter_ctrl (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .dec   (dec.unit),
+      .sctl  (siso_ctl.ctrl),
+      .mctl  (mem_ctl.ctrl),
+      .smem  (siso_mem.monitor),
+      .out_wr(out_wr.client)
+  );
+
+  // Cycle count and watchdog
+  longint last_progress;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (cycle - last_progress > JobWatchdog)) begin
+      $display("ERROR: watchdog, no job progress for %0d cycles at cycle %0d", JobWatchdog, cycle);
+      finish_run(1);
+    end
+  end
+
+  // Case list
+  function automatic void add_case(string name, int k, int max_iter, bit early_term, int channel,
+                                   real snr, int seed, int want = WantAny, int rv = 0, int e = 0);
+    case_t c;
+    c.name = name;
+    c.k = k;
+    c.rv = rv;
+    c.e = (e == 0) ? 3 * k + 12 : e;
+    c.custom = 1'b0;
+    c.p = 0;
+    c.q = '{0, 0, 0, 0};
+    c.channel = channel;
+    c.snr = snr;
+    c.seed = seed;
+    c.max_iter = max_iter;
+    c.early_term = early_term;
+    c.want = want;
+    c.abort_at = AbortNone;
+    c.abort_cycles = 0;
+    c.dma_error = 1'b0;
+    cases.push_back(c);
+  endfunction
+
+  function automatic void set_entry(int p, int q0, int q1, int q2, int q3);
+    cases[$].custom = 1'b1;
+    cases[$].p = p;
+    cases[$].q = '{q0, q1, q2, q3};
+  endfunction
+
+  function automatic void build_cases();
+    if (NumSiso == 8) begin
+      add_case("k256_et", 256, 8, 1, ChanAwgn, -1.0, 11);
+      add_case("k320_bytes", 320, 2, 0, ChanAwgn, 0.0, 12);
+      add_case("k512_et", 512, 6, 1, ChanAwgn, -2.0, 13);
+      add_case("k1024_et_off", 1024, 2, 0, ChanAwgn, -1.0, 14);
+      add_case("k1088_bytes", 1088, 2, 1, ChanAwgn, -1.0, 15);
+      add_case("k6144_limit1", 6144, 1, 0, ChanAwgn, -1.0, 16);
+      add_case("k8192_limit1", 8192, 1, 1, ChanAwgn, -1.0, 17);
+      add_case("k256_limit16", 256, 16, 0, ChanAwgn, -4.0, 18);
+      add_case("k512_limit1_et", 512, 1, 1, ChanAwgn, 0.0, 19);
+      add_case("k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 100, WantDecoder1);
+      add_case("k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 200, WantDecoder2);
+      add_case("k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 300, WantDecoder1);
+      add_case("k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 400, WantDecoder2);
+      add_case("k384_zero_burst", 384, 3, 1, ChanZero, 0.0, 20);
+      add_case("k640_random_llr", 640, 2, 1, ChanRandom, 0.0, 21);
+      add_case("k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 22);
+      add_case("k256_saturated_et", 256, 6, 1, ChanSaturated, 0.0, 23);
+      add_case("k256_entry_p45", 256, 3, 0, ChanAwgn, -1.0, 24);
+      set_entry(45, 0, 8, 4, 12);
+      add_case("k1024_entry_p_over_l", 1024, 3, 1, ChanAwgn, -2.0, 25);
+      set_entry(301, 4, 132, 520, 904);
+      add_case("k1024_entry_q_odd", 1024, 3, 0, ChanAwgn, -1.0, 26);
+      set_entry(301, 1, 129, 517, 901);
+      add_case("k2048_entry_q_odd_et", 2048, 4, 1, ChanAwgn, -2.0, 27);
+      set_entry(1203, 3, 263, 1027, 1551);
+      add_case("k1088_rv2_punct", 1088, 3, 1, ChanAwgn, 1.0, 28, WantAny, 2, 1400);
+      add_case("k512_abort_decode", 512, 8, 0, ChanAwgn, -1.0, 29);
+      cases[$].abort_at = AbortDecode;
+      cases[$].abort_cycles = 150;
+      add_case("k512_after_abort", 512, 2, 1, ChanAwgn, -1.0, 30);
+      add_case("k1024_abort_drain", 1024, 1, 0, ChanAwgn, -1.0, 31);
+      cases[$].abort_at = AbortDrain;
+      add_case("k512_write_error", 512, 2, 1, ChanAwgn, -1.0, 32);
+      cases[$].dma_error = 1'b1;
+      add_case("k256_after_error", 256, 2, 1, ChanAwgn, -1.0, 33);
+      add_case("k8192_mixed_q", 8192, 16, 0, ChanAwgn, 0.0, 34);
+      set_entry(1, 0, 1, 3, 0);
+      add_case("k6144_six_iter_a", 6144, 6, 0, ChanAwgn, -1.0, 40);
+      add_case("k6144_six_iter_b", 6144, 6, 0, ChanAwgn, -1.0, 41);
+      add_case("k512_six_iter_a", 512, 6, 0, ChanAwgn, -1.0, 42);
+      add_case("k512_six_iter_b", 512, 6, 0, ChanAwgn, -1.0, 43);
+      if (long_run) begin
+        add_case("k8192_limit16", 8192, 16, 0, ChanAwgn, -3.0, 44);
+        add_case("k8192_stop_dec2", 8192, 8, 1, ChanAwgn, -3.5, 500, WantDecoder2);
+        add_case("k6144_stop_dec1", 6144, 8, 1, ChanAwgn, -3.5, 600, WantDecoder1);
+        add_case("k4096_entry_q_odd", 4096, 4, 1, ChanAwgn, -2.0, 45);
+        set_entry(1201, 1, 1025, 2049, 3073);
+      end
+    end else begin
+      add_case("n2_k256_et", 256, 6, 1, ChanAwgn, -1.0, 51);
+      add_case("n2_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 520, WantDecoder2);
+      add_case("n2_k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 530, WantDecoder1);
+      add_case("n2_k1088_bytes", 1088, 2, 0, ChanAwgn, -1.0, 52);
+      add_case("n2_k1024_q_odd", 1024, 2, 1, ChanAwgn, -1.0, 53);
+      set_entry(301, 1, 129, 517, 901);
+      add_case("n2_k2048_limit1", 2048, 1, 0, ChanAwgn, -1.0, 54);
+      add_case("n2_k4032_limit1", 4032, 1, 1, ChanAwgn, -1.0, 55);
+    end
+    if (long_run) begin
+      add_sweep(48);
+    end
+  endfunction
+
+  // Seeded random jobs: block size, limit, stopping and channel
+  function automatic void add_sweep(int count);
+    int unsigned state;
+    int k;
+    int k_max;
+    state = 32'h0DEC_0DE5;
+    // Segment lengths of the reduced build fit its 11-bit field only up to K=4032
+    k_max = (NumSiso == 2) ? 4032 : KMax;
+    for (int n = 0; n < count; n++) begin
+      state = state * 32'd1664525 + 32'd1013904223;
+      k = 256 + 64 * int'((state >> 8) % 32'((k_max - 256) / 64 + 1));
+      if (n % 2 == 0) begin
+        k = 256 + 64 * int'((state >> 12) % 32'd16);
+      end
+      state = state * 32'd1664525 + 32'd1013904223;
+      add_case($sformatf("sweep_%0d", n), k, 1 + int'((state >> 8) % 32'd8), (state >> 20) % 2 == 1,
+               ChanAwgn, -4.0 + real'((state >> 24) % 32'd50) / 10.0, 1000 + n);
+    end
+  endfunction
+
+  // Verdicts
+  int passed;
+  int failed;
+
+  function automatic void job_fail(int j, string why);
+    if (!jobs[j].failed) begin
+      jobs[j].why = why;
+    end
+    jobs[j].failed = 1'b1;
+    $display("ERROR: job %0d (%s): %s", j, jobs[j].c.name, why);
+  endfunction
+
+  task automatic finish_run(bit watchdog);
+    int budget_hi;
+    int budget_pass;
+    int pass_switch;
+    int hi_over;
+    int pass_over;
+    string hi_worst;
+    string pass_worst;
+    passed = 0;
+    failed = 0;
+    hi_over = -1000000;
+    pass_over = -1000000;
+    $display("");
+    $display("%-24s %5s %3s %2s %9s %5s %6s %5s %6s %6s %6s  %s", "case", "K", "N", "ET", "halfs",
+             "hi", "budget", "pass", "switch", "budget", "job", "verdict");
+    for (int j = 0; j < num_jobs; j++) begin
+      budget_hi   = jobs[j].c.k / (2 * NumSiso) + 40;
+      budget_pass = jobs[j].c.k / (2 * NumSiso) + 50;
+      pass_switch = int'(jobs[j].t_released - jobs[j].t_pass);
+      if (jobs[j].next_waiting) begin
+        pass_switch = int'(jobs[j].t_next_hi - jobs[j].t_pass);
+      end
+      if (!jobs[j].retired && !jobs[j].failed) begin
+        job_fail(j, watchdog ? "not finished at the watchdog" : "not finished");
+      end
+      if (jobs[j].retired && !jobs[j].aborted) begin
+        if (!jobs[j].interleaved_serial && jobs[j].max_hi - budget_hi > hi_over) begin
+          hi_over  = jobs[j].max_hi - budget_hi;
+          hi_worst = jobs[j].c.name;
+        end
+        if (pass_switch - budget_pass > pass_over) begin
+          pass_over  = pass_switch - budget_pass;
+          pass_worst = jobs[j].c.name;
+        end
+      end
+      $display(
+          "%-24s %5d %3d %2d %4d/%-4d %5d %6d %5d %6s %6d %6s  %s", jobs[j].c.name, jobs[j].c.k,
+          jobs[j].c.max_iter, jobs[j].c.early_term, jobs[j].exp_half_iters, jobs[j].num_hi,
+          jobs[j].max_hi, budget_hi, int'(jobs[j].t_released - jobs[j].t_pass),
+          jobs[j].next_waiting ? $sformatf("%0d", int'(jobs[j].t_next_hi - jobs[j].t_released))
+          : "-", budget_pass, jobs[j].next_waiting ? $sformatf
+          ("%0d", int'(jobs[j].t_next_hi - jobs[j].t_first_hi)) : "-",
+          jobs[j].failed ? {"FAIL ", jobs[j].why} : (jobs[j].aborted ? "pass (aborted)" : "pass"));
+      if (jobs[j].failed) begin
+        failed++;
+      end else begin
+        passed++;
+      end
+    end
+    if (num_jobs == 0) begin
+      failed++;
+    end
+
+    // Throughput budget, worst case over the decodes that are not serialized
+    $display("");
+    $display("budget half-iteration: worst %0d clocks over K/%0d+40 (%s), serialized jobs excluded",
+             hi_over, 2 * NumSiso, hi_worst);
+    $display("budget output pass and switch: worst %0d clocks over K/%0d+50 (%s)", pass_over,
+             2 * NumSiso, pass_worst);
+    if (hi_over > 0) begin
+      $display("FAIL budget_half_iteration");
+      failed++;
+    end else begin
+      $display("pass budget_half_iteration");
+      passed++;
+    end
+    if (pass_over > 0) begin
+      $display("FAIL budget_pass_switch");
+      failed++;
+    end else begin
+      $display("pass budget_pass_switch");
+      passed++;
+    end
+    $display("");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "decoder core test failed");
+    end
+    $finish;
+  endtask
+
+  // Table registers side
+  task automatic commit_entry(int index, int p, int q0, int q1, int q2, int q3);
+    tbl.commit_valid <= 1'b1;
+    tbl.commit_index <= TableIndexWidth'(index);
+    tbl.commit_entry.p <= IlWidth'(p);
+    tbl.commit_entry.q[0] <= IlWidth'(q0);
+    tbl.commit_entry.q[1] <= IlWidth'(q1);
+    tbl.commit_entry.q[2] <= IlWidth'(q2);
+    tbl.commit_entry.q[3] <= IlWidth'(q3);
+    @(posedge clk);
+    tbl.commit_valid <= 1'b0;
+    @(posedge clk);
+    while (tbl.commit_busy) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Load of one job's LLRs, one offset of every segment per clock
+  task automatic load_llrs(int j);
+    int k;
+    int seg;
+    k   = jobs[j].c.k;
+    seg = k / NumSiso;
+    for (int stream = 0; stream < 3; stream++) begin
+      for (int pair = 0; pair < seg / 2; pair++) begin
+        for (int odd = 0; odd < 2; odd++) begin
+          llr_wr.valid <= 1'b1;
+          llr_wr.buf_sel <= 1'(jobs[j].buf_sel);
+          llr_wr.stream <= 2'(stream);
+          llr_wr.pair <= PairWidth'(pair);
+          llr_wr.odd <= 1'(odd);
+          for (int d = 0; d < NumSiso; d++) begin
+            llr_wr.data[d] <= LlrWidth'(slot_llr[jobs[j].slot][stream][d*seg+2*pair+odd]);
+          end
+          @(posedge clk);
+        end
+      end
+    end
+    llr_wr.valid <= 1'b0;
+    for (int m = 0; m < NumTail; m++) begin
+      llr_wr.tail_valid <= 1'b1;
+      llr_wr.tail_index <= 4'(m);
+      llr_wr.tail_data  <= LlrWidth'(slot_llr[jobs[j].slot][3][m]);
+      @(posedge clk);
+    end
+    llr_wr.tail_valid <= 1'b0;
+  endtask
+
+  // Model side of the jobs in flight, one slot per context
+  byte unsigned payload[MaxPayload];
+  byte unsigned decoded[MaxPayload];
+  byte unsigned cbits[NcbMax];
+  byte unsigned burst_bits[NcbMax];
+  byte burst_llr[NcbMax];
+  byte no_store[NcbMax];
+  byte cb[NcbMax];
+  byte slot_llr[NumSlots][4][KMax];
+  byte unsigned slot_bytes[NumSlots][MaxPayload];
+  int unsigned lcg_state;
+
+  function automatic int unsigned lcg_next();
+    lcg_state = lcg_state * 32'd1664525 + 32'd1013904223;
+    return lcg_state >> 8;
+  endfunction
+
+  // Payload, encoding, channel and the model's decode for one seed
+  function automatic int model_job(int j, int p, int q[4], int seed);
+    case_t c;
+    int rc;
+    int half_iters;
+    int crc_pass;
+    int crc_rem;
+    int conflict;
+    c = jobs[j].c;
+    lcg_state = 32'(seed) ^ 32'h5EED_0000 ^ 32'(c.k);
+    for (int n = 0; n < (c.k - 24) / 8; n++) begin
+      payload[n] = 8'(lcg_next());
+    end
+    wk_dpi_encode(c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
+    wk_dpi_rate_match(c.k, c.rv, c.e, cbits, burst_bits);
+    case (c.channel)
+      ChanAwgn: wk_dpi_awgn(longint'(seed), c.snr, 2.0, c.e, burst_bits, burst_llr);
+      ChanRandom: begin
+        for (int n = 0; n < c.e; n++) begin
+          burst_llr[n] = 8'(int'(lcg_next() % 63) - 31);
+        end
+      end
+      ChanSaturated: begin
+        // Full-scale LLRs with one sign in 40 flipped, so that the decoder has work to do
+        for (int n = 0; n < c.e; n++) begin
+          burst_llr[n] = ((burst_bits[n] != 0) ^ ((lcg_next() % 40) == 0)) ? -8'sd31 : 8'sd31;
+        end
+      end
+      default: begin
+        for (int n = 0; n < c.e; n++) begin
+          burst_llr[n] = 0;
+        end
+      end
+    endcase
+    wk_dpi_derate(c.k, c.rv, c.e, burst_llr, no_store, 0, cb);
+    rc = wk_dpi_decode(
+        c.k,
+        NumSiso,
+        p,
+        q[0],
+        q[1],
+        q[2],
+        q[3],
+        c.max_iter,
+        int'(c.early_term),
+        cb,
+        decoded,
+        half_iters,
+        crc_pass,
+        crc_rem,
+        conflict
+    );
+    jobs[j].exp_half_iters = half_iters;
+    jobs[j].exp_crc_pass = crc_pass;
+    jobs[j].exp_crc_rem = crc_rem;
+    jobs[j].exp_conflict = conflict;
+    return rc;
+  endfunction
+
+  // Model job with a seed that gives the wanted stop
+  function automatic bit prepare_job(int j);
+    int p;
+    int q[4];
+    int cf;
+    int spread;
+    int ok;
+    int rc;
+    int halfs;
+    case_t c;
+    c = jobs[j].c;
+    if (c.custom) begin
+      p = c.p;
+      q = c.q;
+    end else begin
+      rc = wk_dpi_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
+    end
+    ok = wk_dpi_tbl_check(c.k, p, q[0], q[1], q[2], q[3], cf, spread);
+    if (ok != 1) begin
+      job_fail(j, "entry is not a bijection in the model");
+      return 1'b0;
+    end
+    for (int attempt = 0; attempt < 400; attempt++) begin
+      jobs[j].seed = c.seed + attempt;
+      rc = model_job(j, p, q, jobs[j].seed);
+      if (rc != 0) begin
+        job_fail(j, "model refused the job");
+        return 1'b0;
+      end
+      halfs = jobs[j].exp_half_iters;
+      if (c.want == WantAny) break;
+      if (c.want == WantDecoder1 && halfs[0] == 1'b1) break;
+      if (c.want == WantDecoder2 && halfs[0] == 1'b0 && halfs < 2 * c.max_iter) break;
+      if (c.want == WantLimit && halfs == 2 * c.max_iter) break;
+      if (attempt == 399) begin
+        job_fail(j, "no seed gives the wanted stop");
+        return 1'b0;
+      end
+    end
+    for (int stream = 0; stream < 3; stream++) begin
+      for (int i = 0; i < c.k; i++) begin
+        slot_llr[jobs[j].slot][stream][i] = 8'(wk_dpi_stream_llr(c.k, cb, stream, i));
+      end
+    end
+    for (int m = 0; m < NumTail; m++) begin
+      slot_llr[jobs[j].slot][3][m] = 8'(wk_dpi_stream_llr(c.k, cb, 3, m));
+    end
+    for (int n = 0; n < (c.k - 24) / 8; n++) begin
+      slot_bytes[jobs[j].slot][n] = decoded[n];
+    end
+    jobs[j].interleaved_serial = (cf == 0);
+    if (c.channel == ChanZero && jobs[j].exp_crc_pass != 0) begin
+      job_fail(j, "the model passed the CRC of an all-zero burst");
+    end
+    return 1'b1;
+  endfunction
+
+  // Scheduler: table, load, start, abort
+  bit abort_busy;
+
+  task automatic run_job(int j);
+    int index;
+    int p;
+    int q[4];
+    int rc;
+    longint wait_start;
+    index = jobs[j].c.k / 64 - 1;
+
+    // Slot and buffer of older jobs
+    wait_start = cycle;
+    while ((j >= NumSlots && !jobs[j-NumSlots].retired)
+        || (j >= 2 && !jobs[j-2].released && !jobs[j-2].retired)) begin
+      @(posedge clk);
+    end
+
+    if (!prepare_job(j)) begin
+      jobs[j].retired  = 1'b1;
+      jobs[j].released = 1'b1;
+      return;
+    end
+
+    // Table entry: commit, look up, restore
+    if (jobs[j].c.custom) begin
+      commit_entry(index, jobs[j].c.p, jobs[j].c.q[0], jobs[j].c.q[1], jobs[j].c.q[2],
+                   jobs[j].c.q[3]);
+    end
+    tbl.lk_valid <= 1'b1;
+    tbl.lk_index <= TableIndexWidth'(index);
+    @(posedge clk);
+    tbl.lk_valid <= 1'b0;
+    @(posedge clk);
+    while (!tbl.lk_done) begin
+      @(posedge clk);
+    end
+    dec.job <= '0;
+    dec.job.entry <= tbl.lk_entry;
+    dec.job.entry_cf <= tbl.lk_cf;
+    jobs[j].lk_cf = int'(tbl.lk_cf);
+    if (!tbl.lk_ok) begin
+      job_fail(j, "table lookup returned an invalid entry");
+    end
+    if (int'(tbl.lk_cf) == jobs[j].exp_conflict) begin
+      job_fail(j, $sformatf(
+               "table cf bit %0d but model conflict %0d", tbl.lk_cf, jobs[j].exp_conflict));
+    end
+    if (jobs[j].c.custom) begin
+      if ((int'(tbl.lk_entry.p) != jobs[j].c.p)
+          || (int'(tbl.lk_entry.q[1]) != jobs[j].c.q[1])) begin
+        job_fail(j, "table lookup did not return the committed entry");
+      end
+      rc = wk_dpi_tbl_default(index, p, q[0], q[1], q[2], q[3]);
+      commit_entry(index, p, q[0], q[1], q[2], q[3]);
+    end
+
+    load_llrs(j);
+
+    // Start
+    dec.job.ctx <= CtxWidth'(jobs[j].slot);
+    dec.job.opcode <= OpDecode;
+    dec.job.k <= KWidth'(jobs[j].c.k);
+    dec.job.max_iter <= 5'(jobs[j].c.max_iter);
+    dec.job.early_term <= jobs[j].c.early_term;
+    dec.job.out_addr <= AddrWidth'(OutBase + OutStride * j);
+    dec.buf_sel <= 1'(jobs[j].buf_sel);
+    dec.start_valid <= 1'b1;
+    @(posedge clk);
+    while (!dec.start_ready) begin
+      @(posedge clk);
+    end
+    dec.start_valid <= 1'b0;
+    jobs[j].started = 1'b1;
+    jobs[j].t_start = cycle;
+    last_progress   = cycle;
+
+    if (jobs[j].c.abort_at != AbortNone) begin
+      fork
+        abort_job(j);
+      join_none
+    end
+  endtask
+
+  task automatic abort_job(int j);
+    if (jobs[j].c.abort_at == AbortDecode) begin
+      repeat (jobs[j].c.abort_cycles) @(posedge clk);
+    end else begin
+      // Wait for the drain to be stuck on the sink
+      while (!(out_wr.req_valid === 1'b0 && sink_active && sink_job == j
+          && sink_bytes[j] > 0)) begin
+        @(posedge clk);
+      end
+    end
+    while (abort_busy) begin
+      @(posedge clk);
+    end
+    abort_busy = 1'b1;
+    dec.abort_valid <= 1'b1;
+    dec.abort_ctx   <= CtxWidth'(jobs[j].slot);
+    @(posedge clk);
+    dec.abort_valid <= 1'b0;
+    while (!dec.abort_done) begin
+      @(posedge clk);
+    end
+    jobs[j].aborted = 1'b1;
+    jobs[j].retired = 1'b1;
+    jobs[j].released = 1'b1;
+    abort_busy = 1'b0;
+    last_progress = cycle;
+  endtask
+
+  // Job index of the decode stage, for the cycle monitor
+  int decode_job;
+  int release_next;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dec.released) begin
+        jobs[decode_job].t_released = cycle;
+        jobs[decode_job].released = 1'b1;
+        jobs[decode_job].next_waiting = dec.start_valid;
+        last_progress = cycle;
+        if (int'(dec.released_ctx) != jobs[decode_job].slot) begin
+          job_fail(decode_job, "released carries the wrong context");
+        end
+        if (int'(dec.released_crc_pass) != jobs[decode_job].exp_crc_pass) begin
+          job_fail(decode_job, $sformatf(
+                   "released CRC pass %0d, model %0d",
+                   dec.released_crc_pass,
+                   jobs[decode_job].exp_crc_pass
+                   ));
+        end
+      end
+      if (siso_ctl.hi_start) begin
+        if (jobs[decode_job].num_hi == 0) begin
+          jobs[decode_job].t_first_hi = cycle;
+          if (decode_job > 0 && !jobs[decode_job-1].aborted) begin
+            jobs[decode_job-1].t_next_hi = cycle;
+          end
+        end else if (int'(cycle - jobs[decode_job].t_last_hi) > jobs[decode_job].max_hi) begin
+          jobs[decode_job].max_hi = int'(cycle - jobs[decode_job].t_last_hi);
+        end
+        jobs[decode_job].t_last_hi = cycle;
+        jobs[decode_job].num_hi = jobs[decode_job].num_hi + 1;
+      end
+      if (mem_ctl.pl_valid && jobs[decode_job].t_pass == 0) begin
+        jobs[decode_job].t_pass = cycle;
+        if (int'(cycle - jobs[decode_job].t_last_hi) > jobs[decode_job].max_hi) begin
+          jobs[decode_job].max_hi = int'(cycle - jobs[decode_job].t_last_hi);
+        end
+      end
+      if (dec.start_valid && dec.start_ready) begin
+        for (int j = 0; j < num_jobs; j++) begin
+          if (OutBase + OutStride * j == longint'(dec.job.out_addr)) begin
+            decode_job = j;
+          end
+        end
+      end
+    end
+  end
+
+  // DMA write sink with random backpressure
+  bit sink_active;
+  int sink_job;
+  int sink_len;
+  int sink_done_timer;
+  int sink_bytes[MaxJobs];
+  logic [7:0] out_bytes[MaxJobs][MaxPayload];
+  bit sink_error[MaxJobs];
+  int sink_stall;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr.req_ready <= 1'b0;
+      out_wr.dat_ready <= 1'b0;
+      out_wr.done <= 1'b0;
+      out_wr.done_error <= 1'b0;
+      out_wr.busy <= 1'b0;
+      out_wr.axi_pending <= 1'b0;
+      out_wr.axi_beat <= 1'b0;
+      sink_active = 1'b0;
+      sink_done_timer = 0;
+    end else begin
+      out_wr.done <= 1'b0;
+      out_wr.done_error <= 1'b0;
+      out_wr.req_ready <= !sink_active && ($urandom_range(0, 3) != 0);
+      // The drain-abort case holds the stream after its first beat
+      out_wr.dat_ready <= ($urandom_range(
+          0, 9
+      ) < 7) &&
+          !(sink_active && jobs[sink_job].c.abort_at == AbortDrain && sink_bytes[sink_job] > 0);
+      out_wr.axi_beat <= out_wr.dat_valid && out_wr.dat_ready;
+      if (out_wr.req_valid && out_wr.req_ready) begin
+        sink_job = int'((longint'(out_wr.req_addr) - OutBase) / OutStride);
+        if (sink_job < 0 || sink_job >= num_jobs) begin
+          $display("ERROR: output request to unknown address %h", out_wr.req_addr);
+          finish_run(0);
+        end
+        sink_active = 1'b1;
+        sink_len = int'(out_wr.req_len);
+        sink_bytes[sink_job] = 0;
+        out_wr.busy <= 1'b1;
+        out_wr.axi_pending <= 1'b1;
+        if (sink_len != (jobs[sink_job].c.k - 24) / 8) begin
+          job_fail(sink_job, $sformatf("request length %0d", sink_len));
+        end
+      end
+      if (out_wr.dat_valid && out_wr.dat_ready) begin
+        if (!sink_active) begin
+          $display("ERROR: output data without a request");
+          finish_run(0);
+        end
+        for (int b = 0; b < int'(out_wr.dat_count); b++) begin
+          if (sink_bytes[sink_job] < MaxPayload) begin
+            out_bytes[sink_job][sink_bytes[sink_job]] = out_wr.dat_data[8*b+:8];
+          end
+          sink_bytes[sink_job]++;
+        end
+        if (out_wr.dat_last) begin
+          if (sink_bytes[sink_job] != sink_len) begin
+            job_fail(sink_job, $sformatf(
+                     "stream carried %0d bytes for a length of %0d", sink_bytes[sink_job], sink_len
+                     ));
+          end
+          sink_done_timer = 2 + $urandom_range(0, 40);
+        end else if (sink_bytes[sink_job] >= sink_len) begin
+          job_fail(sink_job, "stream ran past its length without last");
+        end
+        last_progress = cycle;
+      end
+      if (sink_done_timer == 1) begin
+        out_wr.done <= 1'b1;
+        out_wr.done_error <= jobs[sink_job].c.dma_error;
+        sink_active = 1'b0;
+        out_wr.busy <= 1'b0;
+        out_wr.axi_pending <= 1'b0;
+      end
+      if (sink_done_timer > 0) begin
+        sink_done_timer = sink_done_timer - 1;
+      end
+      if (out_wr.abort) begin
+        if (!sink_active) begin
+          $display("ERROR: output abort without a request");
+          finish_run(0);
+        end
+        sink_active = 1'b0;
+        sink_done_timer = 0;
+        out_wr.busy <= 1'b0;
+        out_wr.axi_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Results
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec.result_ready <= 1'b0;
+    end else begin
+      dec.result_ready <= ($urandom_range(0, 3) != 0);
+      if (dec.result_valid && dec.result_ready) begin
+        check_result();
+      end
+    end
+  end
+
+  function automatic void check_result();
+    int j;
+    int flags;
+    int status;
+    j = -1;
+    for (int i = 0; i < num_jobs; i++) begin
+      if (jobs[i].started && !jobs[i].retired && jobs[i].slot == int'(dec.result_ctx)) begin
+        j = i;
+      end
+    end
+    if (j < 0) begin
+      $display("ERROR: result for context %0d with no job", dec.result_ctx);
+      failed++;
+      return;
+    end
+    last_progress   = cycle;
+    jobs[j].retired = 1'b1;
+    if (jobs[j].c.abort_at != AbortNone) begin
+      job_fail(j, "aborted job delivered a result");
+    end
+    flags = 0;
+    flags[FlagCrcPass] = jobs[j].exp_crc_pass;
+    flags[FlagIlConflict] = jobs[j].exp_conflict;
+    if (jobs[j].c.dma_error) begin
+      status = int'(StatusDmaWriteError);
+      if (dec.result_detail != PhaseOutputWrite) begin
+        job_fail(j, $sformatf("detail %0d", dec.result_detail));
+      end
+    end else begin
+      status = jobs[j].exp_crc_pass ? int'(StatusOk) : int'(StatusCrcFail);
+      if (dec.result_detail != 8'h00) begin
+        job_fail(j, $sformatf("detail %0d", dec.result_detail));
+      end
+    end
+    if (int'(dec.result_status) != status) begin
+      job_fail(j, $sformatf("status %0d, expected %0d", dec.result_status, status));
+    end
+    if (int'(dec.result_flags) != flags) begin
+      job_fail(j, $sformatf("flags %h, expected %h", dec.result_flags, flags));
+    end
+    if (int'(dec.result_half_iters) != jobs[j].exp_half_iters) begin
+      job_fail(j, $sformatf(
+               "half-iterations %0d, model %0d", dec.result_half_iters, jobs[j].exp_half_iters));
+    end
+    if (int'(dec.result_crc_rem) != jobs[j].exp_crc_rem) begin
+      job_fail(j, $sformatf("CRC remainder %h, model %h", dec.result_crc_rem, jobs[j].exp_crc_rem));
+    end
+    if (sink_bytes[j] != (jobs[j].c.k - 24) / 8) begin
+      job_fail(j, $sformatf("%0d output bytes", sink_bytes[j]));
+    end else begin
+      for (int n = 0; n < sink_bytes[j]; n++) begin
+        if (out_bytes[j][n] != slot_bytes[jobs[j].slot][n]) begin
+          job_fail(
+              j, $sformatf(
+              "output byte %0d is %h, model %h", n, out_bytes[j][n], slot_bytes[jobs[j].slot][n]));
+          break;
+        end
+      end
+    end
+    if (jobs[j].num_hi > 2 * jobs[j].c.max_iter) begin
+      job_fail(j, $sformatf("%0d half-iterations started", jobs[j].num_hi));
+    end
+  endfunction
+
+  // Main sequence
+  initial begin
+    long_run = bit'($value$plusargs("long%s", long_text));
+    rst_n = 1'b0;
+    last_progress = 0;
+    decode_job = 0;
+    abort_busy = 1'b0;
+    dec.start_valid = 1'b0;
+    dec.job = '0;
+    dec.buf_sel = 1'b0;
+    dec.abort_valid = 1'b0;
+    dec.abort_ctx = '0;
+    for (int n = 0; n < NcbMax; n++) begin
+      no_store[n] = 0;
+    end
+    llr_wr.valid = 1'b0;
+    llr_wr.buf_sel = 1'b0;
+    llr_wr.stream = '0;
+    llr_wr.pair = '0;
+    llr_wr.odd = 1'b0;
+    llr_wr.data = '0;
+    llr_wr.tail_valid = 1'b0;
+    llr_wr.tail_index = '0;
+    llr_wr.tail_data = '0;
+    tbl.commit_valid = 1'b0;
+    tbl.commit_index = '0;
+    tbl.commit_entry = '0;
+    tbl.rb_index = '0;
+    tbl.lk_valid = 1'b0;
+    tbl.lk_index = '0;
+
+    build_cases();
+    num_jobs = cases.size();
+    if (num_jobs > MaxJobs) begin
+      $fatal(1, "too many cases");
+    end
+    for (int j = 0; j < num_jobs; j++) begin
+      jobs[j] = '{default: 0, c: cases[j], why: ""};
+      jobs[j].slot = j % NumSlots;
+      jobs[j].buf_sel = j % 2;
+      sink_bytes[j] = 0;
+    end
+    $display("tb_deccore: NumSiso=%0d, %0d cases%s", NumSiso, num_jobs,
+             long_run ? " (long run)" : "");
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    for (int j = 0; j < num_jobs; j++) begin
+      run_job(j);
+    end
+    for (int j = 0; j < num_jobs; j++) begin
+      while (!jobs[j].retired) begin
+        @(posedge clk);
+      end
+    end
+    repeat (20) @(posedge clk);
+    finish_run(0);
+  end
+endmodule
