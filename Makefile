@@ -16,7 +16,7 @@ LINT_CFG := rtl/lint.vlt
 # Simulation: SystemVerilog testbenches with the C model over DPI
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC) \
-	-CFLAGS "-O1 -std=gnu11" -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model
+	-CFLAGS -O1 -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 UNIT_TESTS :=

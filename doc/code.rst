@@ -92,8 +92,9 @@ Bijection
   different classes. Inside one class, i = 4m + r maps to 4Pm + const, which
   runs over the whole class exactly when gcd(P, K/4) = 1. With P odd (needed
   for the mod-4 map to be a permutation) this is the same as gcd(P, K) = 1. An
-  entry that is not a bijection is refused when it is committed and marked
-  invalid, and a job whose entry is invalid ends with TABLE_INVALID.
+  entry that is not a bijection, or whose P lies outside 1..K-1 or one of whose
+  Q lies outside 0..K-1, is refused when it is committed and marked invalid,
+  and a job whose entry is invalid ends with TABLE_INVALID.
 
 Window property
   Let L = K/8. Because 4 divides L, (d*L + t) mod 4 = t mod 4, so
