@@ -1,0 +1,65 @@
+// AXI and client checks bound into every wk_dma
+bind wk_dma wk_axi_checker #(
+    .IdWidth   (wk_pkg::AxiIdWidth),
+    .AddrWidth (wk_pkg::AddrWidth),
+    .DataWidth (wk_pkg::AxiDataWidth),
+    .BlockBytes(wk_pkg::BurstBytes),
+    .MaxBeats  (wk_pkg::MaxBurstBeats),
+    .MaxReads  (wk_pkg::MaxReadsOutstanding),
+    .MaxWrites (wk_pkg::MaxWritesOutstanding)
+) u_axi_check (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .awaddr (axi.awaddr),
+    .awlen  (axi.awlen),
+    .awsize (axi.awsize),
+    .awburst(axi.awburst),
+    .wvalid (axi.wvalid),
+    .wready (axi.wready),
+    .wdata  (axi.wdata),
+    .wstrb  (axi.wstrb),
+    .wlast  (axi.wlast),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .arvalid(axi.arvalid),
+    .arready(axi.arready),
+    .arid   (axi.arid),
+    .araddr (axi.araddr),
+    .arlen  (axi.arlen),
+    .arsize (axi.arsize),
+    .arburst(axi.arburst),
+    .rvalid (axi.rvalid),
+    .rready (axi.rready),
+    .rlast  (axi.rlast)
+);
+
+bind wk_dma wk_dma_client_checker u_client_check_0 (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .rd   (rd_desc),
+    .wr   (wr_cpl)
+);
+
+bind wk_dma wk_dma_client_checker u_client_check_1 (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .rd   (rd_record),
+    .wr   (wr_output)
+);
+
+bind wk_dma wk_dma_client_checker u_client_check_2 (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .rd   (rd_llr),
+    .wr   (wr_record)
+);
+
+bind wk_dma wk_dma_client_checker u_client_check_3 (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .rd   (rd_payload),
+    .wr   (wr_encoded)
+);
