@@ -63,7 +63,18 @@ retired bursts to a spare AXI ID. ``busy`` is high from the accepted request
 until its last beat has been taken or it has been aborted. ``axi_pending`` is
 high while the client has bursts on AXI whose data has not fully returned,
 and ``axi_beat`` is high in each cycle that a beat of the client arrives from
-AXI. The watchdog uses the last two.
+AXI (for a write client, a B response). Both cover the current request only.
+The watchdog uses the last two.
+
+Each client has two AXI IDs per direction. An abort or a read error retires
+the ID in use until its bursts drain, late read beats on a retired ID are
+dropped on arrival, and the client goes on with the other ID. One ID carries
+at most 12 reads or 6 writes at once, so that a response held on an aborted
+request cannot keep all sixteen read slots busy. Read bursts of 128 bytes
+take about 88 cycles for a round trip at 80 cycles of memory latency, so
+sixteen bursts in flight give about 0.73 beats per clock, a little under the
+0.8 that the architecture's budget assumed. Loading a K=6144 rate-1/3 burst
+needs about 580 beats, well inside one decode.
 
 ``wk_dma_wr_if`` is the same for writes. The client pushes the byte stream of
 its request (every beat full except the last). ``done`` is a pulse once every

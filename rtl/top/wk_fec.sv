@@ -96,29 +96,30 @@ module wk_fec
 
   logic [AbandonWidth-1:0] wr_abandoned;
 
-  // Register port
+  // Register port. Every handshake output is gated with the reset so that nothing is offered or
+  // accepted in the cycle in which the reset is first sampled, before the registers have cleared.
   assign axil.awvalid = s_axil_awvalid;
-  assign s_axil_awready = axil.awready;
+  assign s_axil_awready = axil.awready & rst_n;
   assign axil.awaddr = s_axil_awaddr;
   assign axil.awprot = s_axil_awprot;
   assign axil.wvalid = s_axil_wvalid;
-  assign s_axil_wready = axil.wready;
+  assign s_axil_wready = axil.wready & rst_n;
   assign axil.wdata = s_axil_wdata;
   assign axil.wstrb = s_axil_wstrb;
-  assign s_axil_bvalid = axil.bvalid;
+  assign s_axil_bvalid = axil.bvalid & rst_n;
   assign axil.bready = s_axil_bready;
   assign s_axil_bresp = axil.bresp;
   assign axil.arvalid = s_axil_arvalid;
-  assign s_axil_arready = axil.arready;
+  assign s_axil_arready = axil.arready & rst_n;
   assign axil.araddr = s_axil_araddr;
   assign axil.arprot = s_axil_arprot;
-  assign s_axil_rvalid = axil.rvalid;
+  assign s_axil_rvalid = axil.rvalid & rst_n;
   assign axil.rready = s_axil_rready;
   assign s_axil_rdata = axil.rdata;
   assign s_axil_rresp = axil.rresp;
 
-  // Memory port
-  assign m_axi_awvalid = axi.awvalid;
+  // Memory port, gated the same way
+  assign m_axi_awvalid = axi.awvalid & rst_n;
   assign axi.awready = m_axi_awready;
   assign m_axi_awid = axi.awid;
   assign m_axi_awaddr = axi.awaddr;
@@ -128,16 +129,16 @@ module wk_fec
   assign m_axi_awlock = axi.awlock;
   assign m_axi_awcache = axi.awcache;
   assign m_axi_awprot = axi.awprot;
-  assign m_axi_wvalid = axi.wvalid;
+  assign m_axi_wvalid = axi.wvalid & rst_n;
   assign axi.wready = m_axi_wready;
   assign m_axi_wdata = axi.wdata;
   assign m_axi_wstrb = axi.wstrb;
   assign m_axi_wlast = axi.wlast;
   assign axi.bvalid = m_axi_bvalid;
-  assign m_axi_bready = axi.bready;
+  assign m_axi_bready = axi.bready & rst_n;
   assign axi.bid = m_axi_bid;
   assign axi.bresp = m_axi_bresp;
-  assign m_axi_arvalid = axi.arvalid;
+  assign m_axi_arvalid = axi.arvalid & rst_n;
   assign axi.arready = m_axi_arready;
   assign m_axi_arid = axi.arid;
   assign m_axi_araddr = axi.araddr;
@@ -148,7 +149,7 @@ module wk_fec
   assign m_axi_arcache = axi.arcache;
   assign m_axi_arprot = axi.arprot;
   assign axi.rvalid = m_axi_rvalid;
-  assign m_axi_rready = axi.rready;
+  assign m_axi_rready = axi.rready & rst_n;
   assign axi.rid = m_axi_rid;
   assign axi.rdata = m_axi_rdata;
   assign axi.rresp = m_axi_rresp;
