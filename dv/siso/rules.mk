@@ -1,0 +1,23 @@
+# SISO array unit test, bit-exact against the reference model with eight and two decoders
+SISO_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_siso_ctl_if.sv rtl/if/wk_siso_mem_if.sv \
+	rtl/common/wk_ram_1p.sv -f rtl/siso/siso.f \
+	dv/model/wk_model_dpi_pkg.sv dv/siso/wk_siso_array_chk.sv dv/siso/tb_siso_array.sv
+SISO_TB_DEPS := $(filter-out -f rtl/siso/siso.f,$(SISO_TB_SRC)) rtl/siso/siso.f \
+	$(wildcard rtl/siso/*.sv) $(MODEL_SRC)
+SISO_JOBS ?= 2
+SISO_SIM_FLAGS := $(subst -j $(NPROC),-j $(SISO_JOBS),$(SIM_FLAGS))
+
+UNIT_TESTS += test-siso
+.PHONY: test-siso
+
+$(BUILD)/siso/n%/Vtb_siso_array: $(SISO_TB_DEPS)
+	$(VERILATOR) $(SISO_SIM_FLAGS) --top-module tb_siso_array -GNumSiso=$* \
+		--Mdir $(BUILD)/siso/n$* -o Vtb_siso_array -LDFLAGS -lm \
+		$(SISO_TB_SRC) $(MODEL_SRC)
+
+# Both builds run even when the first fails
+test-siso: $(BUILD)/siso/n8/Vtb_siso_array $(BUILD)/siso/n2/Vtb_siso_array
+	status=0; \
+	$(BUILD)/siso/n8/Vtb_siso_array +verilator+error+limit+10000 || status=1; \
+	$(BUILD)/siso/n2/Vtb_siso_array +verilator+error+limit+10000 || status=1; \
+	exit $$status

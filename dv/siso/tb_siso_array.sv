@@ -1,0 +1,478 @@
+// Unit testbench of the SISO array, bit-exact against the reference model
+module tb_siso_array;
+  import wk_pkg::*;
+  import wk_model_dpi_pkg::*;
+
+  parameter int NumSiso = 8;
+
+  localparam int PairWidth = $clog2(KMax / NumSiso / 2);
+  localparam int CycleLimit = 4_000_000;
+  localparam int MaxReports = 10;
+
+  // Channels of the stimulus generator
+  localparam int ChanRandom = 0;
+  localparam int ChanZero = 1;
+  localparam int ChanStrong = 2;
+  localparam int ChanAwgn = 3;
+
+  // AWGN channel: Es/N0 in dB and LLR scale
+  localparam real AwgnEsN0 = -3.0;
+  localparam real AwgnScale = 4.0;
+
+  typedef struct {
+    int k;
+    int channel;
+    int seed;
+    int iterations;
+    int stall_percent;
+  } case_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PairWidth-1:0] pair;
+  } read_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  wk_siso_ctl_if ctl ();
+  wk_siso_mem_if #(.NumSiso(NumSiso)) smem ();
+
+  wk_siso_array #(
+      .NumSiso(NumSiso)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl.siso),
+      .smem (smem.siso)
+  );
+
+  bind wk_siso_array wk_siso_array_chk #(
+      .NumSiso  (NumSiso),
+      .PairWidth(PairWidth)
+  ) u_chk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hi_start      (ctl.hi_start),
+      .seg_len       (ctl.seg_len),
+      .hi_done       (ctl.hi_done),
+      .abort         (ctl.abort),
+      .busy          (ctl.busy),
+      .stall         (smem.stall),
+      .rd_valid      (smem.rd_valid),
+      .rd_pair       (smem.rd_pair),
+      .rd_data_valid (smem.rd_data_valid),
+      .wr_valid      (smem.wr_valid),
+      .wr_pair       (smem.wr_pair),
+      .wr_ext        (smem.wr_ext),
+      .wr_dec        (smem.wr_dec),
+      .wr_oth        (smem.wr_oth),
+      .rd_expected   (bwd_q[wk_pkg::SisoRdLatency].valid),
+      .bound_rd      (beta_rd),
+      .bound_wr      (beta_store_q),
+      .rev_write     (bwd_q[wk_siso_pkg::BwdDelay].valid),
+      .rev_write_half(bwd_q[wk_siso_pkg::BwdDelay].window[0]),
+      .rev_read      (fwd_q[0].valid),
+      .rev_read_half (fwd_q[0].window[0])
+  );
+
+  // Current decode
+  chandle dec = null;
+  byte cb[NcbMax];
+  byte burst[NcbMax];
+  byte unsigned cbits[NcbMax];
+  byte unsigned payload[KMax/8];
+  int seg_len = 0;
+  int stall_percent = 0;
+  int current_k = 0;
+  int current_seed = 0;
+  int current_h = 0;
+  bit checking = 1'b0;
+  int passed = 0;
+  int failed = 0;
+  int unsigned mismatches = 0;
+  int unsigned writes_seen = 0;
+  int unsigned saturated_ext = 0;
+  int unsigned saturated_apr = 0;
+
+  // Memory side: read data SisoRdLatency non-stalled cycles after the request
+  read_t read_pipe[SisoRdLatency];
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] resp_sys;
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] resp_par;
+  logic [NumSiso-1:0][1:0][ExtWidth-1:0] resp_apr;
+  logic [NumSiso-1:0][1:0] resp_oth;
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] junk_llr;
+  logic [NumSiso-1:0][1:0][ExtWidth-1:0] junk_apr;
+  logic [NumSiso-1:0][1:0] junk_oth;
+  logic junk_valid;
+  logic stall_q = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      for (int n = 0; n < SisoRdLatency; n++) read_pipe[n] <= '0;
+      stall_q <= 1'b0;
+    end else begin
+      if (!stall_q) begin
+        read_pipe[0] <= '{valid: smem.rd_valid, pair: smem.rd_pair};
+        for (int n = 1; n < SisoRdLatency; n++) read_pipe[n] <= read_pipe[n-1];
+        if (read_pipe[SisoRdLatency-2].valid) begin
+          for (int lane = 0; lane < NumSiso; lane++) begin
+            for (int e = 0; e < 2; e++) begin
+              int t;
+              t = lane * seg_len + 2 * int'(read_pipe[SisoRdLatency-2].pair) + e;
+              resp_sys[lane][e] <= LlrWidth'(wk_dpi_dec_in(dec, InSys, t));
+              resp_par[lane][e] <= LlrWidth'(wk_dpi_dec_in(dec, InPar, t));
+              resp_apr[lane][e] <= ExtWidth'(wk_dpi_dec_in(dec, InApr, t));
+              if (wk_dpi_dec_in(dec, InApr, t) inside {-ExtMax, ExtMax}) saturated_apr++;
+              resp_oth[lane][e] <= 1'(wk_dpi_dec_in(dec, InOth, t));
+            end
+          end
+        end
+      end
+      stall_q <= ($urandom_range(99) < stall_percent);
+    end
+    for (int lane = 0; lane < NumSiso; lane++) begin
+      for (int e = 0; e < 2; e++) begin
+        junk_llr[lane][e] <= LlrWidth'($urandom);
+        junk_apr[lane][e] <= ExtWidth'($urandom);
+        junk_oth[lane][e] <= 1'($urandom);
+      end
+    end
+    junk_valid <= 1'($urandom);
+  end
+
+  // Inputs carry junk while stalled, which the array must ignore
+  assign smem.stall = stall_q;
+  assign smem.rd_data_valid = stall_q ? junk_valid : read_pipe[SisoRdLatency-1].valid;
+  assign smem.rd_sys = stall_q ? junk_llr : resp_sys;
+  assign smem.rd_par = stall_q ? junk_llr : resp_par;
+  assign smem.rd_apr = stall_q ? junk_apr : resp_apr;
+  assign smem.rd_oth = stall_q ? junk_oth : resp_oth;
+
+  // Every write against the model
+  always @(posedge clk) begin
+    if (rst_n && checking && smem.wr_valid && !smem.stall) begin
+      writes_seen <= writes_seen + 1;
+      for (int lane = 0; lane < NumSiso; lane++) begin
+        for (int e = 0; e < 2; e++) begin
+          int t;
+          int exp_ext;
+          int exp_dec;
+          int exp_oth;
+          int got_ext;
+          t = lane * seg_len + 2 * int'(smem.wr_pair) + e;
+          exp_ext = wk_dpi_dec_out(dec, OutExt, t);
+          exp_dec = wk_dpi_dec_out(dec, OutDec, t);
+          exp_oth = wk_dpi_dec_in(dec, InOth, t);
+          got_ext = int'(signed'(smem.wr_ext[lane][e]));
+          if (exp_ext inside {-ExtMax, ExtMax}) saturated_ext++;
+          if (got_ext != exp_ext || int'(smem.wr_dec[lane][e]) != exp_dec
+              || int'(smem.wr_oth[lane][e]) != exp_oth) begin
+            if (mismatches < MaxReports) begin
+              $display("MISMATCH K=%0d seed=%0d h=%0d step=%0d lane=%0d: %s, expected %s",
+                       current_k, current_seed, current_h, t, lane,
+                       $sformatf("ext %0d dec %0d oth %0d", got_ext, smem.wr_dec[lane][e],
+                                 smem.wr_oth[lane][e]), $sformatf("ext %0d dec %0d oth %0d",
+                                                                  exp_ext, exp_dec, exp_oth));
+            end
+            mismatches++;
+          end
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) begin
+      $display("ERROR watchdog: no end after %0d cycles", CycleLimit);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_siso_array: watchdog");
+    end
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Job start: tail betas of both codes
+  task automatic start_job(output int errors);
+    int limit;
+    logic [NumTail-1:0][LlrWidth-1:0] tail;
+    errors = 0;
+    @(posedge clk);
+    for (int m = 0; m < NumTail; m++) tail[m] = LlrWidth'(wk_dpi_stream_llr(current_k, cb, 3, m));
+    smem.tail_llr <= tail;
+    ctl.job_start <= 1'b1;
+    @(posedge clk);
+    ctl.job_start <= 1'b0;
+    limit = 1000;
+    do begin
+      @(posedge clk);
+      limit--;
+    end while (ctl.busy && limit > 0);
+    if (limit == 0) begin
+      $display("ERROR K=%0d: tail metrics never finished", current_k);
+      errors++;
+    end
+    for (int code = 0; code < 2; code++) begin
+      for (int state = 0; state < 8; state++) begin
+        int got;
+        int expected;
+        got = int'(u_dut.tail_beta[code][state]);
+        expected = wk_dpi_dec_tail_beta(dec, code, state);
+        if (got != expected) begin
+          $display("MISMATCH K=%0d seed=%0d tail beta code %0d state %0d: %0d, expected %0d",
+                   current_k, current_seed, code + 1, state, got, expected);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // One half-iteration; returns cycles from hi_start to hi_done, all and non-stalled
+  task automatic run_half(int h, int abort_after, output int cycles, output int active_cycles,
+                          output int errors);
+    int limit;
+    int pairs;
+    errors = 0;
+    pairs = seg_len / 2;
+    current_h = h;
+    writes_seen = 0;
+    @(posedge clk);
+    ctl.hi_interleaved <= h[0];
+    ctl.hi_iter <= 4'(h / 2);
+    ctl.seg_len <= SegLenWidth'(seg_len);
+    ctl.hi_start <= 1'b1;
+    @(posedge clk);
+    ctl.hi_start <= 1'b0;
+    cycles = 1;
+    active_cycles = stall_q ? 0 : 1;
+    limit = 8 * (pairs + 64) + 1000;
+    while (!ctl.hi_done && cycles < limit) begin
+      if (abort_after > 0 && cycles == abort_after) begin
+        ctl.abort <= 1'b1;
+        @(posedge clk);
+        ctl.abort <= 1'b0;
+        @(posedge clk);
+        if (ctl.busy || smem.rd_valid || smem.wr_valid) begin
+          $display("ERROR K=%0d h=%0d: array still busy after abort", current_k, h);
+          errors++;
+        end
+        return;
+      end
+      @(posedge clk);
+      cycles++;
+      if (!stall_q) active_cycles++;
+    end
+    if (!ctl.hi_done) begin
+      $display("ERROR K=%0d h=%0d: no hi_done within %0d cycles", current_k, h, limit);
+      errors++;
+    end
+    if (writes_seen != pairs) begin
+      $display("ERROR K=%0d h=%0d: %0d writes checked, expected %0d", current_k, h, writes_seen,
+               pairs);
+      errors++;
+    end
+  endtask
+
+  // Channel LLRs of a case, then the model's decoder over them
+  task automatic open_decode(case_t c);
+    int ncb;
+    int p;
+    int q[4];
+    int rc;
+    ncb = 3 * c.k + 12;
+    process::self().srandom(c.seed);
+    rc = wk_dpi_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
+    if (rc != 0) begin
+      dec = null;
+      return;
+    end
+    if (c.channel == ChanStrong || c.channel == ChanAwgn) begin
+      for (int n = 0; n < (c.k - 24) / 8; n++) payload[n] = 8'($urandom);
+      wk_dpi_encode(c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
+    end
+    case (c.channel)
+      ChanZero: begin
+        for (int n = 0; n < ncb; n++) cb[n] = 0;
+      end
+      ChanStrong: begin
+        // Full confidence with one position in 64 flipped and one erased
+        for (int n = 0; n < ncb; n++) begin
+          int r;
+          r = $urandom_range(63);
+          cb[n] = cbits[n] ? -8'sd31 : 8'sd31;
+          if (r == 0) cb[n] = -cb[n];
+          if (r == 1) cb[n] = 0;
+        end
+      end
+      ChanAwgn: begin
+        wk_dpi_awgn(64'(c.seed), AwgnEsN0, AwgnScale, ncb, cbits, burst);
+        wk_dpi_derate(c.k, 0, ncb, burst, burst, 0, cb);
+      end
+      default: begin
+        // Uniform in [-31, 31] with one position in eight saturated
+        for (int n = 0; n < ncb; n++) begin
+          cb[n] = 8'($urandom_range(62)) - 8'sd31;
+          if ($urandom_range(7) == 0) cb[n] = $urandom_range(1) ? 8'sd31 : -8'sd31;
+        end
+      end
+    endcase
+    dec = wk_dpi_dec_open(c.k, NumSiso, p, q[0], q[1], q[2], q[3], MaxIterations, 0, cb);
+  endtask
+
+  task automatic run_case(case_t c, bit with_abort);
+    int errors;
+    int cycles;
+    int active_cycles;
+    int budget;
+    int worst;
+    int case_errors;
+    int failures_before;
+    string channel_name;
+    string abort_note;
+    string budget_name;
+
+    case (c.channel)
+      ChanZero: channel_name = "zero";
+      ChanStrong: channel_name = "strong";
+      ChanAwgn: channel_name = "awgn";
+      default: channel_name = "random";
+    endcase
+
+    abort_note = with_abort ? " after abort" : "";
+    current_k = c.k;
+    current_seed = c.seed;
+    seg_len = c.k / NumSiso;
+    budget = seg_len / 2 + 40;
+    budget_name = NumSiso == 8 ? "K/16+40" : "L/2+40";
+    worst = 0;
+    case_errors = 0;
+    failures_before = u_dut.u_chk.failures;
+    mismatches = 0;
+    saturated_ext = 0;
+    saturated_apr = 0;
+    stall_percent = c.stall_percent;
+
+    open_decode(c);
+    if (dec == null) begin
+      $display("ERROR K=%0d: the model refused the decode", c.k);
+      failed++;
+      return;
+    end
+
+    start_job(errors);
+    case_errors += errors;
+
+    checking = 1'b1;
+    for (int h = 0; h < 2 * c.iterations; h++) begin
+      wk_dpi_dec_run_half(dec, h);
+      if (with_abort && h == 0) begin
+        run_half(h, seg_len / 3 + 5, cycles, active_cycles, errors);
+        case_errors += errors;
+        wait_cycles(3);
+      end
+      run_half(h, 0, cycles, active_cycles, errors);
+      case_errors += errors;
+      if (active_cycles > worst) worst = active_cycles;
+      if (active_cycles > budget) begin
+        $display("ERROR K=%0d h=%0d: %0d cycles, budget %0d", c.k, h, active_cycles, budget);
+        case_errors++;
+      end
+    end
+    checking = 1'b0;
+    wait_cycles(4);
+    wk_dpi_dec_close(dec);
+    dec = null;
+
+    case_errors += mismatches + (u_dut.u_chk.failures - failures_before);
+    $display("%s K=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s, %0d errors",
+             case_errors == 0 ? "PASS" : "FAIL", c.k, NumSiso, channel_name, c.seed,
+             c.stall_percent, c.iterations, abort_note,
+             $sformatf("%0d cycles per half-iteration (budget %s = %0d)", worst, budget_name,
+                       budget), $sformatf("%0d saturated extrinsics written, %0d read back",
+                                          saturated_ext, saturated_apr), case_errors);
+    if (case_errors == 0) passed++;
+    else failed++;
+  endtask
+
+  case_t cases[$];
+
+  initial begin
+    ctl.job_start = 1'b0;
+    ctl.hi_start = 1'b0;
+    ctl.hi_interleaved = 1'b0;
+    ctl.hi_iter = '0;
+    ctl.seg_len = '0;
+    ctl.abort = 1'b0;
+    smem.tail_llr = '0;
+
+    if (NumSiso == 8) begin
+      cases.push_back('{k: 256, channel: ChanRandom, seed: 1, iterations: 4, stall_percent: 0
+                      });
+      cases.push_back('{k: 256, channel: ChanZero, seed: 2, iterations: 4, stall_percent: 15});
+      cases.push_back('{k: 256, channel: ChanStrong, seed: 3, iterations: 6, stall_percent: 15
+                      });
+      cases.push_back('{k: 320, channel: ChanRandom, seed: 4, iterations: 4, stall_percent: 15
+                      });
+      cases.push_back('{k: 320, channel: ChanStrong, seed: 5, iterations: 6, stall_percent: 30
+                      });
+      cases.push_back('{k: 384, channel: ChanRandom, seed: 6, iterations: 4, stall_percent: 15
+                      });
+      cases.push_back('{k: 448, channel: ChanAwgn, seed: 7, iterations: 4, stall_percent: 15});
+      cases.push_back('{k: 512, channel: ChanRandom, seed: 16, iterations: 4, stall_percent: 10
+                      });
+      cases.push_back('{k: 1024, channel: ChanStrong, seed: 17, iterations: 4,
+                      stall_percent: 10});
+      cases.push_back('{k: 1088, channel: ChanRandom, seed: 8, iterations: 4, stall_percent: 15
+                      });
+      cases.push_back('{k: 1088, channel: ChanAwgn, seed: 9, iterations: 5, stall_percent: 10
+                      });
+      cases.push_back('{k: 1088, channel: ChanStrong, seed: 10, iterations: 6,
+                      stall_percent: 10});
+      cases.push_back('{k: 6144, channel: ChanRandom, seed: 11, iterations: 4,
+                      stall_percent: 10});
+      cases.push_back('{k: 6144, channel: ChanAwgn, seed: 12, iterations: 4, stall_percent: 0
+                      });
+      cases.push_back('{k: 8192, channel: ChanRandom, seed: 13, iterations: 4,
+                      stall_percent: 10});
+      cases.push_back('{k: 8192, channel: ChanStrong, seed: 14, iterations: 6, stall_percent: 5
+                      });
+      cases.push_back('{k: 8192, channel: ChanZero, seed: 15, iterations: 4, stall_percent: 0
+                      });
+    end else begin
+      cases.push_back('{k: 256, channel: ChanRandom, seed: 21, iterations: 4, stall_percent: 15
+                      });
+      cases.push_back('{k: 256, channel: ChanStrong, seed: 22, iterations: 6, stall_percent: 15
+                      });
+      cases.push_back('{k: 320, channel: ChanRandom, seed: 23, iterations: 4, stall_percent: 0
+                      });
+      cases.push_back('{k: 1088, channel: ChanAwgn, seed: 24, iterations: 4, stall_percent: 15
+                      });
+      cases.push_back('{k: 2048, channel: ChanRandom, seed: 25, iterations: 4,
+                      stall_percent: 10});
+      cases.push_back('{k: 4032, channel: ChanStrong, seed: 26, iterations: 4,
+                      stall_percent: 10});
+      cases.push_back('{k: 4032, channel: ChanZero, seed: 27, iterations: 4, stall_percent: 0
+                      });
+    end
+
+    process::self().srandom(1);
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    foreach (cases[n]) run_case(cases[n], n == 3);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "tb_siso_array: %0d cases failed", failed);
+    $finish;
+  end
+
+endmodule
