@@ -45,8 +45,8 @@ ci: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP) -GNumSiso=2
-	$(SLANG) -f $(RTL_F) --top $(TOP) -Weverything --quiet
-	$(SLANG) -f $(RTL_F) --top $(TOP) -GNumSiso=2 -Weverything --quiet
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra -Werror --quiet
+	$(SLANG) -f $(RTL_F) --top $(TOP) -GNumSiso=2 -Wextra -Werror --quiet
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
