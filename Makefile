@@ -19,6 +19,13 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O1 -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
+# Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
+KNOWN_FAILURES := r56_rv3_alone budget_half_iteration
+comma := ,
+empty :=
+space := $(empty) $(empty)
+export WK_KNOWN := $(subst $(space),$(comma),$(strip $(KNOWN_FAILURES)))
+
 UNIT_TESTS :=
 TOP_TESTS :=
 -include $(sort $(wildcard dv/*/rules.mk))

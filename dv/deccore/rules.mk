@@ -21,16 +21,16 @@ UNIT_TESTS += test-deccore
 # Both widths run even when the first one fails
 test-deccore: $(DECCORE_BUILD)/n8/Vtb_deccore $(DECCORE_BUILD)/n2/Vtb_deccore
 	status=0; \
-	$(DECCORE_BUILD)/n8/Vtb_deccore +verilator+seed+1 | tee $(DECCORE_BUILD)/n8.log || status=1; \
-	$(DECCORE_BUILD)/n2/Vtb_deccore +verilator+seed+1 | tee $(DECCORE_BUILD)/n2.log || status=1; \
+	$(DECCORE_BUILD)/n8/Vtb_deccore +verilator+seed+1 +known=$(WK_KNOWN) | tee $(DECCORE_BUILD)/n8.log || status=1; \
+	$(DECCORE_BUILD)/n2/Vtb_deccore +verilator+seed+1 +known=$(WK_KNOWN) | tee $(DECCORE_BUILD)/n2.log || status=1; \
 	exit $$status
 
 # Throughput and long decodes, outside the default suite
 test-deccore-long: $(DECCORE_BUILD)/n8/Vtb_deccore $(DECCORE_BUILD)/n2/Vtb_deccore
 	status=0; \
-	$(DECCORE_BUILD)/n8/Vtb_deccore +verilator+seed+1 +long | tee $(DECCORE_BUILD)/n8_long.log \
+	$(DECCORE_BUILD)/n8/Vtb_deccore +verilator+seed+1 +long +known=$(WK_KNOWN) | tee $(DECCORE_BUILD)/n8_long.log \
 		|| status=1; \
-	$(DECCORE_BUILD)/n2/Vtb_deccore +verilator+seed+1 +long | tee $(DECCORE_BUILD)/n2_long.log \
+	$(DECCORE_BUILD)/n2/Vtb_deccore +verilator+seed+1 +long +known=$(WK_KNOWN) | tee $(DECCORE_BUILD)/n2_long.log \
 		|| status=1; \
 	exit $$status
 

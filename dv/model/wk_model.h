@@ -18,14 +18,14 @@ typedef struct {
   int q[4];
 } wk_entry;
 
-/* Interleaver table */
+/* Interleaver table; wk_tbl_check returns 1 for a bijection */
 int wk_tbl_default(int index, wk_entry *entry);
 int wk_tbl_check(int k, const wk_entry *entry, int *contention_free, int *min_spread);
 int wk_pi(int k, const wk_entry *entry, int i);
 
 /* CRC-24 over bits (one bit per byte, 0 or 1); returns the remainder */
 uint32_t wk_crc24_bits(const uint8_t *bits, int nbits, uint32_t init);
-/* CRC-32 of the HARQ record over bytes */
+/* CRC-32 of the HARQ record over bytes; start with crc = 0, pass the result to continue */
 uint32_t wk_crc32(const uint8_t *bytes, int nbytes, uint32_t crc);
 
 /* Encoder: (k-24)/8 payload bytes to Ncb code bits in circular-buffer order */
@@ -41,6 +41,8 @@ void wk_awgn(uint64_t seed, double es_n0_db, double scale, int e, const uint8_t 
 
 /* De-rate-matching of a burst into Ncb LLRs, optionally combined with a stored buffer */
 void wk_derate(int k, int rv, int e, const int8_t *burst, const int8_t *stored, int8_t *cb);
+/* Decoder input i of a stream read from the circular buffer: 0 Ls, 1 Lp1, 2 Lp2, 3 tail */
+int wk_stream_llr(int k, const int8_t *cb, int stream, int i);
 
 /* Fixed-point decoder */
 typedef struct {
@@ -61,7 +63,9 @@ typedef struct {
 
 int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_res *res);
 
-/* Step-level access for the decoder-array testbenches */
+/* Step-level access for the decoder-array testbenches. Half-iterations run in
+   order from 0. Code 0 is the natural code, 1 the interleaved one. Tail betas
+   are 10-bit values. wk_dec_stop_check returns 1 when the stop rule holds for h. */
 enum { WK_IN_SYS = 0, WK_IN_PAR = 1, WK_IN_APR = 2, WK_IN_OTH = 3 };
 enum { WK_OUT_EXT = 0, WK_OUT_DEC = 1 };
 void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb);
@@ -70,11 +74,15 @@ int wk_dec_in(void *dec, int field, int t);
 int wk_dec_out(void *dec, int field, int t);
 int wk_dec_tail_beta(void *dec, int code, int state);
 int wk_dec_stop_check(void *dec, int h, int *crc_pass, int *agree);
+int wk_dec_limit(void *dec, int *conflict);
+int wk_dec_max_span(void *dec);
 void wk_dec_close(void *dec);
 
 /* Floating-point log-MAP decoder, same iteration limit, no early stop */
 int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
                     uint8_t *payload);
+/* De-rate-matching of unquantized burst LLRs for the floating-point decoder */
+void wk_derate_float(int k, int rv, int e, const double *burst, double *cb);
 
 #ifdef __cplusplus
 }

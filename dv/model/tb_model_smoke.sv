@@ -1,0 +1,132 @@
+// Reference model through DPI: encode, channel, de-rate-match and decode
+module tb_model_smoke;
+  import wk_pkg::*;
+  import wk_model_dpi_pkg::*;
+
+  localparam int WatchdogCycles = 10000;
+  localparam int PayloadMax = KMax / 8;
+
+  logic clk = 1'b0;
+  int cycles = 0;
+  int checks = 0;
+  int errors = 0;
+
+  byte unsigned payload[PayloadMax];
+  byte unsigned decoded[PayloadMax];
+  byte unsigned cbits[NcbMax];
+  byte unsigned bits[NcbMax];
+  byte llr[NcbMax];
+  byte no_store[NcbMax];
+  byte cb[NcbMax];
+  byte unsigned text[9];
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WatchdogCycles)
+      $fatal(1, "tb_model_smoke: FAIL, watchdog after %0d cycles", cycles);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("tb_model_smoke: mismatch: %s", what);
+    end
+  endtask
+
+  task automatic run_case(input int k, input int e, input int rv, input int nwin,
+                          input longint unsigned seed);
+    int p, q0, q1, q2, q3;
+    int half_iters, crc_pass, crc_rem, conflict, rc;
+    int bytes;
+    bit same;
+
+    bytes = (k - 24) / 8;
+    for (int n = 0; n < bytes; n++) payload[n] = 8'($urandom);
+    void'(wk_dpi_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+
+    wk_dpi_encode(k, p, q0, q1, q2, q3, payload, cbits);
+    wk_dpi_rate_match(k, rv, e, cbits, bits);
+    wk_dpi_awgn(seed, 6.0, 2.0, e, bits, llr);
+    wk_dpi_derate(k, rv, e, llr, no_store, 0, cb);
+    rc = wk_dpi_decode(k, nwin, p, q0, q1, q2, q3, 8, 1, cb, decoded, half_iters, crc_pass, crc_rem,
+                       conflict);
+
+    same = 1'b1;
+    for (int n = 0; n < bytes; n++) if (decoded[n] != payload[n]) same = 1'b0;
+    check(rc == 0 && crc_pass == 1 && crc_rem == 0 && same && conflict == 0, $sformatf(
+          "K=%0d E=%0d rv=%0d nwin=%0d: rc %0d crc %0d payload %0d",
+          k,
+          e,
+          rv,
+          nwin,
+          rc,
+          crc_pass,
+          same
+          ));
+    $display("tb_model_smoke: K=%0d E=%0d rv=%0d nwin=%0d decoded in %0d half-iterations", k, e,
+             rv, nwin, half_iters);
+  endtask
+
+  // Step-level decode against the whole decode
+  task automatic run_steps(input int k);
+    int p, q0, q1, q2, q3, half_iters, crc_pass, crc_rem, conflict, agree, stop, limit;
+    chandle dec;
+
+    void'(wk_dpi_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+    void'(wk_dpi_decode(
+        k, 8, p, q0, q1, q2, q3, 4, 1, cb, decoded, half_iters, crc_pass, crc_rem, conflict
+    ));
+    dec = wk_dpi_dec_open(k, 8, p, q0, q1, q2, q3, 4, 1, cb);
+    check(dec != null, "decoder handle");
+    limit = wk_dpi_dec_limit(dec, conflict);
+    check(limit == 4 && conflict == 0, "iteration limit");
+    stop = 0;
+    for (int h = 0; h < 2 * limit && !stop; h++) begin
+      wk_dpi_dec_run_half(dec, h);
+      check(wk_dpi_dec_in(dec, InSys, 5) == wk_dpi_stream_llr(
+            k, cb, 0, (h % 2) ? wk_dpi_pi(k, p, q0, q1, q2, q3, 5) : 5), "systematic input");
+      stop = wk_dpi_dec_stop_check(dec, h, crc_pass, agree);
+      if (stop || h == 2 * limit - 1) check(h + 1 == half_iters, "half-iteration count");
+    end
+    check(wk_dpi_dec_tail_beta(dec, 0, 0) inside {[0 : 1023]}, "tail beta range");
+    wk_dpi_dec_close(dec);
+  endtask
+
+  initial begin
+    repeat (2) @(posedge clk);
+    run_case(1024, 3 * 1024 + 12, 0, 8, 64'd1);
+    @(posedge clk);
+    run_case(256, (6 * 256 + 4) / 5, 0, 8, 64'd2);
+    @(posedge clk);
+    run_case(6144, 3 * 6144 + 12, 3, 2, 64'd3);
+    @(posedge clk);
+    run_case(1024, 3 * 1024 + 12, 2, 8, 64'd4);
+    run_steps(1024);
+    @(posedge clk);
+
+    for (int index = 0; index < TableEntries; index++) begin
+      int p, q0, q1, q2, q3;
+      il_entry_t entry;
+      void'(wk_dpi_tbl_default(index, p, q0, q1, q2, q3));
+      entry = wk_il_default_pkg::DefaultTable[index];
+      check(
+          int'(entry.p) == p && int'(entry.q[0]) == q0 && int'(entry.q[1]) == q1 &&
+            int'(entry.q[2]) == q2 && int'(entry.q[3]) == q3,
+          $sformatf("default table entry %0d", index));
+    end
+
+    text = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
+    check(wk_dpi_crc32(text, 9, 0) == 32'hCBF4_3926, "CRC-32 check value");
+
+    if (errors == 0) begin
+      $display("tb_model_smoke: PASS (%0d checks)", checks);
+      $finish;
+    end else begin
+      $fatal(1, "tb_model_smoke: FAIL (%0d of %0d checks)", errors, checks);
+    end
+  end
+endmodule

@@ -1,0 +1,428 @@
+/* Fixed-point radix-4 max-log-MAP turbo decoder, bit-exact to the code definition */
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "wk_model.h"
+#include "wk_model_int.h"
+
+#define NUM_STATES 8
+#define MAX_HALVES 32
+#define SPAN_LIMIT 512
+
+enum { COPY_A = 0, COPY_B = 1 };
+
+typedef struct {
+  int from, u1, c1, mid, u2, c2, to;
+} wk_path;
+
+typedef struct {
+  wk_dec_cfg cfg;
+  int k;
+  int nwin;
+  int seg;
+  int limit;
+  int conflict;
+  int max_span;
+
+  int8_t *ls;
+  int8_t *lp[2];
+  int8_t tail[12];
+  int *pi;
+
+  int8_t *ext[2];
+  uint8_t *dec[2];
+
+  int32_t *beta_bound[2][2];
+  int32_t *alpha_bound[2][2];
+  int32_t tail_beta[2][NUM_STATES];
+
+  int32_t *beta_work;
+
+  int last_h;
+  int16_t *in[4];
+  int16_t *out[2];
+  uint8_t *hist[MAX_HALVES];
+
+  int where_h;
+  int where_t;
+} wk_dec;
+
+static wk_path paths[32];
+static int paths_ready;
+
+static void build_paths(void) {
+  if (paths_ready) return;
+  int n = 0;
+  for (int s = 0; s < NUM_STATES; s++)
+    for (int u1 = 0; u1 < 2; u1++)
+      for (int u2 = 0; u2 < 2; u2++) {
+        wk_path *p = &paths[n++];
+        p->from = s;
+        p->u1 = u1;
+        p->c1 = wk_parity(s, u1);
+        p->mid = wk_next_state(s, u1);
+        p->u2 = u2;
+        p->c2 = wk_parity(p->mid, u2);
+        p->to = wk_next_state(p->mid, u2);
+      }
+  paths_ready = 1;
+}
+
+static void fail(const wk_dec *d, const char *fmt, ...) {
+  va_list args;
+  fprintf(stderr, "wk_model: error in decode K=%d h=%d step %d: ", d->k, d->where_h, d->where_t);
+  va_start(args, fmt);
+  vfprintf(stderr, fmt, args);
+  va_end(args);
+  fprintf(stderr, "\n");
+  exit(2);
+}
+
+static int mod1024(int32_t x) { return (int)((uint32_t)x & (WK_METRIC_MOD - 1)); }
+static int signed10(int v) { return v >= WK_METRIC_MOD / 2 ? v - WK_METRIC_MOD : v; }
+static int sat(int x, int limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
+static int mod_ge(int x, int y) { return ((x - y) & (WK_METRIC_MOD - 1)) < WK_METRIC_MOD / 2; }
+
+static int scale_apr(int e) {
+  int magnitude = (3 * (e < 0 ? -e : e) + 2) / 4;
+  return e < 0 ? -magnitude : magnitude;
+}
+
+/* Metrics are kept as exact integers. The 10-bit value is their residue, and
+   every compare checks that the exact candidates span less than 512, which is
+   when the modulo compare picks the same survivor. */
+static int32_t select_max(wk_dec *d, const int32_t *cand, int n) {
+  int32_t hi = cand[0], lo = cand[0];
+  for (int m = 1; m < n; m++) {
+    if (cand[m] > hi) hi = cand[m];
+    if (cand[m] < lo) lo = cand[m];
+  }
+  int span = (int)(hi - lo);
+  if (span > d->max_span) d->max_span = span;
+  if (span >= SPAN_LIMIT) fail(d, "metric candidates span %d, the modulo compare is wrong", span);
+
+  int best = mod1024(cand[0]);
+  for (int m = 1; m < n; m++)
+    if (!mod_ge(best, mod1024(cand[m]))) best = mod1024(cand[m]);
+  if (best != mod1024(hi)) fail(d, "modulo compare disagrees with the exact maximum");
+  return hi;
+}
+
+static int branch_metric(int a, int p, int u, int c) { return (u == 0 ? a : 0) + (c == 0 ? p : 0); }
+
+static void alpha_step(wk_dec *d, const int32_t *alpha, int a0, int p0, int a1, int p1,
+                       int32_t *next) {
+  int32_t cand[NUM_STATES][4];
+  int count[NUM_STATES] = {0};
+  for (int n = 0; n < 32; n++) {
+    const wk_path *p = &paths[n];
+    cand[p->to][count[p->to]++] =
+        alpha[p->from] + branch_metric(a0, p0, p->u1, p->c1) + branch_metric(a1, p1, p->u2, p->c2);
+  }
+  for (int s = 0; s < NUM_STATES; s++) next[s] = select_max(d, cand[s], 4);
+}
+
+static void beta_step(wk_dec *d, const int32_t *beta, int a0, int p0, int a1, int p1,
+                      int32_t *prev) {
+  int32_t cand[NUM_STATES][4];
+  int count[NUM_STATES] = {0};
+  for (int n = 0; n < 32; n++) {
+    const wk_path *p = &paths[n];
+    cand[p->from][count[p->from]++] =
+        branch_metric(a0, p0, p->u1, p->c1) + branch_metric(a1, p1, p->u2, p->c2) + beta[p->to];
+  }
+  for (int s = 0; s < NUM_STATES; s++) prev[s] = select_max(d, cand[s], 4);
+}
+
+/* Normalized metric, checked against the exact difference */
+static int normalize(wk_dec *d, const int32_t *metric, int s) {
+  int v = signed10(mod1024(metric[s] - metric[0]));
+  if (v != metric[s] - metric[0]) fail(d, "state metrics spread past 511");
+  return v;
+}
+
+static void tail_betas(wk_dec *d) {
+  for (int code = 0; code < 2; code++) {
+    int32_t beta[NUM_STATES];
+    for (int s = 0; s < NUM_STATES; s++) beta[s] = s ? -WK_START_PENALTY : 0;
+    for (int j = 2; j >= 0; j--) {
+      int a = d->tail[6 * code + 2 * j];
+      int p = d->tail[6 * code + 2 * j + 1];
+      int32_t prev[NUM_STATES];
+      d->where_t = d->k + j;
+      for (int s = 0; s < NUM_STATES; s++) {
+        int32_t cand[2];
+        for (int u = 0; u < 2; u++)
+          cand[u] = branch_metric(a, p, u, wk_parity(s, u)) + beta[wk_next_state(s, u)];
+        prev[s] = select_max(d, cand, 2);
+      }
+      memcpy(beta, prev, sizeof beta);
+    }
+    memcpy(d->tail_beta[code], beta, sizeof beta);
+  }
+}
+
+void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb) {
+  int k = cfg->k;
+  if (k < WK_K_MIN || k > WK_K_MAX || k % 64) return NULL;
+  if (cfg->nwin < 1 || k % cfg->nwin || (k / cfg->nwin) % 8) return NULL;
+  if (cfg->max_iter < 1 || cfg->max_iter > 16) return NULL;
+  if (!wk_entry_bijective(k, &cfg->entry)) return NULL;
+  build_paths();
+
+  wk_dec *d = (wk_dec *)calloc(1, sizeof(wk_dec));
+  d->cfg = *cfg;
+  d->k = k;
+  d->nwin = cfg->nwin;
+  d->seg = k / cfg->nwin;
+  d->conflict = !wk_entry_contention_free(k, &cfg->entry);
+  d->limit = cfg->max_iter;
+  if (d->conflict && WK_CONFLICT_BUDGET / k < d->limit) d->limit = WK_CONFLICT_BUDGET / k;
+  d->last_h = -1;
+
+  d->ls = (int8_t *)malloc((size_t)k);
+  d->pi = (int *)malloc(sizeof(int) * (size_t)k);
+  for (int c = 0; c < 2; c++) {
+    d->lp[c] = (int8_t *)malloc((size_t)k);
+    d->ext[c] = (int8_t *)calloc((size_t)k, 1);
+    d->dec[c] = (uint8_t *)calloc((size_t)k, 1);
+    for (int b = 0; b < 2; b++) {
+      d->beta_bound[c][b] = (int32_t *)calloc((size_t)k / 8 * NUM_STATES, sizeof(int32_t));
+      d->alpha_bound[c][b] = (int32_t *)calloc((size_t)d->nwin * NUM_STATES, sizeof(int32_t));
+    }
+  }
+  for (int f = 0; f < 4; f++) d->in[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
+  for (int f = 0; f < 2; f++) d->out[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
+  d->beta_work = (int32_t *)malloc(sizeof(int32_t) * (WK_SUB_WINDOW / 2 + 1) * NUM_STATES);
+
+  for (int i = 0; i < k; i++) {
+    d->ls[i] = (int8_t)sat(wk_stream_llr(k, cb, 0, i), WK_LLR_MAX);
+    d->lp[0][i] = (int8_t)sat(wk_stream_llr(k, cb, 1, i), WK_LLR_MAX);
+    d->lp[1][i] = (int8_t)sat(wk_stream_llr(k, cb, 2, i), WK_LLR_MAX);
+    d->pi[i] = wk_pi(k, &cfg->entry, i);
+  }
+  for (int m = 0; m < 12; m++) d->tail[m] = (int8_t)sat(wk_stream_llr(k, cb, 3, m), WK_LLR_MAX);
+
+  d->where_h = -1;
+  tail_betas(d);
+  return d;
+}
+
+void wk_dec_close(void *handle) {
+  wk_dec *d = (wk_dec *)handle;
+  if (!d) return;
+  free(d->ls);
+  free(d->pi);
+  for (int c = 0; c < 2; c++) {
+    free(d->lp[c]);
+    free(d->ext[c]);
+    free(d->dec[c]);
+    for (int b = 0; b < 2; b++) {
+      free(d->beta_bound[c][b]);
+      free(d->alpha_bound[c][b]);
+    }
+  }
+  for (int f = 0; f < 4; f++) free(d->in[f]);
+  for (int f = 0; f < 2; f++) free(d->out[f]);
+  for (int h = 0; h < MAX_HALVES; h++) free(d->hist[h]);
+  free(d->beta_work);
+  free(d);
+}
+
+/* Step pair output from alpha[t] and beta[t+2] */
+static void pair_output(wk_dec *d, int t, const int32_t *alpha, const int32_t *beta,
+                        const int *a, const int *p) {
+  int an[NUM_STATES], bn[NUM_STATES];
+  for (int s = 0; s < NUM_STATES; s++) {
+    an[s] = normalize(d, alpha, s);
+    bn[s] = normalize(d, beta, s);
+  }
+
+  int m[2][2];
+  int have[2][2] = {{0, 0}, {0, 0}};
+  for (int n = 0; n < 32; n++) {
+    const wk_path *q = &paths[n];
+    int v = an[q->from] + branch_metric(a[0], p[0], q->u1, q->c1) + branch_metric(a[1], p[1], q->u2, q->c2) +
+            bn[q->to];
+    if (!have[q->u1][q->u2] || v > m[q->u1][q->u2]) m[q->u1][q->u2] = v;
+    have[q->u1][q->u2] = 1;
+  }
+
+  int llr[2];
+  llr[0] = (m[0][0] > m[0][1] ? m[0][0] : m[0][1]) - (m[1][0] > m[1][1] ? m[1][0] : m[1][1]);
+  llr[1] = (m[0][0] > m[1][0] ? m[0][0] : m[1][0]) - (m[0][1] > m[1][1] ? m[0][1] : m[1][1]);
+  for (int j = 0; j < 2; j++) {
+    d->out[WK_OUT_EXT][t + j] = (int16_t)sat(llr[j] - a[j], WK_EXT_MAX);
+    d->out[WK_OUT_DEC][t + j] = llr[j] < 0;
+  }
+}
+
+void wk_dec_run_half(void *handle, int h) {
+  wk_dec *d = (wk_dec *)handle;
+  int k = d->k;
+  int code = h & 1;
+  int iter = h >> 1;
+  int rd_bank = (iter + 1) & 1;
+  int wr_bank = iter & 1;
+  int rd_copy = code ? COPY_B : COPY_A;
+  int wr_copy = code ? COPY_A : COPY_B;
+
+  if (h < 0 || h >= MAX_HALVES || h != d->last_h + 1) {
+    d->where_h = h;
+    d->where_t = 0;
+    fail(d, "half-iterations must run in order from 0");
+  }
+  d->where_h = h;
+
+  /* Step inputs */
+  for (int t = 0; t < k; t++) {
+    int pos = code ? d->pi[t] : t;
+    d->in[WK_IN_SYS][t] = d->ls[pos];
+    d->in[WK_IN_PAR][t] = d->lp[code][t];
+    d->in[WK_IN_APR][t] = h ? d->ext[rd_copy][pos] : 0;
+    d->in[WK_IN_OTH][t] = h ? d->dec[rd_copy][pos] : 0;
+  }
+
+  for (int w = 0; w < d->nwin; w++) {
+    int seg_start = w * d->seg;
+    int seg_end = seg_start + d->seg;
+    int32_t alpha[NUM_STATES];
+
+    /* Segment start */
+    for (int s = 0; s < NUM_STATES; s++) {
+      if (w == 0)
+        alpha[s] = s ? -WK_START_PENALTY : 0;
+      else if (iter == 0)
+        alpha[s] = 0;
+      else
+        alpha[s] = d->alpha_bound[code][rd_bank][w * NUM_STATES + s];
+    }
+
+    for (int start = seg_start; start < seg_end; start += WK_SUB_WINDOW) {
+      int end = start + WK_SUB_WINDOW < seg_end ? start + WK_SUB_WINDOW : seg_end;
+      int pairs = (end - start) / 2;
+      int32_t *beta = d->beta_work;
+
+      /* Sub-window end */
+      for (int s = 0; s < NUM_STATES; s++) {
+        if (end == k)
+          beta[pairs * NUM_STATES + s] = d->tail_beta[code][s];
+        else if (iter == 0)
+          beta[pairs * NUM_STATES + s] = 0;
+        else
+          beta[pairs * NUM_STATES + s] = d->beta_bound[code][rd_bank][end / 8 * NUM_STATES + s];
+      }
+
+      /* Backward pass */
+      for (int n = pairs - 1; n >= 0; n--) {
+        int t = start + 2 * n;
+        int a[2], p[2];
+        for (int j = 0; j < 2; j++) {
+          a[j] = d->in[WK_IN_SYS][t + j] + scale_apr(d->in[WK_IN_APR][t + j]);
+          p[j] = d->in[WK_IN_PAR][t + j];
+        }
+        d->where_t = t;
+        beta_step(d, &beta[(n + 1) * NUM_STATES], a[0], p[0], a[1], p[1], &beta[n * NUM_STATES]);
+      }
+      memcpy(&d->beta_bound[code][wr_bank][start / 8 * NUM_STATES], beta,
+             sizeof(int32_t) * NUM_STATES);
+
+      /* Forward pass and outputs */
+      for (int n = 0; n < pairs; n++) {
+        int t = start + 2 * n;
+        int a[2], p[2];
+        int32_t next[NUM_STATES];
+        for (int j = 0; j < 2; j++) {
+          a[j] = d->in[WK_IN_SYS][t + j] + scale_apr(d->in[WK_IN_APR][t + j]);
+          p[j] = d->in[WK_IN_PAR][t + j];
+        }
+        d->where_t = t;
+        pair_output(d, t, alpha, &beta[(n + 1) * NUM_STATES], a, p);
+        alpha_step(d, alpha, a[0], p[0], a[1], p[1], next);
+        memcpy(alpha, next, sizeof alpha);
+      }
+    }
+
+    if (w + 1 < d->nwin)
+      memcpy(&d->alpha_bound[code][wr_bank][(w + 1) * NUM_STATES], alpha, sizeof alpha);
+  }
+
+  /* Extrinsic and decision planes */
+  if (!d->hist[h]) d->hist[h] = (uint8_t *)calloc(WK_K_MAX, 1);
+  for (int t = 0; t < k; t++) {
+    int pos = code ? d->pi[t] : t;
+    d->ext[wr_copy][pos] = (int8_t)d->out[WK_OUT_EXT][t];
+    d->dec[wr_copy][pos] = (uint8_t)d->out[WK_OUT_DEC][t];
+    d->hist[h][pos] = (uint8_t)d->out[WK_OUT_DEC][t];
+  }
+  d->last_h = h;
+}
+
+int wk_dec_in(void *handle, int field, int t) {
+  wk_dec *d = (wk_dec *)handle;
+  if (field < 0 || field > 3 || t < 0 || t >= d->k) return 0;
+  return d->in[field][t];
+}
+
+int wk_dec_out(void *handle, int field, int t) {
+  wk_dec *d = (wk_dec *)handle;
+  if (field < 0 || field > 1 || t < 0 || t >= d->k) return 0;
+  return d->out[field][t];
+}
+
+int wk_dec_tail_beta(void *handle, int code, int state) {
+  wk_dec *d = (wk_dec *)handle;
+  if (code < 0 || code > 1 || state < 0 || state >= NUM_STATES) return 0;
+  return mod1024(d->tail_beta[code][state]);
+}
+
+/* Agreement at h = 0 compares with the zero decisions that the memories
+   return before anything was written. */
+int wk_dec_stop_check(void *handle, int h, int *crc_pass, int *agree) {
+  wk_dec *d = (wk_dec *)handle;
+  if (h < 0 || h > d->last_h) {
+    if (crc_pass) *crc_pass = 0;
+    if (agree) *agree = 0;
+    return 0;
+  }
+  int pass = wk_crc24_bits(d->hist[h], d->k, 0xFFFFFFu) == 0;
+  int same = 1;
+  for (int i = 0; i < d->k && same; i++) same = d->hist[h][i] == (h ? d->hist[h - 1][i] : 0);
+  if (crc_pass) *crc_pass = pass;
+  if (agree) *agree = same;
+  return h >= 2 && pass && same;
+}
+
+int wk_dec_limit(void *handle, int *conflict) {
+  wk_dec *d = (wk_dec *)handle;
+  if (conflict) *conflict = d->conflict;
+  return d->limit;
+}
+
+int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_res *res) {
+  memset(res, 0, sizeof *res);
+  wk_dec *d = (wk_dec *)wk_dec_open(cfg, cb);
+  if (!d) return -1;
+
+  int h = 0;
+  for (;; h++) {
+    wk_dec_run_half(d, h);
+    if (cfg->early_term && wk_dec_stop_check(d, h, NULL, NULL)) break;
+    if (h == 2 * d->limit - 1) break;
+  }
+
+  const uint8_t *bits = d->hist[h];
+  res->half_iters = h + 1;
+  res->crc_rem = wk_crc24_bits(bits, d->k, 0xFFFFFFu);
+  res->crc_pass = res->crc_rem == 0;
+  res->conflict = d->conflict;
+  res->max_span = d->max_span;
+  wk_pack_bits(d->k - 24, bits, payload);
+
+  wk_dec_close(d);
+  return 0;
+}
+
+int wk_dec_max_span(void *handle) { return ((wk_dec *)handle)->max_span; }

@@ -1,0 +1,125 @@
+/* DPI-C layer of the reference model */
+#include <stdint.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "wk_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static wk_entry make_entry(int p, int q0, int q1, int q2, int q3) {
+  wk_entry entry;
+  entry.p = p;
+  entry.q[0] = q0;
+  entry.q[1] = q1;
+  entry.q[2] = q2;
+  entry.q[3] = q3;
+  return entry;
+}
+
+static uint8_t *bytes_of(const svOpenArrayHandle array) { return (uint8_t *)svGetArrayPtr(array); }
+
+int wk_dpi_tbl_default(int index, int *p, int *q0, int *q1, int *q2, int *q3) {
+  wk_entry entry = make_entry(0, 0, 0, 0, 0);
+  int rc = wk_tbl_default(index, &entry);
+  *p = entry.p;
+  *q0 = entry.q[0];
+  *q1 = entry.q[1];
+  *q2 = entry.q[2];
+  *q3 = entry.q[3];
+  return rc;
+}
+
+int wk_dpi_tbl_check(int k, int p, int q0, int q1, int q2, int q3, int *contention_free,
+                     int *min_spread) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  return wk_tbl_check(k, &entry, contention_free, min_spread);
+}
+
+int wk_dpi_pi(int k, int p, int q0, int q1, int q2, int q3, int i) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  return wk_pi(k, &entry, i);
+}
+
+void wk_dpi_encode(int k, int p, int q0, int q1, int q2, int q3, const svOpenArrayHandle payload,
+                   const svOpenArrayHandle cbits) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  wk_encode(k, &entry, bytes_of(payload), bytes_of(cbits));
+}
+
+void wk_dpi_rate_match(int k, int rv, int e, const svOpenArrayHandle cbits,
+                       const svOpenArrayHandle bits) {
+  wk_rate_match(k, rv, e, bytes_of(cbits), bytes_of(bits));
+}
+
+void wk_dpi_pack_bits(int nbits, const svOpenArrayHandle bits, const svOpenArrayHandle bytes) {
+  wk_pack_bits(nbits, bytes_of(bits), bytes_of(bytes));
+}
+
+void wk_dpi_awgn(uint64_t seed, double es_n0_db, double scale, int e,
+                 const svOpenArrayHandle bits, const svOpenArrayHandle llr) {
+  wk_awgn(seed, es_n0_db, scale, e, bytes_of(bits), (int8_t *)svGetArrayPtr(llr), NULL);
+}
+
+void wk_dpi_derate(int k, int rv, int e, const svOpenArrayHandle burst,
+                   const svOpenArrayHandle stored, int combine, const svOpenArrayHandle cb) {
+  wk_derate(k, rv, e, (const int8_t *)svGetArrayPtr(burst),
+            combine ? (const int8_t *)svGetArrayPtr(stored) : NULL, (int8_t *)svGetArrayPtr(cb));
+}
+
+int wk_dpi_stream_llr(int k, const svOpenArrayHandle cb, int stream, int i) {
+  return wk_stream_llr(k, (const int8_t *)svGetArrayPtr(cb), stream, i);
+}
+
+static wk_dec_cfg make_cfg(int k, int nwin, int p, int q0, int q1, int q2, int q3, int max_iter,
+                           int early_term) {
+  wk_dec_cfg cfg;
+  memset(&cfg, 0, sizeof cfg);
+  cfg.k = k;
+  cfg.nwin = nwin;
+  cfg.entry = make_entry(p, q0, q1, q2, q3);
+  cfg.max_iter = max_iter;
+  cfg.early_term = early_term;
+  return cfg;
+}
+
+int wk_dpi_decode(int k, int nwin, int p, int q0, int q1, int q2, int q3, int max_iter,
+                  int early_term, const svOpenArrayHandle cb, const svOpenArrayHandle payload,
+                  int *half_iters, int *crc_pass, int *crc_rem, int *conflict) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  wk_dec_res res;
+  int rc = wk_decode(&cfg, (const int8_t *)svGetArrayPtr(cb), bytes_of(payload), &res);
+  *half_iters = res.half_iters;
+  *crc_pass = res.crc_pass;
+  *crc_rem = (int)res.crc_rem;
+  *conflict = res.conflict;
+  return rc;
+}
+
+void *wk_dpi_dec_open(int k, int nwin, int p, int q0, int q1, int q2, int q3, int max_iter,
+                      int early_term, const svOpenArrayHandle cb) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  return wk_dec_open(&cfg, (const int8_t *)svGetArrayPtr(cb));
+}
+
+void wk_dpi_dec_run_half(void *dec, int h) { wk_dec_run_half(dec, h); }
+int wk_dpi_dec_in(void *dec, int field, int t) { return wk_dec_in(dec, field, t); }
+int wk_dpi_dec_out(void *dec, int field, int t) { return wk_dec_out(dec, field, t); }
+int wk_dpi_dec_tail_beta(void *dec, int code, int state) { return wk_dec_tail_beta(dec, code, state); }
+
+int wk_dpi_dec_stop_check(void *dec, int h, int *crc_pass, int *agree) {
+  return wk_dec_stop_check(dec, h, crc_pass, agree);
+}
+
+int wk_dpi_dec_limit(void *dec, int *conflict) { return wk_dec_limit(dec, conflict); }
+void wk_dpi_dec_close(void *dec) { wk_dec_close(dec); }
+
+uint32_t wk_dpi_crc32(const svOpenArrayHandle bytes, int nbytes, uint32_t crc) {
+  return wk_crc32(bytes_of(bytes), nbytes, crc);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,125 @@
+/* Floating-point log-MAP turbo decoder for the error-rate comparison */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "wk_model.h"
+#include "wk_model_int.h"
+
+#define NUM_STATES 8
+#define NEG_INF (-1e300)
+
+static double max_star(double a, double b) {
+  if (a < b) {
+    double t = a;
+    a = b;
+    b = t;
+  }
+  if (b <= NEG_INF) return a;
+  return a + log1p(exp(b - a));
+}
+
+static double branch(double a, double p, int u, int c) { return (u == 0 ? a : 0.0) + (c == 0 ? p : 0.0); }
+
+/* One component decoder over the whole block and its tail */
+static void log_map(int k, const double *a, const double *p, const double *tail, double *llr,
+                    double *alpha, double *beta) {
+  for (int s = 0; s < NUM_STATES; s++) alpha[s] = s ? NEG_INF : 0.0;
+  for (int t = 0; t < k; t++) {
+    double *now = &alpha[t * NUM_STATES], *next = &alpha[(t + 1) * NUM_STATES];
+    for (int s = 0; s < NUM_STATES; s++) next[s] = NEG_INF;
+    for (int s = 0; s < NUM_STATES; s++)
+      for (int u = 0; u < 2; u++) {
+        int to = wk_next_state(s, u);
+        next[to] = max_star(next[to], now[s] + branch(a[t], p[t], u, wk_parity(s, u)));
+      }
+    double norm = next[0];
+    for (int s = 0; s < NUM_STATES; s++) next[s] -= norm;
+  }
+
+  double end[NUM_STATES];
+  for (int s = 0; s < NUM_STATES; s++) end[s] = s ? NEG_INF : 0.0;
+  for (int j = 2; j >= 0; j--) {
+    double prev[NUM_STATES];
+    for (int s = 0; s < NUM_STATES; s++) {
+      prev[s] = NEG_INF;
+      for (int u = 0; u < 2; u++)
+        prev[s] = max_star(prev[s], branch(tail[2 * j], tail[2 * j + 1], u, wk_parity(s, u)) +
+                                        end[wk_next_state(s, u)]);
+    }
+    memcpy(end, prev, sizeof end);
+  }
+  memcpy(&beta[k * NUM_STATES], end, sizeof end);
+
+  for (int t = k - 1; t >= 0; t--) {
+    double *now = &beta[t * NUM_STATES], *next = &beta[(t + 1) * NUM_STATES];
+    double zero = NEG_INF, one = NEG_INF;
+    for (int s = 0; s < NUM_STATES; s++) {
+      now[s] = NEG_INF;
+      for (int u = 0; u < 2; u++) {
+        int to = wk_next_state(s, u);
+        double g = branch(a[t], p[t], u, wk_parity(s, u));
+        now[s] = max_star(now[s], g + next[to]);
+        double path = alpha[t * NUM_STATES + s] + g + next[to];
+        if (u)
+          one = max_star(one, path);
+        else
+          zero = max_star(zero, path);
+      }
+    }
+    llr[t] = zero - one;
+    double norm = now[0];
+    for (int s = 0; s < NUM_STATES; s++) now[s] -= norm;
+  }
+}
+
+void wk_derate_float(int k, int rv, int e, const double *burst, double *cb) {
+  int ncb = WK_NCB(k);
+  int k0 = rv * (ncb / 4);
+  for (int p = 0; p < ncb; p++) cb[p] = 0.0;
+  for (int n = 0; n < e; n++) cb[(k0 + n) % ncb] += burst[n];
+}
+
+int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                    uint8_t *payload) {
+  size_t n = (size_t)k;
+  double *work = (double *)calloc(7 * n + 2 * (n + 1) * NUM_STATES, sizeof(double));
+  double *ls = work, *lp1 = work + n, *lp2 = work + 2 * n;
+  double *ext = work + 3 * n, *a = work + 4 * n;
+  double *llr = work + 5 * n, *le_nat = work + 6 * n;
+  double *alpha = work + 7 * n, *beta = alpha + (n + 1) * NUM_STATES;
+  int *pi = (int *)malloc(sizeof(int) * n);
+  uint8_t *bits = (uint8_t *)malloc(n);
+  double tail[12];
+
+  int ncb = WK_NCB(k);
+  for (int i = 0; i < k; i++) {
+    int j = wk_subblock_inv(k, i);
+    ls[i] = cb_llr[j];
+    lp1[i] = cb_llr[k + 2 * j];
+    lp2[i] = cb_llr[k + 2 * j + 1];
+    pi[i] = wk_pi(k, entry, i);
+  }
+  for (int m = 0; m < 12; m++) tail[m] = cb_llr[ncb - 12 + m];
+
+  /* le_nat holds the extrinsic of the last decoder in natural order */
+  for (int iter = 0; iter < max_iter; iter++) {
+    for (int t = 0; t < k; t++) a[t] = ls[t] + le_nat[t];
+    log_map(k, a, lp1, tail, llr, alpha, beta);
+    for (int t = 0; t < k; t++) ext[t] = llr[t] - a[t];
+
+    for (int t = 0; t < k; t++) a[t] = ls[pi[t]] + ext[pi[t]];
+    log_map(k, a, lp2, tail + 6, llr, alpha, beta);
+    for (int t = 0; t < k; t++) {
+      le_nat[pi[t]] = llr[t] - a[t];
+      bits[pi[t]] = llr[t] < 0.0;
+    }
+  }
+
+  int pass = wk_crc24_bits(bits, k, 0xFFFFFFu) == 0;
+  wk_pack_bits(k - 24, bits, payload);
+  free(work);
+  free(pi);
+  free(bits);
+  return pass;
+}

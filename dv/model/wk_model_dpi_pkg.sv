@@ -1,0 +1,160 @@
+// Reference model imports. Byte arrays are open arrays, and with Verilator the
+// actual argument must be a fixed-size unpacked array (a dynamic array is refused),
+// so testbenches size them for the largest block (NcbMax, KMax / 8).
+package wk_model_dpi_pkg;
+
+  // Decoder step fields
+  localparam int InSys = 0;
+  localparam int InPar = 1;
+  localparam int InApr = 2;
+  localparam int InOth = 3;
+  localparam int OutExt = 0;
+  localparam int OutDec = 1;
+
+  // Interleaver table
+  import "DPI-C" function int wk_dpi_tbl_default(
+    input  int index,
+    output int p,
+    output int q0,
+    output int q1,
+    output int q2,
+    output int q3
+  );
+  import "DPI-C" function int wk_dpi_tbl_check(
+    input  int k,
+    input  int p,
+    input  int q0,
+    input  int q1,
+    input  int q2,
+    input  int q3,
+    output int contention_free,
+    output int min_spread
+  );
+  import "DPI-C" function int wk_dpi_pi(
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int i
+  );
+
+  // Encoder, rate matching and channel
+  import "DPI-C" function void wk_dpi_encode(
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input byte unsigned payload[],
+    output byte unsigned cbits[]
+  );
+  import "DPI-C" function void wk_dpi_rate_match(
+    input int k,
+    input int rv,
+    input int e,
+    input byte unsigned cbits[],
+    output byte unsigned bits[]
+  );
+  import "DPI-C" function void wk_dpi_pack_bits(
+    input int nbits,
+    input byte unsigned bits[],
+    output byte unsigned bytes[]
+  );
+  import "DPI-C" function void wk_dpi_awgn(
+    input longint unsigned seed,
+    input real es_n0_db,
+    input real scale,
+    input int e,
+    input byte unsigned bits[],
+    output byte llr[]
+  );
+  import "DPI-C" function void wk_dpi_derate(
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input byte stored[],
+    input int combine,
+    output byte cb[]
+  );
+  import "DPI-C" function int wk_dpi_stream_llr(
+    input int k,
+    input byte cb[],
+    input int stream,
+    input int i
+  );
+
+  // Whole decode
+  import "DPI-C" function int wk_dpi_decode(
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[],
+    output byte unsigned payload[],
+    output int half_iters,
+    output int crc_pass,
+    output int crc_rem,
+    output int conflict
+  );
+
+  // Step-level decoder
+  import "DPI-C" function chandle wk_dpi_dec_open(
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[]
+  );
+  import "DPI-C" function void wk_dpi_dec_run_half(
+    input chandle dec,
+    input int h
+  );
+  import "DPI-C" function int wk_dpi_dec_in(
+    input chandle dec,
+    input int field,
+    input int t
+  );
+  import "DPI-C" function int wk_dpi_dec_out(
+    input chandle dec,
+    input int field,
+    input int t
+  );
+  import "DPI-C" function int wk_dpi_dec_tail_beta(
+    input chandle dec,
+    input int code,
+    input int state
+  );
+  import "DPI-C" function int wk_dpi_dec_stop_check(
+    input chandle dec,
+    input int h,
+    output int crc_pass,
+    output int agree
+  );
+  import "DPI-C" function int wk_dpi_dec_limit(
+    input chandle dec,
+    output int conflict
+  );
+  import "DPI-C" function void wk_dpi_dec_close(input chandle dec);
+
+  // HARQ record checksum
+  import "DPI-C" function int unsigned wk_dpi_crc32(
+    input byte unsigned bytes[],
+    input int nbytes,
+    input int unsigned crc
+  );
+
+endpackage

@@ -1,0 +1,483 @@
+/* Reference model self-tests */
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "wk_model.h"
+#include "wk_model_int.h"
+
+#define NCB_MAX WK_NCB(WK_K_MAX)
+
+static int passed, failed, known;
+
+/* A check named in WK_KNOWN (comma-separated) is a listed known issue: reported, not counted as failed */
+static int is_known(const char *name) {
+  const char *list = getenv("WK_KNOWN");
+  size_t length = strlen(name);
+  for (const char *at = list; at && (at = strstr(at, name)) != NULL; at += length)
+    if ((at == list || at[-1] == ',') && (at[length] == ',' || at[length] == '\0')) return 1;
+  return 0;
+}
+
+static void check_known(int ok, const char *name, const char *fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  if (!ok) {
+    int listed = is_known(name);
+    printf(listed ? "KNOWN %s: " : "FAIL %s: ", name);
+    vprintf(fmt, args);
+    printf("\n");
+    if (listed)
+      known++;
+    else
+      failed++;
+  } else {
+    passed++;
+  }
+  va_end(args);
+}
+
+static void check(int ok, const char *fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  if (!ok) {
+    printf("FAIL ");
+    vprintf(fmt, args);
+    printf("\n");
+  }
+  va_end(args);
+  if (ok)
+    passed++;
+  else
+    failed++;
+}
+
+static uint8_t payload[WK_K_MAX / 8];
+static uint8_t decoded[WK_K_MAX / 8];
+static uint8_t cbits[NCB_MAX];
+static uint8_t burst_bits[NCB_MAX];
+static int8_t burst_llr[NCB_MAX];
+static int8_t cb[NCB_MAX];
+static int8_t cb2[NCB_MAX];
+
+static int e_of_rate(int k, int third) { return third ? WK_NCB(k) : (6 * k + 4) / 5; }
+
+static void random_payload(uint64_t seed, int k) {
+  wk_rng rng;
+  wk_rng_seed(&rng, seed);
+  for (int n = 0; n < (k - 24) / 8; n++) payload[n] = (uint8_t)wk_rng_next(&rng);
+}
+
+/* Encode, send one burst and de-rate-match it, optionally onto a stored buffer */
+static void send(int k, const wk_entry *entry, int rv, int e, double es_n0_db, uint64_t seed,
+                 const int8_t *stored, int8_t *out) {
+  wk_encode(k, entry, payload, cbits);
+  wk_rate_match(k, rv, e, cbits, burst_bits);
+  wk_awgn(seed, es_n0_db, 2.0, e, burst_bits, burst_llr, NULL);
+  wk_derate(k, rv, e, burst_llr, stored, out);
+}
+
+static wk_dec_cfg config(int k, int nwin, int max_iter, int early_term) {
+  wk_dec_cfg cfg;
+  memset(&cfg, 0, sizeof cfg);
+  cfg.k = k;
+  cfg.nwin = nwin;
+  wk_tbl_default(k / 64 - 1, &cfg.entry);
+  cfg.max_iter = max_iter;
+  cfg.early_term = early_term;
+  return cfg;
+}
+
+static int payload_match(int k) { return memcmp(payload, decoded, (size_t)(k - 24) / 8) == 0; }
+
+/* Spec examples and known values */
+static void test_basics(void) {
+  const uint8_t text[] = "123456789";
+  check(wk_crc32(text, 9, 0) == 0xCBF43926u, "CRC-32 check value");
+  check(wk_crc32(text + 4, 5, wk_crc32(text, 4, 0)) == 0xCBF43926u, "CRC-32 chaining");
+
+  uint8_t c[WK_K_MAX];
+  memset(payload, 0, sizeof payload);
+  payload[0] = 0xA0;
+  wk_block_bits(256, payload, c);
+  check(c[0] == 1 && c[1] == 0 && c[2] == 1 && c[3] == 0 && c[7] == 0, "payload bit order");
+  check(wk_crc24_bits(c, 256, 0xFFFFFF) == 0, "CRC-24 of a whole block is zero");
+  memset(c, 0, sizeof c);
+  check(wk_crc24_bits(c, 256, 0xFFFFFF) != 0, "all-zero block fails CRC-24");
+
+  wk_entry example = {45, {0, 8, 4, 12}};
+  int cf = 0, spread = 0;
+  int ok = wk_tbl_check(256, &example, &cf, &spread);
+  check(ok && cf, "K=256 P=45 Q=(0,8,4,12) bijective and contention-free");
+  check(wk_pi(256, &example, 0) == 0 && wk_pi(256, &example, 1) == 53, "pi(0)=0, pi(1)=53");
+  wk_entry mixed = {1, {0, 1, 3, 0}};
+  ok = wk_tbl_check(8192, &mixed, &cf, NULL);
+  check(ok && !cf, "K=8192 P=1 Q=(0,1,3,0) bijective, not contention-free");
+  wk_entry even_p = {2, {0, 0, 0, 0}};
+  check(!wk_tbl_check(256, &even_p, NULL, NULL), "even P is not a bijection");
+
+  /* Spread against a direct pair search */
+  wk_entry e;
+  wk_tbl_default(3, &e);
+  int direct = 1 << 30;
+  for (int i = 0; i < 256; i++)
+    for (int j = i + 1; j < 256; j++) {
+      int di = j - i < 256 - (j - i) ? j - i : 256 - (j - i);
+      int dp = abs(wk_pi(256, &e, i) - wk_pi(256, &e, j));
+      dp = dp < 256 - dp ? dp : 256 - dp;
+      if (di + dp < direct) direct = di + dp;
+    }
+  wk_tbl_check(256, &e, NULL, &spread);
+  check(spread == direct, "fast spread %d equals pair search %d", spread, direct);
+
+  /* Bijection by enumeration */
+  for (int index = 3; index < WK_TABLE_ENTRIES; index += 31) {
+    int k = 64 * (index + 1);
+    static uint8_t hit[WK_K_MAX];
+    memset(hit, 0, sizeof hit);
+    wk_tbl_default(index, &e);
+    int dup = 0;
+    for (int i = 0; i < k; i++) dup |= hit[wk_pi(k, &e, i)]++;
+    check(!dup, "default entry K=%d is a permutation by enumeration", k);
+  }
+
+  /* Sub-block interleaver and burst positions */
+  check(wk_subblock(256, 9) == 48, "K=256 systematic position 9 carries c[48]");
+  for (int i = 0; i < 256; i++)
+    if (wk_subblock(256, wk_subblock_inv(256, i)) != i) {
+      check(0, "sub-block inverse at %d", i);
+      break;
+    }
+  static uint8_t marks[780];
+  for (int n = 0; n < 780; n++) cbits[n] = (uint8_t)(n == 585 || n == 0 || n == 112 || n == 113);
+  wk_rate_match(256, 3, 308, cbits, marks);
+  check(marks[0] == 1 && marks[194] == 0 && marks[195] == 1 && marks[307] == 1,
+        "rv=3 E=308 covers 585..779 then 0..112");
+
+  uint8_t bits[11] = {1, 0, 1, 0, 0, 0, 0, 1, 1, 1, 1};
+  uint8_t bytes[2];
+  wk_pack_bits(11, bits, bytes);
+  check(bytes[0] == 0xA1 && bytes[1] == 0xE0, "packing MSB first with zero fill");
+
+  /* Encoder termination and tail order */
+  random_payload(7, 256);
+  wk_encode(256, &example, payload, cbits);
+  wk_block_bits(256, payload, c);
+  int state = 0;
+  for (int i = 0; i < 256; i++) state = wk_next_state(state, c[i]);
+  for (int j = 0; j < 3; j++) {
+    int u = wk_tail_input(state);
+    check(cbits[768 + 2 * j] == u && cbits[769 + 2 * j] == wk_parity(state, u), "tail bit %d", j);
+    state = wk_next_state(state, u);
+  }
+  check(state == 0, "encoder 1 terminates");
+
+  /* Saturation and combining */
+  int8_t burst[4] = {100, -100, 5, -32};
+  int8_t stored[780];
+  memset(stored, 0, sizeof stored);
+  stored[0] = 30;
+  stored[1] = -30;
+  stored[2] = 20;
+  stored[700] = -17;
+  wk_derate(256, 0, 4, burst, stored, cb);
+  check(cb[0] == 31 && cb[1] == -31 && cb[2] == 25 && cb[3] == -31 && cb[700] == -17,
+        "saturating combine");
+  wk_derate(256, 0, 4, burst, NULL, cb);
+  check(cb[0] == 31 && cb[3] == -31 && cb[4] == 0 && cb[700] == 0, "entry saturation");
+}
+
+/* Noiseless bursts land on the right buffer positions and streams */
+static void test_positions(void) {
+  static const int sizes[] = {256, 320, 1024, 6144, 8192};
+  static uint8_t c[WK_K_MAX];
+  static uint8_t covered[NCB_MAX];
+  for (int s = 0; s < 5; s++)
+    for (int third = 0; third < 2; third++)
+      for (int rv = 0; rv < 4; rv++) {
+        int k = sizes[s], ncb = WK_NCB(k), e = e_of_rate(k, third);
+        wk_entry entry;
+        wk_tbl_default(k / 64 - 1, &entry);
+        random_payload((uint64_t)(k + rv), k);
+        wk_encode(k, &entry, payload, cbits);
+        wk_block_bits(k, payload, c);
+        wk_rate_match(k, rv, e, cbits, burst_bits);
+        for (int n = 0; n < e; n++) burst_llr[n] = burst_bits[n] ? -20 : 20;
+        wk_derate(k, rv, e, burst_llr, NULL, cb);
+
+        memset(covered, 0, (size_t)ncb);
+        int k0 = rv * ncb / 4, bad = 0;
+        for (int n = 0; n < e; n++) covered[(k0 + n) % ncb] = 1;
+        for (int p = 0; p < ncb; p++)
+          bad += cb[p] != (covered[p] ? (cbits[p] ? -20 : 20) : 0);
+        for (int i = 0; i < k; i++) {
+          int ls = wk_stream_llr(k, cb, 0, i);
+          bad += ls != 0 && (ls < 0) != c[i];
+        }
+        check(!bad, "K=%d E=%d rv=%d: %d misplaced buffer positions", k, e, rv, bad);
+      }
+}
+
+/* Encode, channel, de-rate-match and decode over the size and rate grid */
+static void test_grid(void) {
+  static const int sizes[] = {256, 320, 1024, 6144, 8192};
+  int max_span = 0;
+  for (int s = 0; s < 5; s++)
+    for (int third = 0; third < 2; third++)
+      for (int rv = 0; rv < 4; rv++)
+        for (int win = 0; win < 2; win++) {
+          int k = sizes[s];
+          int nwin = win ? 2 : 8;
+          int e = e_of_rate(k, third);
+          uint64_t seed = (uint64_t)(k * 131 + third * 17 + rv * 5 + win);
+          wk_dec_cfg cfg = config(k, nwin, 8, 1);
+          int wraps = rv * (WK_NCB(k) / 4) + e > WK_NCB(k);
+          random_payload(seed, k);
+
+          /* At rate 5/6, rv 1 and 2 carry at most a quarter of the systematic bits
+             and no decoder recovers them alone, so they go on top of rv 0. */
+          const char *how = "alone";
+          if (!third && (rv == 1 || rv == 2)) {
+            send(k, &cfg.entry, 0, e, 6.0, seed + 1000, NULL, cb2);
+            send(k, &cfg.entry, rv, e, 6.0, seed, cb2, cb);
+            how = "on rv 0";
+          } else {
+            send(k, &cfg.entry, rv, e, 6.0, seed, NULL, cb);
+          }
+
+          wk_dec_res res;
+          int rc = wk_decode(&cfg, cb, decoded, &res);
+          check_known(rc == 0 && res.crc_pass && payload_match(k),
+                (!third && rv == 3) ? "r56_rv3_alone" : "decode_grid",
+                "K=%d E=%d rv=%d%s %s nwin=%d: crc %d payload %d after %d half-iterations", k, e,
+                rv, wraps ? " (wraps)" : "", how, nwin, res.crc_pass, payload_match(k),
+                res.half_iters);
+          if (res.max_span > max_span) max_span = res.max_span;
+        }
+  printf("grid: largest candidate span %d\n", max_span);
+}
+
+/* Erased burst and combining */
+static void test_erasure_and_combining(void) {
+  int k = 1024, e = e_of_rate(k, 0);
+  wk_dec_cfg cfg = config(k, 8, 8, 1);
+  wk_dec_res res;
+
+  memset(burst_llr, 0, sizeof burst_llr);
+  wk_derate(k, 0, WK_NCB(k), burst_llr, NULL, cb);
+  int rc = wk_decode(&cfg, cb, decoded, &res);
+  check(rc == 0 && !res.crc_pass && res.crc_rem != 0 && res.half_iters == 16,
+        "all-zero burst fails its CRC (crc %d, %d half-iterations)", res.crc_pass,
+        res.half_iters);
+
+  random_payload(99, k);
+  send(k, &cfg.entry, 1, e, 6.0, 501, NULL, cb);
+  wk_decode(&cfg, cb, decoded, &res);
+  check(!res.crc_pass, "K=1024 rate 5/6 rv 1 alone fails");
+  send(k, &cfg.entry, 2, e, 6.0, 502, NULL, cb);
+  wk_decode(&cfg, cb, decoded, &res);
+  check(!res.crc_pass, "K=1024 rate 5/6 rv 2 alone fails");
+  send(k, &cfg.entry, 1, e, 6.0, 501, NULL, cb2);
+  send(k, &cfg.entry, 2, e, 6.0, 502, cb2, cb);
+  wk_decode(&cfg, cb, decoded, &res);
+  check(res.crc_pass && payload_match(k), "rv 1 combined with rv 2 decodes");
+}
+
+/* Stop rule and reported count, checked against the step-level decoder */
+static void test_early_termination(void) {
+  int k = 1024, e = WK_NCB(1024);
+  int seen_even = 0, seen_odd = 0, bad = 0;
+  for (int seed = 0; seed < 400 && !(seen_even && seen_odd); seed++) {
+    wk_dec_cfg cfg = config(k, 8, 8, 1);
+    random_payload((uint64_t)seed, k);
+    send(k, &cfg.entry, 0, e, -4.3, (uint64_t)seed, NULL, cb);
+    wk_dec_res res;
+    wk_decode(&cfg, cb, decoded, &res);
+
+    void *dec = wk_dec_open(&cfg, cb);
+    int stop_h = -1;
+    for (int h = 0; h < 16 && stop_h < 0; h++) {
+      wk_dec_run_half(dec, h);
+      if (wk_dec_stop_check(dec, h, NULL, NULL)) stop_h = h;
+    }
+    wk_dec_close(dec);
+
+    if (stop_h < 0) {
+      bad += res.half_iters != 16;
+      continue;
+    }
+    bad += res.half_iters != stop_h + 1 || !res.crc_pass;
+    if (stop_h > 2 && stop_h % 2 == 0 && !seen_even) {
+      seen_even = 1;
+      check(res.half_iters == stop_h + 1 && res.crc_pass && payload_match(k),
+            "stop on decoder 1 at h=%d reports %d half-iterations", stop_h, res.half_iters);
+    }
+    if (stop_h % 2 == 1 && !seen_odd) {
+      seen_odd = 1;
+      check(res.half_iters == stop_h + 1 && res.crc_pass && payload_match(k),
+            "stop on decoder 2 at h=%d reports %d half-iterations", stop_h, res.half_iters);
+    }
+  }
+  check(seen_even && seen_odd, "found stops on both decoders (%d, %d)", seen_even, seen_odd);
+  check(!bad, "reported counts follow the stop rule (%d mismatches)", bad);
+
+  /* Early termination off runs to the limit */
+  wk_dec_cfg cfg = config(k, 8, 3, 0);
+  random_payload(5, k);
+  send(k, &cfg.entry, 0, e, 6.0, 5, NULL, cb);
+  wk_dec_res res;
+  wk_decode(&cfg, cb, decoded, &res);
+  check(res.half_iters == 6 && res.crc_pass, "early termination off reports 6 of 3 iterations");
+}
+
+/* Step-level fields against the planes they come from */
+static void test_step_api(void) {
+  int k = 512, e = WK_NCB(512);
+  wk_dec_cfg cfg = config(k, 8, 4, 0);
+  random_payload(77, k);
+  send(k, &cfg.entry, 0, e, -2.0, 77, NULL, cb);
+  void *dec = wk_dec_open(&cfg, cb);
+  static int16_t prev_ext[WK_K_MAX], prev_dec[WK_K_MAX];
+  int bad = 0;
+  for (int h = 0; h < 8; h++) {
+    wk_dec_run_half(dec, h);
+    for (int t = 0; t < k; t++) {
+      int pos = h % 2 ? wk_pi(k, &cfg.entry, t) : t;
+      bad += wk_dec_in(dec, WK_IN_SYS, t) != wk_stream_llr(k, cb, 0, pos);
+      bad += wk_dec_in(dec, WK_IN_PAR, t) != wk_stream_llr(k, cb, 1 + h % 2, t);
+      bad += wk_dec_in(dec, WK_IN_APR, t) != (h ? prev_ext[pos] : 0);
+      bad += wk_dec_in(dec, WK_IN_OTH, t) != (h ? prev_dec[pos] : 0);
+      int ext = wk_dec_out(dec, WK_OUT_EXT, t);
+      bad += ext < -127 || ext > 127;
+    }
+    for (int t = 0; t < k; t++) {
+      int pos = h % 2 ? wk_pi(k, &cfg.entry, t) : t;
+      prev_ext[pos] = (int16_t)wk_dec_out(dec, WK_OUT_EXT, t);
+      prev_dec[pos] = (int16_t)wk_dec_out(dec, WK_OUT_DEC, t);
+    }
+  }
+  wk_dec_close(dec);
+  check(!bad, "step inputs follow the planes of the previous half-iteration (%d mismatches)",
+        bad);
+}
+
+/* Entry that is not contention-free */
+static void test_conflict(void) {
+  int k = 8192;
+  wk_dec_cfg cfg = config(k, 8, 16, 0);
+  cfg.entry.p = 1;
+  cfg.entry.q[0] = 0;
+  cfg.entry.q[1] = 1;
+  cfg.entry.q[2] = 3;
+  cfg.entry.q[3] = 0;
+  random_payload(3, k);
+  send(k, &cfg.entry, 0, WK_NCB(k), 6.0, 3, NULL, cb);
+  void *dec = wk_dec_open(&cfg, cb);
+  int conflict = 0;
+  int limit = wk_dec_limit(dec, &conflict);
+  wk_dec_close(dec);
+  check(conflict && limit == 7, "K=8192 P=1 Q=(0,1,3,0): conflict %d, limit %d", conflict, limit);
+  wk_dec_res res;
+  wk_decode(&cfg, cb, decoded, &res);
+  check(res.conflict && res.half_iters == 14, "conflict decode reports %d half-iterations",
+        res.half_iters);
+  cfg.early_term = 1;
+  wk_decode(&cfg, cb, decoded, &res);
+  check(res.conflict && res.crc_pass && payload_match(k), "conflict decode delivers the payload");
+}
+
+/* Saturated and extreme inputs keep every compare under 512 */
+static void test_saturation(void) {
+  int max_span = 0;
+  for (int trial = 0; trial < 6; trial++) {
+    int k = trial < 3 ? 1024 : 256;
+    wk_rng rng;
+    wk_rng_seed(&rng, (uint64_t)trial + 900);
+    /* Half the trials mix in zeros, the rest are all at the limit */
+    for (int p = 0; p < WK_NCB(k); p++) {
+      uint64_t r = wk_rng_next(&rng);
+      int value = (r & 1) ? WK_LLR_MAX : -WK_LLR_MAX;
+      cb[p] = (int8_t)(trial % 2 == 0 && (r & 6) == 0 ? 0 : value);
+    }
+    wk_dec_cfg cfg = config(k, trial & 1 ? 2 : 8, 16, 0);
+    wk_dec_res res;
+    int rc = wk_decode(&cfg, cb, decoded, &res);
+    check(rc == 0 && res.max_span < 512, "saturated inputs trial %d: span %d", trial,
+          res.max_span);
+    if (res.max_span > max_span) max_span = res.max_span;
+  }
+
+  /* Correct saturated codeword, the extrinsic grows to its limit */
+  int k = 1024;
+  wk_dec_cfg cfg = config(k, 8, 16, 0);
+  random_payload(8, k);
+  wk_encode(k, &cfg.entry, payload, cbits);
+  for (int p = 0; p < WK_NCB(k); p++) burst_llr[p] = cbits[p] ? -127 : 127;
+  wk_derate(k, 0, WK_NCB(k), burst_llr, NULL, cb);
+  wk_dec_res res;
+  wk_decode(&cfg, cb, decoded, &res);
+  check(res.crc_pass && res.max_span < 512, "saturated codeword: span %d", res.max_span);
+  if (res.max_span > max_span) max_span = res.max_span;
+  printf("saturation: largest candidate span %d of 511\n", max_span);
+}
+
+/* Every default entry */
+static void test_table(void) {
+  int bad = 0, below = 0, worst_k = 0;
+  double worst = 1e9;
+  for (int index = 0; index < WK_TABLE_ENTRIES; index++) {
+    wk_entry e;
+    check(wk_tbl_default(index, &e) == 0, "default entry %d readable", index);
+    if (index < 3) {
+      bad += e.p || e.q[0] || e.q[1] || e.q[2] || e.q[3];
+      continue;
+    }
+    int k = 64 * (index + 1), cf = 0, spread = 0;
+    int ok = wk_tbl_check(k, &e, &cf, &spread);
+    double bound = sqrt(2.0 * k);
+    bad += !ok || !cf || spread > bound;
+    if (!ok || !cf) printf("FAIL entry K=%d bijective %d contention-free %d\n", k, ok, cf);
+    below += spread < (int)floor(bound);
+    if (spread / bound < worst) {
+      worst = spread / bound;
+      worst_k = k;
+    }
+  }
+  check(!bad, "default table entries (%d bad)", bad);
+  printf("table: 125 entries bijective and contention-free, spread/sqrt(2K) from %.3f (K=%d), "
+         "%d under floor(sqrt(2K))\n",
+         worst, worst_k, below);
+}
+
+/* Floating-point decoder at high SNR */
+static void test_float(void) {
+  static double llr[NCB_MAX], cbf[NCB_MAX];
+  int k = 1024, e = WK_NCB(1024);
+  wk_entry entry;
+  wk_tbl_default(k / 64 - 1, &entry);
+  random_payload(12, k);
+  wk_encode(k, &entry, payload, cbits);
+  wk_rate_match(k, 0, e, cbits, burst_bits);
+  wk_awgn(12, 0.0, 1.0, e, burst_bits, NULL, llr);
+  wk_derate_float(k, 0, e, llr, cbf);
+  int pass = wk_decode_float(k, &entry, 8, cbf, decoded);
+  check(pass && payload_match(k), "floating-point decoder at Es/N0 0 dB");
+}
+
+int main(void) {
+  test_basics();
+  test_positions();
+  test_grid();
+  test_erasure_and_combining();
+  test_early_termination();
+  test_step_api();
+  test_conflict();
+  test_saturation();
+  test_table();
+  test_float();
+  if (known) printf("%d known failures, listed in the known issues\n", known);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,89 @@
+# Wakefield-FEC
+
+Wakefield-FEC is a turbo decoder subsystem for a satellite gateway ASIC, written
+in SystemVerilog. It takes decode jobs from four descriptor rings in system
+memory over one AXI4 master, de-rate-matches each burst's LLRs into a ping-pong
+input buffer, decodes it on eight radix-4 max-log-MAP decoders, and writes the
+payload and a completion record per job. One 400 MHz clock runs the whole
+block. The code is an 8-state parallel concatenated code (RSC 15/13, CRC-24,
+almost regular permutation interleaver, circular-buffer rate matching) with
+K from 256 to 8,192 bits and rates from 1/3 to 5/6.
+
+```
+            AXI4-Lite                                     irq[3:0]
+               |                                              ^
+        +------v----------------+   fetch / completion   +----+------+
+        |  wk_regs_queues       |<---------------------->|  wk_sched  |
+        |  rings, arbiter,      |                        |  validate, |
+        |  slots, interrupts    |                        |  buffers,  |
+        +----+------------------+                        |  watchdog  |
+             | completion writes                         +--+------+--+
+        +----v-----------------------------------------+   | load | decode
+AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs|   |      |
+        +----+------------------------------------+---+   |      |
+             | LLR bytes                           ^ out   |      |
+        +----v-------------+  words   +------------+--+    |      |
+        | wk_rate_recovery |--------->|  wk_llr_mem   |<---+      |
+        +------------------+          |  LLR ping-pong|           |
+                          routes      |  extrinsic A/B|           |
+        +--------------+ -----------> |  crossbars    |           |
+        |  wk_il_agen  |              +-------+-------+           |
+        |  table, walk,|                      | steps             |
+        |  conflicts   |              +-------v-------+   +-------v------+
+        +--------------+              | wk_siso_array |<--| wk_iter_ctrl |
+                                      | 8 x radix-4   |   | CRC, stop,   |
+                                      | max-log-MAP   |   | output store |
+                                      +---------------+   +--------------+
+```
+
+## What works on main
+
+- Decode jobs end to end through the real units, from a descriptor in ring
+  memory to output bytes and a completion record, checked bit for bit against
+  the C reference model (`make test-top`).
+- The decoder core (SISO array, memories, crossbars, address generator,
+  iteration control) against the model at K from 256 to 8,192, early
+  termination on and off, both stopping decoders, saturated and erased bursts,
+  entries that are not contention-free (`make test-deccore`, `make test-siso`).
+- Descriptor validation, DMA errors, watchdog, queue reset, interrupt
+  coalescing and the full register map (see the known issues for gaps).
+
+## Not built yet
+
+- The encoder: encode descriptors end with DESC_INVALID, field OPCODE.
+- The soft-buffer manager: COMBINE and HARQ are accepted, but no record is
+  read or written, and a COMBINE job reports SB_DISCARDED.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| decoded bits per clock, K=6144, rate 1/3, 6 iterations | 1.0 | see known issues | `make perf` |
+| decoded bits per clock, K=512 | 0.45 | see known issues | `make perf` |
+
+## Use
+
+```
+make ci        # lint, test and elab, as CI runs them
+make lint      # Verilator -Wall and slang on both builds
+make test      # unit and top-level tests
+make elab      # synthesis read of the whole design: latches, loops, drivers
+make perf      # throughput runs
+make ber       # fixed point against floating point, outside CI
+make model     # protocol models, outside CI
+```
+
+The build needs Verilator 5.052, slang, a C compiler and the synthesis tool
+named in `tools/README.rst`. The two parameters of `wk_fec` are `NumSiso` (8,
+or 2 for the reduced layout build) and the package's `KMax` (8,192).
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, rings, descriptor and completion
+  formats, errors and resets.
+- `doc/code.rst`: the code and the fixed-point decoder.
+- `doc/units.rst`: units and their interfaces.
+- `doc/harq_protocol.rst`: the soft-buffer record protocol and its models.
+- `doc/design_review.rst`: review findings and what covers them.
+- `doc/known_issues.rst`: failing checks, missed targets and missing features.
+- `sw/include/wk_fec_regs.h`: the register header.
