@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Apply each mutant row to a copy of the tree and run its test; a failing test kills it.
+# These are deliberate test bugs: they are only ever applied to a copy under the build folder.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+table=${TABLE:-dv/mutants/mutants.tsv}
+only=${ONLY:-}
+work=${BUILD:-build}/mutants
+mkdir -p "$work"
+killed=0
+survived=0
+broken=0
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  [[ $id == id ]] && continue
+  [[ -n $only && " $only " != *" $id "* ]] && continue
+  tree="$work/$id"
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  git ls-files -z | xargs -0 cp --parents -t "$tree"
+  current=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [[ $current != "$old" ]]; then
+    echo "$id: line $file:$line no longer holds the drawn text"
+    broken=$((broken + 1))
+    continue
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 -c '
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+n = int(os.environ["LINE"]) - 1
+lines[n] = lines[n].replace(os.environ["OLD"], os.environ["NEW"], 1)
+open(path, "w").write("\n".join(lines))' "$tree/$file"
+  if timeout 1800 make -C "$tree" "$test" > "$tree/test.log" 2>&1; then
+    echo "$id: SURVIVED ($test)"
+    survived=$((survived + 1))
+  elif grep -qE "%Error: Exiting due to|error: |Error [0-9]+ \(ignored\)|No rule to make target" "$tree/test.log" &&
+    ! grep -qE "passed, [0-9]+ failed|Assertion failed|watchdog" "$tree/test.log"; then
+    echo "$id: does not build (see $tree/test.log)"
+    broken=$((broken + 1))
+  else
+    echo "$id: killed by $test"
+    killed=$((killed + 1))
+  fi
+done < "$table"
+echo "$killed killed, $survived survived, $broken not built"
+[[ $survived -eq 0 && $broken -eq 0 ]]
