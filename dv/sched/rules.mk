@@ -1,0 +1,36 @@
+# Scheduler and rate recovery unit tests, rate recovery with eight and two decoders
+SCHED_BUILD := $(BUILD)/sched
+SCHED_JOBS ?= 2
+SCHED_SIM_FLAGS := $(subst -j $(NPROC),-j $(SCHED_JOBS) --build-jobs $(SCHED_JOBS),$(SIM_FLAGS))
+
+SCHED_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_fetch_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_tbl_if.sv \
+	rtl/if/wk_qctl_if.sv rtl/if/wk_cpl_if.sv rtl/if/wk_load_if.sv rtl/if/wk_dec_if.sv \
+	-f rtl/sched/sched.f dv/sched/wk_sched_checker.sv dv/sched/wk_sched_fetch_checker.sv \
+	dv/sched/wk_sched_bind.sv dv/sched/wk_sched_tb.sv
+SCHED_TB_DEPS := $(filter-out -f rtl/sched/sched.f,$(SCHED_TB_SRC)) rtl/sched/sched.f \
+	$(wildcard rtl/sched/*.sv)
+
+RR_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_llr_wr_if.sv \
+	rtl/common/wk_ram_1r1w.sv -f rtl/rr/rr.f dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv \
+	dv/sched/wk_rr_bind.sv dv/sched/wk_rr_tb.sv
+RR_TB_DEPS := $(filter-out -f rtl/rr/rr.f,$(RR_TB_SRC)) rtl/rr/rr.f $(wildcard rtl/rr/*.sv) \
+	$(MODEL_SRC)
+
+UNIT_TESTS += test-sched
+.PHONY: test-sched
+
+$(SCHED_BUILD)/sched/Vwk_sched_tb: $(SCHED_TB_DEPS)
+	$(VERILATOR) $(SCHED_SIM_FLAGS) --top-module wk_sched_tb --Mdir $(SCHED_BUILD)/sched \
+		-o Vwk_sched_tb $(SCHED_TB_SRC)
+
+$(SCHED_BUILD)/rr%/Vwk_rr_tb: $(RR_TB_DEPS)
+	$(VERILATOR) $(SCHED_SIM_FLAGS) --top-module wk_rr_tb -GNumSiso=$* --Mdir $(SCHED_BUILD)/rr$* \
+		-o Vwk_rr_tb -LDFLAGS -lm $(RR_TB_SRC) $(MODEL_SRC)
+
+# Every test runs even when an earlier one fails
+test-sched: $(SCHED_BUILD)/sched/Vwk_sched_tb $(SCHED_BUILD)/rr8/Vwk_rr_tb $(SCHED_BUILD)/rr2/Vwk_rr_tb
+	status=0; \
+	$(SCHED_BUILD)/sched/Vwk_sched_tb || status=1; \
+	$(SCHED_BUILD)/rr8/Vwk_rr_tb || status=1; \
+	$(SCHED_BUILD)/rr2/Vwk_rr_tb || status=1; \
+	exit $$status

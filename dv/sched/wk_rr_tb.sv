@@ -1,0 +1,323 @@
+// Rate recovery unit test against the reference model's de-rate-matching
+module wk_rr_tb;
+  import wk_pkg::*;
+
+  parameter int NumSiso = 8;
+  parameter int Seed = 1;
+
+  localparam int MaxSegLen = KMax / NumSiso;
+  localparam int CycleLimit = 2_000_000;
+
+  import wk_model_dpi_pkg::*;
+
+  // Expected circular buffer of the current load
+  byte burst[NcbMax];
+  byte stored[NcbMax];
+  byte cb[NcbMax];
+  int cb_k;
+
+  function automatic int expected_llr(input int stream, input int index);
+    return wk_dpi_stream_llr(cb_k, cb, stream, index);
+  endfunction
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   passed = 0;
+  int   failed = 0;
+
+  always #1 clk = !clk;
+
+  wk_load_if load ();
+  wk_dma_rd_if llr_rd ();
+  wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
+
+  wk_rate_recovery #(
+      .NumSiso(NumSiso)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .load  (load.unit),
+      .llr_rd(llr_rd.client),
+      .llr_wr(llr_wr.unit)
+  );
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("FAIL: cycle watchdog at %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1);
+    end
+  end
+
+  // Memory and DMA read model
+  byte mem[longint];
+  int gap_percent = 20;
+  int latency = 30;
+  int error_beat = -1;
+  bit stall = 1'b0;
+  longint dma_addr;
+  int dma_left;
+  int dma_beat;
+  int dma_wait;
+  bit dma_active = 1'b0;
+  int requests = 0;
+
+  assign llr_rd.req_ready = rst_n && !dma_active;
+  assign llr_rd.busy = dma_active;
+  assign llr_rd.axi_pending = dma_active && dma_left > 0;
+
+  always @(posedge clk) begin
+    llr_rd.axi_beat <= 1'b0;
+    if (!rst_n) begin
+      dma_active <= 1'b0;
+      llr_rd.dat_valid <= 1'b0;
+    end else if (llr_rd.abort) begin
+      dma_active <= 1'b0;
+      llr_rd.dat_valid <= 1'b0;
+    end else begin
+      if (llr_rd.req_valid && llr_rd.req_ready) begin
+        dma_active <= 1'b1;
+        dma_addr   <= longint'(llr_rd.req_addr);
+        dma_left   <= int'(llr_rd.req_len);
+        dma_beat   <= 0;
+        dma_wait   <= latency;
+        requests   <= requests + 1;
+      end
+      if (llr_rd.dat_valid && llr_rd.dat_ready) begin
+        llr_rd.dat_valid <= 1'b0;
+        if (llr_rd.dat_last) dma_active <= 1'b0;
+      end
+      if (dma_active && dma_left > 0 && (!llr_rd.dat_valid || llr_rd.dat_ready) &&
+          !(llr_rd.dat_valid && llr_rd.dat_ready && llr_rd.dat_last)) begin
+        if (dma_wait > 0) begin
+          dma_wait <= dma_wait - 1;
+        end else if (!stall && $urandom_range(99) >= gap_percent) begin
+          int count;
+          count = (dma_left < BeatBytes) ? dma_left : BeatBytes;
+          llr_rd.dat_valid <= 1'b1;
+          llr_rd.axi_beat  <= 1'b1;
+          llr_rd.dat_data  <= '0;
+          if (dma_beat == error_beat) begin
+            llr_rd.dat_error <= 1'b1;
+            llr_rd.dat_last <= 1'b1;
+            llr_rd.dat_count <= '0;
+            dma_left <= 0;
+          end else begin
+            llr_rd.dat_error <= 1'b0;
+            llr_rd.dat_last  <= (dma_left <= BeatBytes);
+            llr_rd.dat_count <= BeatCountWidth'(count);
+            for (int i = 0; i < count; i++) begin
+              llr_rd.dat_data[8*i+:8] <= mem[dma_addr+i];
+            end
+            dma_addr <= dma_addr + count;
+            dma_left <= dma_left - count;
+          end
+          dma_beat <= dma_beat + 1;
+        end
+      end
+    end
+  end
+
+  // LLR buffer model
+  int word_count[3][MaxSegLen];
+  logic [LlrWidth-1:0] word_data[3][MaxSegLen][NumSiso];
+  int tail_count[NumTail];
+  logic [LlrWidth-1:0] tail_data[NumTail];
+  bit expect_buf;
+  int writes_after_done = 0;
+  bit load_done_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && llr_wr.valid) begin
+      int offset;
+      offset = 2 * int'(llr_wr.pair) + int'(llr_wr.odd);
+      if (llr_wr.buf_sel != expect_buf || llr_wr.stream > 2 || offset >= MaxSegLen) begin
+        $display("FAIL: bad write buf %0d stream %0d offset %0d", llr_wr.buf_sel, llr_wr.stream,
+                 offset);
+        failed++;
+      end else begin
+        word_count[llr_wr.stream][offset]++;
+        for (int d = 0; d < NumSiso; d++) word_data[llr_wr.stream][offset][d] = llr_wr.data[d];
+      end
+      if (load_done_seen) writes_after_done++;
+    end
+    if (rst_n && llr_wr.tail_valid) begin
+      tail_count[llr_wr.tail_index]++;
+      tail_data[llr_wr.tail_index] = llr_wr.tail_data;
+      if (load_done_seen) writes_after_done++;
+    end
+  end
+
+  task automatic clear_model();
+    foreach (word_count[s, o]) word_count[s][o] = 0;
+    foreach (tail_count[m]) tail_count[m] = 0;
+    writes_after_done = 0;
+    load_done_seen = 1'b0;
+  endtask
+
+  // Start one load and wait for done, returning the cycles and the status
+  task automatic run_load(input int k, input int e, input int rv, input longint addr,
+                          input bit buf_sel, input int abort_after, output int cycles,
+                          output status_e status);
+    int start_cycle;
+    load.job <= '0;
+    load.job.k <= KWidth'(k);
+    load.job.e <= EWidth'(e);
+    load.job.rv <= 2'(rv);
+    load.job.in_addr <= AddrWidth'(addr);
+    load.buf_sel <= buf_sel;
+    load.start_valid <= 1'b1;
+    expect_buf = buf_sel;
+    @(posedge clk);
+    while (!load.start_ready) @(posedge clk);
+    load.start_valid <= 1'b0;
+    start_cycle = cycle;
+    while (!load.done) begin
+      @(posedge clk);
+      if (abort_after >= 0 && cycle - start_cycle == abort_after) begin
+        load.abort <= 1'b1;
+      end else begin
+        load.abort <= 1'b0;
+      end
+    end
+    load.abort <= 1'b0;
+    status = load.done_status;
+    cycles = cycle - start_cycle;
+    load_done_seen = 1'b1;
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // One complete load checked against the model
+  task automatic load_and_check(input int k, input int e, input int rv, input bit buf_sel,
+                                output int cycles);
+    longint addr;
+    status_e status;
+    int seg_len;
+    int errors;
+    seg_len = k / NumSiso;
+    addr = (longint'($urandom) << 12) + longint'($urandom_range(4095));
+    for (int n = 0; n < e; n++) begin
+      burst[n] = byte'($urandom);
+      mem[addr+n] = burst[n];
+    end
+    wk_dpi_derate(k, rv, e, burst, stored, 0, cb);
+    cb_k = k;
+    clear_model();
+    run_load(k, e, rv, addr, buf_sel, -1, cycles, status);
+    errors = 0;
+    for (int s = 0; s < 3; s++) begin
+      for (int o = 0; o < seg_len; o++) begin
+        if (word_count[s][o] != 1) begin
+          if (errors < 5)
+            $display("  stream %0d offset %0d written %0d times", s, o, word_count[s][o]);
+          errors++;
+        end else begin
+          for (int d = 0; d < NumSiso; d++) begin
+            int want;
+            want = expected_llr(s, d * seg_len + o);
+            if (int'($signed(word_data[s][o][d])) != want) begin
+              if (errors < 5) begin
+                $display("  stream %0d offset %0d lane %0d got %0d want %0d", s, o, d,
+                         $signed(word_data[s][o][d]), want);
+              end
+              errors++;
+            end
+          end
+        end
+      end
+    end
+    for (int m = 0; m < NumTail; m++) begin
+      if (tail_count[m] != 1 || int'($signed(tail_data[m])) != expected_llr(3, m)) errors++;
+    end
+    check(status == StatusOk && errors == 0 && writes_after_done == 0, $sformatf(
+          "load K=%0d E=%0d rv=%0d: status %0d, %0d errors, %0d late writes",
+          k,
+          e,
+          rv,
+          status,
+          errors,
+          writes_after_done
+          ));
+  endtask
+
+  initial begin
+    int cycles;
+    status_e status;
+    int sizes[$] = '{256, 320, 384, 448, 512, 1024, 1088, 2112, 4160, 6144, 8000, 8192};
+    void'($urandom(Seed));
+    load.start_valid = 1'b0;
+    load.abort = 1'b0;
+    load.job = '0;
+    load.buf_sel = 1'b0;
+    llr_rd.dat_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Every size with a random rv and E, plus the extreme E at rv 3 (wrapped piece)
+    foreach (sizes[n]) begin
+      int k;
+      int e_min;
+      int e_max;
+      k = sizes[n];
+      e_min = (6 * k + 4) / 5;
+      e_max = 3 * k + 12;
+      load_and_check(k, $urandom_range(e_max, e_min), $urandom_range(3), 1'($urandom), cycles);
+      load_and_check(k, e_max, 3, 1'b1, cycles);
+      load_and_check(k, e_min, 0, 1'b0, cycles);
+    end
+
+    // Load time of a full K=6144 burst against Ncb/8 with a stream that never pauses
+    gap_percent = 0;
+    load_and_check(6144, 3 * 6144 + 12, 0, 1'b0, cycles);
+    $display("K=6144 E=Ncb load: %0d cycles for %0d positions", cycles, 3 * 6144 + 12);
+    // The word interface carries NumSiso LLRs a cycle, so the reduced build loads slower
+    check(cycles < (3 * 6144 + 12) / ((NumSiso < 8) ? NumSiso : 8) + 400,
+          "K=6144 load within Ncb/min(8, NumSiso) + 400 cycles");
+    load_and_check(512, 3 * 512 + 12, 0, 1'b0, cycles);
+    $display("K=512 E=Ncb load: %0d cycles", cycles);
+    gap_percent = 20;
+
+    // Read error on a late beat
+    error_beat  = 5;
+    clear_model();
+    run_load(1024, 3000, 2, 64'h1000, 1'b0, -1, cycles, status);
+    check(status == StatusDmaReadError, "read error gives StatusDmaReadError");
+    error_beat = -1;
+
+    // Abort in mid-walk, then a clean load must still pass
+    clear_model();
+    run_load(6144, 3 * 6144 + 12, 1, 64'h2000, 1'b1, 300, cycles, status);
+    check(!llr_rd.busy && cycles < 400, "abort ends the load and drains the stream");
+    load_and_check(2048, 5000, 1, 1'b1, cycles);
+
+    // Abort while the memory is stalled, with waiting high before it
+    stall = 1'b1;
+    clear_model();
+    fork
+      run_load(4096, 12000, 0, 64'h3000, 1'b0, 200, cycles, status);
+      begin
+        repeat (150) @(posedge clk);
+        check(load.waiting, "waiting is high while the stream is stalled");
+      end
+    join
+    stall = 1'b0;
+    check(!llr_rd.busy, "abort during a stall drains the stream");
+    load_and_check(256, 400, 3, 1'b0, cycles);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish(0);
+  end
+endmodule

@@ -1,0 +1,46 @@
+// Checker binds of the scheduler
+bind wk_sched wk_sched_checker u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fetch_take      (fetch_take),
+    .free_ctx        (free_ctx),
+    .load_start_valid(load.start_valid),
+    .load_start_ready(load.start_ready),
+    .load_job        (load.job),
+    .load_buf_sel    (load.buf_sel),
+    .load_waiting    (load.waiting),
+    .dec_start_valid (dec.start_valid),
+    .dec_start_ready (dec.start_ready),
+    .dec_job         (dec.job),
+    .dec_buf_sel     (dec.buf_sel),
+    .dec_waiting     (dec.waiting),
+    .cpl_valid       (cpl.valid),
+    .cpl_ready       (cpl.ready),
+    .cpl_qid         (cpl.qid),
+    .cpl_index       (cpl.index),
+    .cpl_record      (cpl.record),
+    .qreset_req      (qctl.qreset_req),
+    .ctx_state       (ctx_state),
+    .ctx_qid         (ctx_qid),
+    .ctx_has_buf     (ctx_has_buf),
+    .ctx_buf         (ctx_buf),
+    .buf_state       (buf_state),
+    .cpl_ctx         (cpl_ctx),
+    .load_wdog       (load_wdog),
+    .out_wdog        (out_wdog),
+    .load_busy       (load_busy),
+    .out_pick_valid  (out_pick_valid)
+);
+
+bind wk_sched_fetch wk_sched_fetch_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .waiting   (waiting),
+    .wdog      (wdog),
+    .lk_valid  (tbl.lk_valid),
+    .read_error(read_error),
+    .timed_out (timed_out),
+    .fin_valid (fin_valid),
+    .fin_drop  (fin_drop),
+    .fin_record(fin_record)
+);

@@ -1,0 +1,705 @@
+// Scheduler unit test with models of the register block, descriptor DMA, table, loader
+// and decoder. Expected records follow the interface specification.
+module wk_sched_tb;
+  import wk_pkg::*;
+
+  parameter int Seed = 1;
+
+  localparam int CycleLimit = 400_000;
+  localparam longint DescBase = 64'h10_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   passed = 0;
+  int   failed = 0;
+
+  always #1 clk = !clk;
+
+  wk_fetch_if fetch ();
+  wk_dma_rd_if desc_rd ();
+  wk_tbl_if tbl ();
+  wk_qctl_if qctl ();
+  wk_cpl_if cpl ();
+  wk_load_if load ();
+  wk_dec_if dec ();
+
+  wk_sched dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fetch  (fetch.sched),
+      .desc_rd(desc_rd.client),
+      .tbl    (tbl.sched),
+      .qctl   (qctl.sched),
+      .cpl    (cpl.sched),
+      .load   (load.sched),
+      .dec    (dec.sched)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("FAIL: cycle watchdog at %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1);
+    end
+  end
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s (cycle %0d)", what, cycle);
+    end
+  endfunction
+
+  // Job behaviour of the models, keyed by TAG
+  typedef struct {
+    int load_cycles;
+    bit load_error;
+    bit load_stall;
+    int dec_cycles;
+    int out_cycles;
+    bit out_stall;
+    status_e status;
+    logic [7:0] flags;
+    int half_iters;
+    int crc_rem;
+  } plan_t;
+
+  plan_t plan[int];
+
+  // Expected records, keyed by queue and index
+  typedef struct {
+    status_e status;
+    logic [7:0] flags;
+    logic [7:0] detail;
+    logic [15:0] tag;
+    int half_iters;
+    int crc_rem;
+  } expect_t;
+
+  expect_t expected[int];
+  int completions[int];
+  int dropped_queue = -1;
+  int max_fault_latency = 0;
+  int stall_start[int];
+  int addr_key[longint];
+
+  // Descriptor memory and the posting order
+  desc_t desc_mem[longint];
+  bit desc_error[longint];
+  bit desc_stall[longint];
+  typedef struct {
+    int qid;
+    int index;
+    longint addr;
+  } post_t;
+  post_t posts[$];
+  int next_index[NumQueues];
+
+  function automatic int key(input int qid, input int index);
+    return qid * 4096 + index;
+  endfunction
+
+  function automatic desc_t make_decode(input int tag, input int k, input int e, input int rv);
+    desc_t d;
+    d = '0;
+    d.opcode = OpDecode;
+    d.k = KWidth'(k);
+    d.e = EWidth'(e);
+    d.rv = 4'(rv);
+    d.tag = 16'(tag);
+    d.max_iter = 5'd8;
+    d.early_term = 1'b1;
+    d.pid = 8'(tag);
+    d.in_addr_lo = 32'h0001_0000 + 32'(tag * 32768);
+    d.out_addr_lo = 32'h4000_0000 + 32'(tag * 4096);
+    return d;
+  endfunction
+
+  // Field check of the interface specification, first failing code or 0
+  function automatic int field_code(input desc_t d, input logic [31:0] stride);
+    longint in_len;
+    longint out_len;
+    longint in_addr;
+    longint out_addr;
+    bit decode;
+    int k;
+    int e;
+    decode = (d.opcode == OpDecode);
+    k = int'(d.k);
+    e = int'(d.e);
+    if (d.opcode != OpDecode && d.opcode != OpEncode) return 1;
+    if (k < 256 || k > 8192 || k % 64 != 0) return 2;
+    if (e < (6 * k + 4) / 5 || e > 3 * k + 12) return 3;
+    if (d.rv > 3) return 4;
+    if (decode && (d.max_iter == 0 || d.max_iter > 16)) return 5;
+    if ((d.combine || d.harq) && (!decode || stride < 32768)) return 6;
+    if (d.w0_rsvd_lo != 0 || d.w0_rsvd_mid != 0 || d.w0_rsvd_hi != 0 || d.w1_rsvd != 0 ||
+        d.w2_rsvd != 0 || d.w3_rsvd != 0 || d.in_addr_rsvd != 0 || d.out_addr_rsvd != 0 ||
+        d.reserved != 0)
+      return 7;
+    in_len   = decode ? e : (k - 24) / 8;
+    out_len  = decode ? (k - 24) / 8 : (e + 7) / 8;
+    in_addr  = {d.in_addr_hi, d.in_addr_lo};
+    out_addr = {d.out_addr_hi, d.out_addr_lo};
+    if (in_addr + in_len - 1 > 64'hFFFF_FFFF_FFFF || out_addr + out_len - 1 > 64'hFFFF_FFFF_FFFF)
+      return 8;
+    return 0;
+  endfunction
+
+  bit table_bad[TableEntries];
+
+  // Post one descriptor and derive its expected record
+  task automatic post(input int qid, input desc_t d, input plan_t p);
+    longint addr;
+    int index;
+    int code;
+    expect_t x;
+    index = next_index[qid];
+    next_index[qid] = (index + 1) % 64;
+    addr = DescBase + longint'(qid) * 64'h1_0000 + longint'(index) * 64;
+    desc_mem[addr] = d;
+    plan[int'(d.tag)] = p;
+    code = field_code(d, qctl.cfg.sb_stride);
+    x.tag = d.tag;
+    x.flags = '0;
+    x.detail = '0;
+    x.half_iters = 0;
+    x.crc_rem = 0;
+    addr_key[addr] = key(qid, index);
+    if (desc_error[addr]) begin
+      x.status = StatusDmaReadError;
+      x.detail = PhaseDescriptor;
+      x.tag = '0;
+    end else if (desc_stall[addr]) begin
+      x.status = StatusTimeout;
+      x.detail = PhaseDescriptor;
+      x.tag = '0;
+    end else if (code != 0) begin
+      x.status = StatusDescInvalid;
+      x.detail = 8'(code);
+    end else if (table_bad[int'(d.k)/64-1]) begin
+      x.status = StatusTableInvalid;
+    end else if (d.opcode == OpEncode) begin
+      x.status = StatusDescInvalid;
+      x.detail = FieldOpcode;
+    end else begin
+      x.flags = d.combine ? 8'(1 << FlagSbDiscarded) : 8'd0;
+      if (p.load_error) begin
+        x.status = StatusDmaReadError;
+        x.detail = PhaseLlrRead;
+      end else if (p.load_stall) begin
+        x.status = StatusTimeout;
+        x.detail = PhaseLlrRead;
+      end else if (p.out_stall) begin
+        x.status = StatusTimeout;
+        x.detail = PhaseOutputWrite;
+        // The decode finished, so its CRC outcome from the release is kept
+        x.flags |= 8'((1 << FlagWritesPending) | (1 << FlagCrcPass));
+      end else begin
+        x.status = p.status;
+        x.flags |= p.flags;
+        x.half_iters = p.half_iters;
+        x.crc_rem = p.crc_rem;
+      end
+    end
+    expected[key(qid, index)] = x;
+    posts.push_back('{qid, index, addr});
+  endtask
+
+  // Register block model: offers posted descriptors and collects records
+  initial begin
+    fetch.valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (fetch.valid && fetch.ready) begin
+        fetch.valid <= 1'b0;
+      end else if (!fetch.valid && posts.size() != 0 && rst_n &&
+                   !qctl.qreset_req[posts[0].qid]) begin
+        post_t p;
+        p = posts.pop_front();
+        fetch.valid <= 1'b1;
+        fetch.qid   <= QueueWidth'(p.qid);
+        fetch.index <= RingIndexWidth'(p.index);
+        fetch.addr  <= AddrWidth'(p.addr);
+      end
+    end
+  end
+
+  bit cpl_stall = 1'b0;
+  always @(posedge clk) cpl.ready <= rst_n && !cpl_stall && ($urandom_range(3) != 0);
+
+  always @(posedge clk) begin
+    if (rst_n && cpl.valid && cpl.ready) begin
+      int id;
+      id = key(int'(cpl.qid), int'(cpl.index));
+      completions[id] = completions.exists(id) ? completions[id] + 1 : 1;
+      if (int'(cpl.qid) == dropped_queue) begin
+        check(1'b0, $sformatf("record of reset queue %0d index %0d", cpl.qid, cpl.index));
+      end else if (!expected.exists(id)) begin
+        check(1'b0, $sformatf("unexpected record q%0d index %0d", cpl.qid, cpl.index));
+      end else begin
+        expect_t x;
+        x = expected[id];
+        check(
+            cpl.record.status == x.status && cpl.record.detail == x.detail &&
+              cpl.record.flags == x.flags && cpl.record.tag == x.tag &&
+              int'(cpl.record.half_iters) == x.half_iters &&
+              int'(cpl.record.crc_rem) == x.crc_rem &&
+              cpl.record.index == cpl.index && completions[id] == 1,
+            $sformatf(
+            "record q%0d index %0d: status %0d/%0d detail %0d/%0d flags %h/%h tag %0d/%0d",
+            cpl.qid,
+            cpl.index,
+            cpl.record.status,
+            x.status,
+            cpl.record.detail,
+            x.detail,
+            cpl.record.flags,
+            x.flags,
+            cpl.record.tag,
+            x.tag
+            ));
+        // A stall is the fault: its window plus the record hand-over must stay short
+        if (stall_start.exists(id)) begin
+          int latency;
+          latency = cycle - stall_start[id];
+          if (latency > max_fault_latency) max_fault_latency = latency;
+          check(latency <= int'(qctl.cfg.wdog_limit) + 50, $sformatf(
+                "timeout record %0d cycles after the stall began", latency));
+        end
+      end
+    end
+  end
+
+  // Descriptor DMA model
+  longint rd_addr;
+  int rd_beat;
+  int rd_wait;
+  bit rd_active = 1'b0;
+  assign desc_rd.req_ready = rst_n && !rd_active;
+  assign desc_rd.busy = rd_active;
+  assign desc_rd.axi_pending = rd_active && rd_beat < 2;
+
+  always @(posedge clk) begin
+    desc_rd.axi_beat <= 1'b0;
+    if (!rst_n || desc_rd.abort) begin
+      rd_active <= 1'b0;
+      desc_rd.dat_valid <= 1'b0;
+    end else begin
+      if (desc_rd.req_valid && desc_rd.req_ready) begin
+        rd_active <= 1'b1;
+        rd_addr   <= longint'(desc_rd.req_addr);
+        rd_beat   <= 0;
+        rd_wait   <= $urandom_range(40, 10);
+        check(desc_rd.req_len == 64, "descriptor read of 64 bytes");
+      end
+      if (desc_rd.dat_valid && desc_rd.dat_ready) begin
+        desc_rd.dat_valid <= 1'b0;
+        if (desc_rd.dat_last) rd_active <= 1'b0;
+      end
+      if (rd_active && rd_beat < 2 && !(desc_rd.dat_valid && !desc_rd.dat_ready)) begin
+        if (rd_wait > 0) begin
+          rd_wait <= rd_wait - 1;
+        end else if (desc_stall[rd_addr]) begin
+          if (!stall_start.exists(addr_key[rd_addr])) stall_start[addr_key[rd_addr]] = cycle;
+        end else begin
+          logic [2*AxiDataWidth-1:0] raw;
+          raw = desc_mem[rd_addr];
+          desc_rd.dat_valid <= 1'b1;
+          desc_rd.axi_beat  <= 1'b1;
+          if (desc_error[rd_addr]) begin
+            desc_rd.dat_error <= 1'b1;
+            desc_rd.dat_last <= 1'b1;
+            desc_rd.dat_count <= '0;
+            rd_beat <= 2;
+          end else begin
+            desc_rd.dat_error <= 1'b0;
+            desc_rd.dat_last <= (rd_beat == 1);
+            desc_rd.dat_count <= BeatCountWidth'(BeatBytes);
+            desc_rd.dat_data <= raw[rd_beat*AxiDataWidth+:AxiDataWidth];
+            rd_beat <= rd_beat + 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Table model
+  always @(posedge clk) begin
+    tbl.lk_done <= rst_n && tbl.lk_valid;
+    if (tbl.lk_valid) begin
+      tbl.lk_ok <= !table_bad[tbl.lk_index];
+      tbl.lk_cf <= 1'b1;
+      tbl.lk_entry <= '0;
+    end
+  end
+
+  // Loader model
+  bit [1:0] buf_loaded_by_tag_valid;
+  int load_left;
+  bit load_active = 1'b0;
+  bit load_aborting = 1'b0;
+  plan_t load_plan;
+  int buffer_tag[2] = '{-1, -1};
+  int loads_started[int];
+
+  assign load.start_ready = rst_n && !load_active;
+  assign load.busy = load_active;
+  assign load.done_discarded = 1'b0;
+
+  always @(posedge clk) begin
+    load.done <= 1'b0;
+    load.waiting <= 1'b0;
+    if (!rst_n) begin
+      load_active <= 1'b0;
+    end else if (load.start_valid && load.start_ready) begin
+      int tag;
+      tag = int'(load.job.tag);
+      check(buffer_tag[load.buf_sel] < 0, $sformatf("load of tag %0d into an owned buffer", tag));
+      buffer_tag[load.buf_sel] = tag;
+      loads_started[tag] = cycle;
+      load_active <= 1'b1;
+      load_aborting <= 1'b0;
+      load_plan <= plan[tag];
+      load_left <= plan[tag].load_cycles;
+    end else if (load_active) begin
+      if (load.abort) begin
+        load_aborting <= 1'b1;
+        load_left <= 3;
+      end else if (load_plan.load_stall && !load_aborting) begin
+        load.waiting <= 1'b1;
+        if (!stall_start.exists(key(int'(load.job.qid), int'(load.job.index))))
+          stall_start[key(int'(load.job.qid), int'(load.job.index))] = cycle + 1;
+      end else if (load_left > 0) begin
+        load_left <= load_left - 1;
+      end else begin
+        load.done <= 1'b1;
+        load.done_status <= load_plan.load_error ? StatusDmaReadError : StatusOk;
+        load_active <= 1'b0;
+        if (load_aborting || load_plan.load_error) begin
+          foreach (buffer_tag[b]) if (buffer_tag[b] == int'(load.job.tag)) buffer_tag[b] = -1;
+        end
+      end
+    end
+  end
+
+  // Decoder model: one job decoding and one draining its output
+  bit dec_active = 1'b0;
+  int dec_left;
+  job_t dec_job;
+  bit dec_buf;
+  bit out_active = 1'b0;
+  int out_left;
+  job_t out_job;
+  int abort_left = -1;
+  logic [CtxWidth-1:0] abort_ctx;
+
+  assign dec.start_ready = rst_n && !dec_active;
+  assign dec.busy = dec_active || out_active;
+
+  always @(posedge clk) begin
+    dec.released <= 1'b0;
+    dec.abort_done <= 1'b0;
+    dec.waiting <= 1'b0;
+    if (!rst_n) begin
+      dec_active <= 1'b0;
+      out_active <= 1'b0;
+      dec.result_valid <= 1'b0;
+    end else begin
+      if (dec.start_valid && dec.start_ready) begin
+        int tag;
+        tag = int'(dec.job.tag);
+        check(buffer_tag[dec.buf_sel] == tag, $sformatf(
+              "decode of tag %0d from buffer %0d", tag, dec.buf_sel));
+        dec_active <= 1'b1;
+        dec_job <= dec.job;
+        dec_buf <= dec.buf_sel;
+        dec_left <= plan[tag].dec_cycles;
+      end
+      if (dec.abort_valid) begin
+        abort_left <= 4;
+        abort_ctx  <= dec.abort_ctx;
+      end else if (abort_left > 0) begin
+        abort_left <= abort_left - 1;
+      end else if (abort_left == 0) begin
+        abort_left <= -1;
+        dec.abort_done <= 1'b1;
+        if (dec_active && dec_job.ctx == abort_ctx) begin
+          dec_active <= 1'b0;
+          buffer_tag[dec_buf] = -1;
+        end
+        if (out_active && out_job.ctx == abort_ctx) begin
+          out_active <= 1'b0;
+          dec.result_valid <= 1'b0;
+        end
+      end
+      if (dec_active && !(abort_left >= 0 && abort_ctx == dec_job.ctx)) begin
+        if (dec_left > 0) begin
+          dec_left <= dec_left - 1;
+        end else if (!out_active) begin
+          dec.released <= 1'b1;
+          dec.released_ctx <= dec_job.ctx;
+          dec.released_crc_pass <= 1'b1;
+          buffer_tag[dec_buf] = -1;
+          dec_active <= 1'b0;
+          out_active <= 1'b1;
+          out_job <= dec_job;
+          out_left <= plan[int'(dec_job.tag)].out_cycles;
+        end
+      end
+      if (out_active && !dec.result_valid && !(abort_left >= 0 && abort_ctx == out_job.ctx)) begin
+        plan_t p;
+        p = plan[int'(out_job.tag)];
+        if (p.out_stall) begin
+          dec.waiting <= 1'b1;
+          if (!stall_start.exists(key(int'(out_job.qid), int'(out_job.index))))
+            stall_start[key(int'(out_job.qid), int'(out_job.index))] = cycle + 1;
+        end else if (out_left > 0) begin
+          out_left <= out_left - 1;
+        end else begin
+          dec.result_valid <= 1'b1;
+          dec.result_ctx <= out_job.ctx;
+          dec.result_status <= p.status;
+          dec.result_flags <= p.flags;
+          dec.result_detail <= '0;
+          dec.result_half_iters <= HalfIterWidth'(p.half_iters);
+          dec.result_crc_rem <= 24'(p.crc_rem);
+        end
+      end
+      if (dec.result_valid && dec.result_ready) begin
+        dec.result_valid <= 1'b0;
+        out_active <= 1'b0;
+      end
+    end
+  end
+
+  function automatic plan_t good(input int dec_cycles);
+    plan_t p;
+    p.load_cycles = 200;
+    p.load_error = 1'b0;
+    p.load_stall = 1'b0;
+    p.dec_cycles = dec_cycles;
+    p.out_cycles = 60;
+    p.out_stall = 1'b0;
+    p.status = StatusOk;
+    p.flags = 8'(1 << FlagCrcPass);
+    p.half_iters = 7;
+    p.crc_rem = 0;
+    return p;
+  endfunction
+
+  task automatic wait_all();
+    int guard;
+    guard = 0;
+    repeat (20) @(posedge clk);
+    while ((posts.size() != 0 || fetch.valid || !qctl.idle) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+  endtask
+
+  function automatic void check_all_done(input string what);
+    int missing;
+    missing = 0;
+    foreach (expected[id]) begin
+      if (id / 4096 != dropped_queue && (!completions.exists(id) || completions[id] != 1)) begin
+        missing++;
+      end
+    end
+    check(missing == 0, $sformatf("%s: every descriptor has one record (%0d missing)", what, missing
+          ));
+  endfunction
+
+  initial begin
+    desc_t d;
+    plan_t p;
+    void'($urandom(Seed));
+    qctl.cfg = '0;
+    qctl.cfg.enable = 1'b1;
+    qctl.cfg.wdog_limit = 16'd2000;
+    qctl.cfg.sb_stride = 32'h8000;
+    qctl.qreset_req = '0;
+    load.abort = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    check(qctl.idle, "idle after reset");
+
+    // Validation: one descriptor per field code, each failing only that field
+    table_bad[2048/64-1] = 1'b1;
+    p = good(100);
+    d = make_decode(1, 1024, 2000, 0);
+    d.opcode = 8'd3;
+    post(0, d, p);
+    d = make_decode(2, 1000, 2000, 0);
+    post(0, d, p);
+    d = make_decode(3, 1024, 1228, 0);
+    post(0, d, p);
+    d = make_decode(4, 1024, 3085, 0);
+    post(0, d, p);
+    d = make_decode(5, 1024, 2000, 4);
+    post(0, d, p);
+    d = make_decode(6, 1024, 2000, 0);
+    d.max_iter = 5'd17;
+    post(0, d, p);
+    d = make_decode(7, 1024, 2000, 0);
+    d.max_iter = 5'd0;
+    post(0, d, p);
+    d = make_decode(8, 1024, 2000, 0);
+    d.opcode = OpEncode;
+    d.harq = 1'b1;
+    post(0, d, p);
+    d = make_decode(9, 1024, 2000, 0);
+    d.reserved[3] = 32'h10;
+    post(0, d, p);
+    d = make_decode(10, 1024, 2000, 0);
+    d.w2_rsvd[0] = 1'b1;
+    post(0, d, p);
+    d = make_decode(11, 1024, 2000, 0);
+    d.in_addr_hi = 16'hFFFF;
+    d.in_addr_lo = 32'hFFFF_F900;
+    post(0, d, p);
+    d = make_decode(12, 1024, 2000, 0);
+    d.in_addr_hi = 16'hFFFF;
+    d.in_addr_lo = 32'hFFFF_F830;
+    post(0, d, p);
+    d = make_decode(13, 1024, 2000, 0);
+    d.out_addr_hi = 16'hFFFF;
+    d.out_addr_lo = 32'hFFFF_FF80;
+    post(0, d, p);
+    d = make_decode(14, 8256, 2000, 5);
+    d.reserved[0] = 1;
+    post(0, d, p);
+    d = make_decode(15, 2048, 4000, 1);
+    post(0, d, p);
+    d = make_decode(16, 1024, 2000, 0);
+    d.opcode = OpEncode;
+    d.max_iter = 0;
+    post(0, d, p);
+    d = make_decode(17, 256, 308, 3);
+    post(0, d, p);
+    d = make_decode(18, 8192, 24588, 0);
+    post(0, d, p);
+    d = make_decode(19, 1024, 1229, 0);
+    post(0, d, p);
+    d = make_decode(20, 1024, 3084, 0);
+    post(0, d, p);
+    desc_error[DescBase+20*64] = 1'b1;
+    d = make_decode(21, 1024, 2000, 0);
+    post(0, d, p);
+    d = make_decode(22, 1024, 2000, 0);
+    d.combine = 1'b1;
+    d.w3_rsvd = 8'h01;
+    post(0, d, p);
+    wait_all();
+    check_all_done("validation");
+
+    // Decode jobs on every queue with mixed results, short and long decodes
+    for (int n = 0; n < 16; n++) begin
+      p = good($urandom_range(600, 50));
+      if (n % 3 == 1) begin
+        p.status = StatusCrcFail;
+        p.flags = 8'h02;
+        p.half_iters = 32;
+        p.crc_rem = 24'h123456 + n;
+      end
+      d = make_decode(100 + n, 64 * $urandom_range(128, 4), 0, $urandom_range(3));
+      d.e = EWidth'(3 * int'(d.k));
+      d.combine = (n % 5 == 2);
+      d.harq = (n % 5 == 3);
+      d.pid = 8'(n);
+      post(n % NumQueues, d, p);
+    end
+    wait_all();
+    check_all_done("decode flow");
+
+    // Load error, and the watchdog in each phase with a short window
+    qctl.cfg.wdog_limit = 16'd100;
+    p = good(100);
+    p.load_error = 1'b1;
+    d = make_decode(200, 1024, 3000, 0);
+    post(1, d, p);
+    p = good(100);
+    p.load_stall = 1'b1;
+    d = make_decode(201, 1024, 3000, 0);
+    post(2, d, p);
+    p = good(100);
+    p.out_stall = 1'b1;
+    d = make_decode(202, 1024, 3000, 0);
+    post(3, d, p);
+    desc_stall[DescBase+64'h1_0000*1+64*next_index[1]] = 1'b1;
+    d = make_decode(203, 1024, 3000, 0);
+    post(1, d, good(100));
+    wait_all();
+    check_all_done("faults");
+
+    // A long decode with jobs waiting for the decoder must not time out
+    p = good(3000);
+    d = make_decode(300, 6144, 18444, 0);
+    post(0, d, p);
+    for (int n = 0; n < 3; n++) begin
+      d = make_decode(301 + n, 6144, 18444, 0);
+      post(n + 1, d, good(200));
+    end
+    wait_all();
+    check_all_done("long decode with a short watchdog");
+
+    // HARQ interlock: the second job of a process loads only after the first record
+    qctl.cfg.wdog_limit = 16'd2000;
+    p = good(800);
+    d = make_decode(400, 1024, 3000, 0);
+    d.pid = 8'd77;
+    d.harq = 1'b1;
+    post(0, d, p);
+    d = make_decode(401, 1024, 3000, 0);
+    d.pid = 8'd77;
+    d.combine = 1'b1;
+    post(1, d, good(100));
+    d = make_decode(402, 1024, 3000, 0);
+    d.pid = 8'd78;
+    post(2, d, good(100));
+    wait_all();
+    check(loads_started.exists(401) && loads_started.exists(400
+          ) && loads_started[401] > loads_started[400] + 800,
+          "interlocked job loads after the older job of its process");
+    check(loads_started.exists(402) && loads_started[402] < loads_started[400] + 800,
+          "job of another process is not held");
+    check_all_done("interlock");
+
+    // Queue reset with jobs of queue 2 staged, loading and decoding
+    for (int n = 0; n < 4; n++) begin
+      d = make_decode(500 + n, 2048, 6000, 0);
+      post(2, d, good(1500));
+      d = make_decode(510 + n, 1024, 3000, 0);
+      post(0, d, good(300));
+    end
+    repeat (900) @(posedge clk);
+    qctl.qreset_req[2] <= 1'b1;
+    dropped_queue = 2;
+    begin
+      int guard;
+      guard = 0;
+      while (!qctl.qreset_done[2] && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(qctl.qreset_done[2], "queue reset completes");
+    end
+    qctl.qreset_req[2] <= 1'b0;
+    foreach (posts[n]) if (posts[n].qid == 2) posts.delete(n);
+    wait_all();
+    check_all_done("queue reset");
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free at the end");
+    check(qctl.idle, "idle at the end");
+    $display("longest stall-to-record latency %0d cycles with a 100-cycle window",
+             max_fault_latency);
+    check(max_fault_latency > 100, "every stall case was measured");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish(0);
+  end
+endmodule

@@ -1,0 +1,3 @@
+rtl/rr/wk_rr_walk.sv
+rtl/rr/wk_rr_store.sv
+rtl/rr/wk_rate_recovery.sv

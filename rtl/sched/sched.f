@@ -1,0 +1,2 @@
+rtl/sched/wk_sched_fetch.sv
+rtl/sched/wk_sched.sv
