@@ -169,7 +169,8 @@ independent, so records of different queues are ordered freely.
 
 A queue is eligible for the next fetch when the block and the queue are
 enabled, the queue is not in reset or error, DQ_HEAD differs from DQ_TAIL,
-and the queue has fewer than four jobs in flight. Among eligible queues the
+and the queue has fewer than four jobs in flight and fewer than DQ_SIZE, so
+that the ring entries of its jobs in flight are all different. Among eligible queues the
 arbiter takes STRICT queues first, lowest index first, and shares the rest by
 weighted round robin, where queue q gets up to WEIGHT consecutive fetches
 before the turn passes to the next eligible queue.
@@ -329,9 +330,9 @@ on a handshake with a unit. It restarts at every beat. It does not count while
 the job waits for a decoder, an input buffer, the HARQ interlock or its turn
 in the completion order, because the job holding that resource has its own
 watchdog. When it reaches WDOG_LIMIT the job ends with TIMEOUT. A TIMEOUT
-record does not wait for the job's outstanding write responses. When some of
-them are still missing it carries WRITES_PENDING, and firmware must not reuse
-any buffer of that job until WR_DRAIN reads 0.
+record does not wait for the job's outstanding write responses. A TIMEOUT in
+the decoded-output phase carries WRITES_PENDING, and firmware must then not
+reuse any buffer of that job until WR_DRAIN reads 0.
 
 Every job-stopping fault (an error response, a rejected descriptor, the last
 cycle of a watchdog window) ends its job within 4,000 cycles, counted from the

@@ -10,6 +10,8 @@ interface wk_dec_if;
   logic released;
   logic [CtxWidth-1:0] released_ctx;
   logic released_crc_pass;
+  logic [HalfIterWidth-1:0] released_half_iters;
+  logic [23:0] released_crc_rem;
 
   logic result_valid;
   logic result_ready;
@@ -35,6 +37,8 @@ interface wk_dec_if;
       input released,
       input released_ctx,
       input released_crc_pass,
+      input released_half_iters,
+      input released_crc_rem,
       input result_valid,
       output result_ready,
       input result_ctx,
@@ -58,6 +62,8 @@ interface wk_dec_if;
       output released,
       output released_ctx,
       output released_crc_pass,
+      output released_half_iters,
+      output released_crc_rem,
       output result_valid,
       input result_ready,
       output result_ctx,

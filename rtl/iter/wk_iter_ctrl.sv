@@ -491,6 +491,8 @@ module wk_iter_ctrl
     if (pass_done) begin
       dec.released_ctx <= job_ctx;
       dec.released_crc_pass <= (crc_dec == '0);
+      dec.released_half_iters <= half_iters;
+      dec.released_crc_rem <= crc_dec;
       handoff_job.ctx <= job_ctx;
       handoff_job.out_addr <= job_out_addr;
       handoff_job.k <= job_k;

@@ -119,7 +119,10 @@ module wk_queue_state
   assign cq_prod_next = ring_next(cq_prod, cq_size);
 
   // Fetch eligibility and addresses
-  assign eligible = global_enable && active && (dq_head != dq_tail) && (inflight < SlotLimit);
+  // Jobs in flight hold consecutive ring entries, so a small ring also caps them to keep
+  // every in-flight entry number distinct
+  assign eligible = global_enable && active && (dq_head != dq_tail) && (inflight < SlotLimit) &&
+      (SizeWidth'(inflight) < dq_size);
   assign strict = prio_strict;
   assign weight = prio_weight;
   assign desc_addr = {
