@@ -44,7 +44,17 @@ model-%: dv/protocol/%.m
 	timeout 300 $(BUILD)/protocol/$* | tee $(BUILD)/protocol/$*.log | grep -v "^\s*thread\|further liveness"
 	grep -q "No error found" $(BUILD)/protocol/$*.log
 
-.PHONY: all ci lint test elab clean model
+# Deliberate test bugs, each applied to a copy of the tree (dv/mutants/README.rst)
+MUTANT_JOBS ?= 4
+mutants:
+	mkdir -p $(BUILD)
+	tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
+		xargs -P $(MUTANT_JOBS) -I{} env ONLY={} BUILD=$(CURDIR)/$(BUILD) dv/mutants/run.sh \
+		| grep "^M" | sort | tee $(BUILD)/mutants.log
+	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
+	! grep -q "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log
+
+.PHONY: all ci lint test elab clean model mutants
 all: lint test elab
 
 ci: lint test elab

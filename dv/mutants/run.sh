@@ -30,7 +30,7 @@ lines = open(path).read().split("\n")
 n = int(os.environ["LINE"]) - 1
 lines[n] = lines[n].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))' "$tree/$file"
-  if timeout 1800 make -C "$tree" "$test" > "$tree/test.log" 2>&1; then
+  if timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1; then
     echo "$id: SURVIVED ($test)"
     survived=$((survived + 1))
   elif grep -qE "%Error: Exiting due to|error: |Error [0-9]+ \(ignored\)|No rule to make target" "$tree/test.log" &&
