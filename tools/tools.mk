@@ -21,3 +21,115 @@ test-poppy:
 
 UNIT_TESTS += test-poppy
 .PHONY: test-poppy
+
+# Synthesis at the slow corner, then timing of the netlist at WC and BC
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+SYN_BUILD := $(BUILD)/syn
+SYN_F := syn/syn.f
+SYN_SDC := syn/wk_fec.sdc
+SYN_SCRIPT := tools/synth.tcl
+STA_SCRIPT := tools/sta.tcl
+SYN_SUMMARY := tools/synth_summary.sh
+SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_STA_LIBS = $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+	$(sort $(wildcard $(SYN_LIB_DIR)/fakeram*.lib $(SYN_LIB_DIR)/fakeregfile*.lib))
+
+# The synthesis list is the design list with the RAM wrappers of syn/ram
+syn-list-check:
+	diff <(grep -v '^rtl/common/wk_ram_' $(RTL_F)) <(grep -v '^-f syn/' $(SYN_F))
+
+# $(1): run name, $(2): top, $(3): parameters
+define synth_run
+synth-$(1): syn-list-check
+	rm -rf $(SYN_BUILD)/$(1)
+	mkdir -p $(SYN_BUILD)/$(1)
+	$(GATESYN) $(SYN_SCRIPT) $(2) $(SYN_BUILD)/$(1) $(SYN_F) $(SYN_SDC) $(3) \
+		2>&1 | tee $(SYN_BUILD)/$(1)/synth.log | { grep -v 'SV-276' || true; }
+	for corner in WC BC; do \
+		STA_TOP=$(2) STA_NETLIST=$(SYN_BUILD)/$(1)/$(2).v STA_SDC=$(SYN_SDC) \
+		STA_CORNER=$$$$corner STA_OUT=$(SYN_BUILD)/$(1) \
+		$(LAYPNR) -exit $(STA_SCRIPT) > $(SYN_BUILD)/$(1)/sta_$$$$corner.log 2>&1 \
+		|| { tail -20 $(SYN_BUILD)/$(1)/sta_$$$$corner.log; exit 1; }; \
+	done
+	$(SYN_SUMMARY) $(SYN_BUILD)/$(1)
+	awk '$$$$1 == "estimate_setup_slack_WC" && $$$$2 < 0 { print "setup missed at WC"; exit 1 }' \
+		$(SYN_BUILD)/$(1)/summary.txt
+endef
+
+$(eval $(call synth_run,fec,wk_fec,NumSiso=8))
+$(eval $(call synth_run,fec2,wk_fec,NumSiso=2))
+$(eval $(call synth_run,siso,wk_siso_array,NumSiso=8))
+$(eval $(call synth_run,siso2,wk_siso_array,NumSiso=2))
+$(eval $(call synth_run,dma,wk_dma,))
+$(eval $(call synth_run,regs,wk_regs_queues,NumSiso=8))
+
+synth: synth-fec
+
+.PHONY: synth syn-list-check synth-fec synth-fec2 synth-siso synth-siso2 synth-dma synth-regs
+
+# Place and route, outside CI: the stock flow on laypnr from the netlist of
+# synth-$(PNR_UNIT), then slack at both corners, router DRC and equivalence
+PNR_UNIT ?= siso2
+PNR_TOP_siso2 := wk_siso_array
+PNR_TOP_dma := wk_dma
+PNR_TOP_fec2 := wk_fec
+PNR_PARAMS_siso2 := NumSiso=2
+PNR_PARAMS_dma :=
+PNR_PARAMS_fec2 := NumSiso=2
+PNR_TOP = $(PNR_TOP_$(PNR_UNIT))
+PNR_CORES ?= 3
+PNR_WORK = $(CURDIR)/$(SYN_BUILD)/pnr-$(PNR_UNIT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) \
+	SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_BUILD)/$(PNR_UNIT)/$(PNR_TOP).v \
+	OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+pnr: synth-$(PNR_UNIT)
+	test -n "$(PNR_TOP)" || { echo "unknown PNR_UNIT $(PNR_UNIT)"; exit 1; }
+	rm -rf $(PNR_WORK)
+	$(PNR_FLOW) 2>&1 | tail -40
+	$(MAKE) pnr-check pnr-eq
+
+pnr-check:
+	rm -f $(PNR_REPORTS)/corner_slack.txt
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl > $(PNR_WORK)/pnr_timing.log 2>&1 \
+		|| { tail -20 $(PNR_WORK)/pnr_timing.log; exit 1; }
+	cat $(PNR_REPORTS)/corner_slack.txt
+	test $$(wc -l < $(PNR_REPORTS)/corner_slack.txt) -eq 4
+	awk '$$2 < 0 { print "negative slack:", $$0; bad = 1 } END { exit bad }' \
+		$(PNR_REPORTS)/corner_slack.txt
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/tools/pnr_wiring.tcl > $(PNR_WORK)/pnr_wiring.log 2>&1 \
+		|| { tail -20 $(PNR_WORK)/pnr_wiring.log; exit 1; }
+	grep 'wiring faults: 0' $(PNR_WORK)/pnr_wiring.log
+	test -f $(PNR_REPORTS)/5_route_drc.rpt
+	drc=$$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt || true); \
+		echo "router DRC violations: $$drc"; test "$$drc" -eq 0
+
+# Routed netlist against its RTL (the synthesis file list, macros at their pins)
+PNR_EQ = $(PNR_WORK)/eq
+pnr-eq:
+	rm -rf $(PNR_EQ)
+	mkdir -p $(PNR_EQ)/in
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
+	cp -r $(CURDIR)/$(SYN_BUILD)/$(PNR_UNIT)/stages $(PNR_EQ)/in/stages
+	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_UNIT))) \
+		$(addprefix --lib ,$(SYN_STA_LIBS)) -o $(PNR_EQ)/in/ref.v \
+		--findings $(PNR_EQ)/in/findings.txt -f $(SYN_F)
+	tools/eq_job.sh $(PNR_TOP) $(SYN_STA_LIBS) > $(PNR_EQ)/job.yaml
+	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml
+
+.PHONY: pnr pnr-check pnr-eq
+
+# SVA checkers of the formal proofs in the second simulator
+formal-sva-poppy:
+	mkdir -p $(BUILD)/formal/poppy
+	$(POPPY) sim -f dv/formal/sva.f --top tb_formal_sva --seed 1 | tee $(BUILD)/formal/poppy/sva.log
+	grep -q "^PASS" $(BUILD)/formal/poppy/sva.log
+
+UNIT_TESTS += formal-sva-poppy
+.PHONY: formal-sva-poppy
