@@ -227,12 +227,13 @@ Span bound
   less than 512. Within one step the branch metrics of the 16 transitions
   differ by at most |A| + |P| <= 157. Every state is reached from every state
   in exactly three steps, so the state metrics of one time differ by at most
-  3 x 157 = 471, and the same argument applied to the four candidate paths,
-  which meet in one state and have their last three steps inside one
-  three-step window, bounds their spread by 3 x 157 = 471 < 512. The bound
-  needs |La| <= 95, which the 3/4 scaling below guarantees; with La allowed to
-  reach 127 it becomes 3 x 189 = 567. The reference model checks the spread
-  at every compare and stops with an error if it ever reaches 512.
+  3 x 157 = 471. For the four candidates of one radix-4 compare we have no
+  closed proof of the same bound. The reference model's breadth-first search
+  over saturated input sequences (``make ber``, span search) finds 471 as the
+  largest candidate span, and 567 when La may reach 127, which is why the
+  a-priori value is limited to 95 by the 3/4 scaling below. The model also
+  checks the span of every compare of every decode it runs and stops with an
+  error if it ever reaches 512.
 
 Initial values
   Decoder 1 and decoder 2 both start in state 0: at t=0 alpha(0) = 0 and

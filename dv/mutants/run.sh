@@ -19,9 +19,14 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   git ls-files -z | xargs -0 cp --parents -t "$tree"
   current=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [[ $current != "$old" ]]; then
-    echo "$id: line $file:$line no longer holds the drawn text"
-    broken=$((broken + 1))
-    continue
+    # The line moved: follow the drawn text when it occurs exactly once in the file
+    matches=$(awk -v text="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t); if (t == text) print NR }' "$tree/$file")
+    if [[ $(wc -w <<< "$matches") -ne 1 ]]; then
+      echo "$id: line $file:$line no longer holds the drawn text"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$matches
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 -c '
 import os, sys
