@@ -46,18 +46,21 @@ model-%: dv/protocol/%.m
 
 # Deliberate test bugs, each applied to a copy of the tree (dv/mutants/README.rst)
 MUTANT_JOBS ?= 4
+# Survivors shown equivalent, with the reason in dv/mutants/README.rst
+MUTANT_WAIVED := M06
 mutants:
 	mkdir -p $(BUILD)
 	tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
 		xargs -P $(MUTANT_JOBS) -I{} env ONLY={} BUILD=$(CURDIR)/$(BUILD) dv/mutants/run.sh \
 		| grep "^M" | sort | tee $(BUILD)/mutants.log
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
-	! grep -q "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log
+	! grep "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log | grep -v "^\($(subst $(space),\|,$(MUTANT_WAIVED))\):"
+
 
 .PHONY: all ci lint test elab clean model mutants
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)
