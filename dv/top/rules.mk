@@ -1,0 +1,57 @@
+# Top-level testbench: CI tests (test-top) and throughput runs (perf)
+TOP_DIR := dv/top
+TOP_BUILD := $(BUILD)/top
+TOP_SV := $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_axi_mem.sv \
+	$(TOP_DIR)/wk_top_if.sv $(TOP_DIR)/wk_top_checker.sv \
+	$(TOP_DIR)/wk_top_env_pkg.sv $(TOP_DIR)/tb_top.sv
+TOP_C := $(TOP_DIR)/wk_top_dpi.c $(MODEL_SRC)
+TOP_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2
+TOP_DEPS := $(TOP_SV) $(TOP_DIR)/wk_top_tests.svh $(TOP_C) $(wildcard dv/model/*.h) $(RTL_F) \
+	$(shell cat $(RTL_F) $(wildcard rtl/*/*.f) 2>/dev/null | grep -v '^-f')
+
+# Runs are NAME:SEED:DECODERS, for the full build (8) and the two-decoder build (2)
+TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:3:8 \
+	validation:4:8 errors:5:8 late_response:6:8 write_pending:7:8 watchdog:8:8 \
+	queue_reset:9:8 global_reset:10:8 interrupts:13:8 regmap:14:8 ring_full:17:8 \
+	small_ring:18:8 arbitration:19:8 random_errors:23:8 random_errors:24:8 \
+	smoke:1:2 random:21:2 regmap:22:2
+TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8
+
+.PHONY: test-top perf top-build
+
+TOP_TESTS += test-top
+
+$(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top: $(TOP_BUILD)/obj%/Vtb_top: $(TOP_DEPS)
+	mkdir -p $(TOP_BUILD)/obj$*
+	$(VERILATOR) $(TOP_VFLAGS) -f $(RTL_F) $(TOP_SV) $(TOP_C) -I$(TOP_DIR) --top-module tb_top \
+		-GNumSiso=$* -Mdir $(TOP_BUILD)/obj$* -o Vtb_top > $(TOP_BUILD)/build$*.log 2>&1 || \
+		{ tail -n 40 $(TOP_BUILD)/build$*.log; exit 1; }
+
+top-build: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
+
+# Runs two at a time, then prints one line per run and the totals
+define top_run
+	@printf '%s\n' $(1) | xargs -P 2 -I{} sh -c 'IFS=:; set -- $$1; \
+		$(TOP_BUILD)/obj$$3/Vtb_top +test=$$1 +seed=$$2 +verilator+rand+reset+2 \
+		+verilator+seed+$$2 > $(TOP_BUILD)/$$1-$$2-$$3.log 2>&1; \
+		echo $$? > $(TOP_BUILD)/$$1-$$2-$$3.rc' _ {}
+	@pass=0; fail=0; for run in $(1); do \
+		IFS=: read -r name seed decoders <<< "$$run"; \
+		log=$(TOP_BUILD)/$$name-$$seed-$$decoders.log; \
+		rc=$$(cat $(TOP_BUILD)/$$name-$$seed-$$decoders.rc 2>/dev/null || echo 1); \
+		grep -E '^perf ' $$log || true; \
+		if [ "$$rc" = 0 ] && grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $$log; then \
+			pass=$$((pass + 1)); echo "PASS $$name seed $$seed, $$decoders decoders"; \
+		else \
+			fail=$$((fail + 1)); echo "FAIL $$name seed $$seed, $$decoders decoders ($$log)"; \
+			grep -m 5 ERROR $$log || tail -n 5 $$log; \
+			grep -E " passed, [0-9]+ failed" $$log || true; \
+		fi; \
+	done; echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+endef
+
+test-top: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
+	$(call top_run,$(TOP_CI_RUNS))
+
+perf: $(TOP_BUILD)/obj8/Vtb_top
+	$(call top_run,$(TOP_PERF_RUNS))

@@ -1,0 +1,310 @@
+// AXI4 slave memory model over the sparse memory of wk_top_pkg
+module wk_top_axi_mem
+  import wk_pkg::*;
+  import wk_top_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                   awvalid,
+    output logic                   awready,
+    input  logic  [AxiIdWidth-1:0] awid,
+    input  addr_t                  awaddr,
+    input  logic  [           7:0] awlen,
+    input  logic                   wvalid,
+    output logic                   wready,
+    input  line_t                  wdata,
+    input  strb_t                  wstrb,
+    input  logic                   wlast,
+    output logic                   bvalid,
+    input  logic                   bready,
+    output logic  [AxiIdWidth-1:0] bid,
+    output logic  [           1:0] bresp,
+
+    input  logic                   arvalid,
+    output logic                   arready,
+    input  logic  [AxiIdWidth-1:0] arid,
+    input  addr_t                  araddr,
+    input  logic  [           7:0] arlen,
+    output logic                   rvalid,
+    input  logic                   rready,
+    output logic  [AxiIdWidth-1:0] rid,
+    output line_t                  rdata,
+    output logic  [           1:0] rresp,
+    output logic                   rlast
+);
+
+  localparam int NumIds = 2 ** AxiIdWidth;
+
+  typedef struct {
+    addr_t addr;
+    int len;
+    logic [1:0] resp;
+    longint unsigned ready;
+  } burst_t;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    addr_t addr;
+    int len;
+    int beats;
+    logic [1:0] resp;
+    int hold;
+    int rule;
+  } write_t;
+
+  typedef struct {
+    line_t data;
+    strb_t strb;
+    logic  last;
+  } beat_t;
+
+  burst_t read_queue[NumIds][$];
+  burst_t resp_queue[NumIds][$];
+  write_t aw_queue[$];
+  beat_t w_early[$];
+
+  // +trace_writes=1 prints every write response
+  int trace_writes;
+  initial if (!$value$plusargs("trace_writes=%d", trace_writes)) trace_writes = 0;
+
+  logic r_busy;
+  logic [AxiIdWidth-1:0] r_id;
+  int r_beat;
+  logic b_busy;
+  logic [AxiIdWidth-1:0] b_id;
+
+  function automatic int latency(int mean);
+    if (mean <= 1) return 1;
+    return $urandom_range(mean / 2, mean + mean / 2);
+  endfunction
+
+  function automatic bit pass(int pct);
+    return $urandom_range(99) >= pct;
+  endfunction
+
+  // Applies fault rules to a new burst: its response, or a hold and the rule that set it
+  function automatic void apply_faults(bit is_write, addr_t addr, int len, inout logic [1:0] resp,
+                                       inout int hold, inout int rule);
+    foreach (faults[i]) begin
+      if (faults[i].is_write == is_write && faults[i].touches(addr, len)) begin
+        faults[i].count++;
+        if (faults[i].nth == 0 || faults[i].count == faults[i].nth) begin
+          if (faults[i].hold > 0) begin
+            hold = faults[i].hold;
+            rule = i;
+          end else begin
+            resp = faults[i].resp;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void note_beat(bit is_write, addr_t addr, int len, logic [1:0] resp,
+                                    bit first);
+    foreach (faults[i]) begin
+      if (faults[i].is_write == is_write && faults[i].touches(addr, len)) begin
+        faults[i].beat_cycles.push_back(cycle);
+        if (first && resp != AxiRespOkay && faults[i].hold == 0 && resp == faults[i].resp &&
+            !faults[i].fired) begin
+          faults[i].fired = 1'b1;
+          faults[i].fire_cycle = cycle;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void note_hold(int rule, longint unsigned start);
+    if (rule >= 0 && !faults[rule].fired) begin
+      faults[rule].fired = 1'b1;
+      faults[rule].fire_cycle = start;
+      faults[rule].release_cycle = start + longint'(faults[rule].hold);
+    end
+  endfunction
+
+  // Writes one beat of the oldest open write burst
+  function automatic void take_beat(beat_t beat);
+    addr_t line_addr = (aw_queue[0].addr >> 5) + addr_t'(aw_queue[0].beats);
+    if (aw_queue[0].resp == AxiRespOkay) begin
+      line_t line = mem_line.exists(line_addr) ? mem_line[line_addr] : '0;
+      strb_t written = mem_written.exists(line_addr) ? mem_written[line_addr] : '0;
+      for (int b = 0; b < BeatBytes; b++) begin
+        if (beat.strb[b]) line[b*8+:8] = beat.data[b*8+:8];
+      end
+      mem_line[line_addr] = line;
+      mem_written[line_addr] = written | beat.strb;
+    end
+    if (beat.last != (aw_queue[0].beats == aw_queue[0].len)) begin
+      $display("[%0d] ERROR WLAST %0b on beat %0d of a %0d-beat burst at 0x%012h", cycle,
+               beat.last, aw_queue[0].beats, aw_queue[0].len + 1, aw_queue[0].addr);
+      check_errors++;
+    end
+    aw_queue[0].beats++;
+    if (aw_queue[0].beats > aw_queue[0].len) begin
+      automatic burst_t b;
+      b.addr  = aw_queue[0].addr;
+      b.len   = aw_queue[0].len;
+      b.resp  = aw_queue[0].resp;
+      b.ready = cycle + longint'(latency(write_latency));
+      if (aw_queue[0].hold > 0) begin
+        note_hold(aw_queue[0].rule, b.ready);
+        b.ready += longint'(aw_queue[0].hold);
+      end
+      resp_queue[aw_queue[0].id].push_back(b);
+      void'(aw_queue.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_queue[i]) read_queue[i].delete();
+      foreach (resp_queue[i]) resp_queue[i].delete();
+      aw_queue.delete();
+      w_early.delete();
+      r_busy = 1'b0;
+      r_beat = 0;
+      b_busy = 1'b0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+      rlast <= 1'b0;
+      rresp <= AxiRespOkay;
+      bresp <= AxiRespOkay;
+      rid <= '0;
+      bid <= '0;
+      rdata <= '0;
+    end else begin
+      // Read requests
+      if (arvalid && arready) begin
+        automatic burst_t b;
+        automatic int hold = 0;
+        automatic int rule = -1;
+        b.addr = araddr;
+        b.len  = int'(arlen);
+        b.resp = AxiRespOkay;
+        apply_faults(1'b0, araddr, b.len, b.resp, hold, rule);
+        b.ready = cycle + longint'(latency(read_latency));
+        if (hold > 0) begin
+          note_hold(rule, b.ready);
+          b.ready += longint'(hold);
+        end
+        read_queue[arid].push_back(b);
+        begin
+          automatic bus_event_t event_record;
+          event_record.cycle = cycle;
+          event_record.addr  = araddr;
+          event_record.len   = b.len;
+          event_record.resp  = b.resp;
+          ar_events.push_back(event_record);
+        end
+      end
+      arready <= pass(backpressure_pct);
+
+      // Read data, in order within an ID and in any order across IDs
+      if (rvalid && rready) begin
+        automatic burst_t head = read_queue[r_id][0];
+        note_beat(1'b0, head.addr, head.len, head.resp, r_beat == 0);
+        if (r_beat == head.len) begin
+          void'(read_queue[r_id].pop_front());
+          r_busy = 1'b0;
+        end else begin
+          r_beat++;
+        end
+      end
+      if (!rvalid || rready) begin
+        if (!r_busy) begin
+          automatic int ready_ids[$];
+          for (int i = 0; i < NumIds; i++) begin
+            if (read_queue[i].size() != 0 && read_queue[i][0].ready <= cycle)
+              ready_ids.push_back(i);
+          end
+          if (ready_ids.size() != 0) begin
+            r_id   = AxiIdWidth'(ready_ids[$urandom_range(ready_ids.size()-1)]);
+            r_beat = 0;
+            r_busy = 1'b1;
+          end
+        end
+        if (r_busy && pass(response_gap_pct)) begin
+          automatic burst_t head = read_queue[r_id][0];
+          automatic addr_t  line_addr = (head.addr >> 5) + addr_t'(r_beat);
+          rvalid <= 1'b1;
+          rid <= r_id;
+          rresp <= head.resp;
+          rlast <= r_beat == head.len;
+          rdata <= (head.resp == AxiRespOkay && mem_line.exists(
+              line_addr
+          )) ? mem_line[line_addr] : '0;
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+
+      // Write requests and data, data possibly ahead of its address
+      if (awvalid && awready) begin
+        automatic write_t w;
+        w.id = awid;
+        w.addr = awaddr;
+        w.len = int'(awlen);
+        w.beats = 0;
+        w.resp = AxiRespOkay;
+        w.hold = 0;
+        w.rule = -1;
+        apply_faults(1'b1, awaddr, w.len, w.resp, w.hold, w.rule);
+        aw_queue.push_back(w);
+        while (w_early.size() != 0 && aw_queue.size() != 0) take_beat(w_early.pop_front());
+      end
+      if (wvalid && wready) begin
+        automatic beat_t beat;
+        beat.data = wdata;
+        beat.strb = wstrb;
+        beat.last = wlast;
+        if (aw_queue.size() != 0) take_beat(beat);
+        else w_early.push_back(beat);
+      end
+      awready <= pass(backpressure_pct);
+      wready  <= pass(backpressure_pct);
+
+      // Write responses
+      if (bvalid && bready) begin
+        automatic burst_t head = resp_queue[b_id][0];
+        automatic bus_event_t event_record;
+        event_record.cycle = cycle;
+        event_record.addr  = head.addr;
+        event_record.len   = head.len;
+        event_record.resp  = head.resp;
+        b_events.push_back(event_record);
+        if (trace_writes != 0) begin
+          $display("[%0d] B id %0d addr %012h len %0d resp %0d", cycle, b_id, head.addr, head.len,
+                   head.resp);
+        end
+        note_beat(1'b1, head.addr, head.len, head.resp, 1'b1);
+        void'(resp_queue[b_id].pop_front());
+        b_busy = 1'b0;
+      end
+      if (!bvalid || bready) begin
+        if (!b_busy) begin
+          automatic int ready_ids[$];
+          for (int i = 0; i < NumIds; i++) begin
+            if (resp_queue[i].size() != 0 && resp_queue[i][0].ready <= cycle)
+              ready_ids.push_back(i);
+          end
+          if (ready_ids.size() != 0) begin
+            b_id   = AxiIdWidth'(ready_ids[$urandom_range(ready_ids.size()-1)]);
+            b_busy = 1'b1;
+          end
+        end
+        if (b_busy && pass(response_gap_pct)) begin
+          bvalid <= 1'b1;
+          bid <= b_id;
+          bresp <= resp_queue[b_id][0].resp;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

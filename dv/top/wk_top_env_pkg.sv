@@ -1,0 +1,596 @@
+// Firmware model, scoreboard and tests of the top-level testbench
+package wk_top_env_pkg;
+  import wk_pkg::*;
+  import wk_top_pkg::*;
+
+  // AXI4-Lite master with read32 and write32
+  class wk_top_lite;
+    virtual wk_top_if vif;
+
+    // Largest random delay before a channel starts, 0 for exact timing
+    int delay_max = 3;
+
+    // Edge of the last address handshake of each direction
+    longint unsigned ar_cycle;
+    longint unsigned aw_cycle;
+
+    semaphore read_lock;
+    semaphore write_lock;
+
+    function new(virtual wk_top_if vif);
+      this.vif   = vif;
+      read_lock  = new(1);
+      write_lock = new(1);
+    endfunction
+
+    function void idle();
+      vif.awvalid = 1'b0;
+      vif.wvalid  = 1'b0;
+      vif.bready  = 1'b0;
+      vif.arvalid = 1'b0;
+      vif.rready  = 1'b0;
+      vif.awaddr  = '0;
+      vif.awprot  = '0;
+      vif.wdata   = '0;
+      vif.wstrb   = '0;
+      vif.araddr  = '0;
+      vif.arprot  = '0;
+    endfunction
+
+    function int pick_delay();
+      return delay_max > 0 ? $urandom_range(delay_max) : 0;
+    endfunction
+
+    // Drives after the current edge, so the first handshake can come at the next one
+    task read32(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      read_lock.get();
+      repeat (pick_delay()) @(posedge vif.clk);
+      vif.arvalid <= 1'b1;
+      vif.araddr  <= addr;
+      vif.arprot  <= 3'($urandom_range(7));
+      do @(posedge vif.clk); while (!vif.arready);
+      ar_cycle = vif.edges;
+      vif.arvalid <= 1'b0;
+      vif.rready  <= 1'b1;
+      do @(posedge vif.clk); while (!vif.rvalid);
+      data = vif.rdata;
+      resp = vif.rresp;
+      vif.rready <= 1'b0;
+      read_lock.put();
+    endtask
+
+    task write32(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                 input logic [3:0] strb = 4'hF);
+      int aw_delay = pick_delay();
+      int w_delay = pick_delay();
+      bit aw_done = 1'b0;
+      bit w_done = 1'b0;
+      write_lock.get();
+      // AW and W run side by side, each after its own delay
+      while (!(aw_done && w_done)) begin
+        if (!aw_done && aw_delay == 0) begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr  <= addr;
+          vif.awprot  <= 3'($urandom_range(7));
+        end
+        if (!w_done && w_delay == 0) begin
+          vif.wvalid <= 1'b1;
+          vif.wdata  <= data;
+          vif.wstrb  <= strb;
+        end
+        @(posedge vif.clk);
+        if (!aw_done && aw_delay == 0 && vif.awvalid && vif.awready) begin
+          aw_done  = 1'b1;
+          aw_cycle = vif.edges;
+          vif.awvalid <= 1'b0;
+        end
+        if (!w_done && w_delay == 0 && vif.wvalid && vif.wready) begin
+          w_done = 1'b1;
+          vif.wvalid <= 1'b0;
+        end
+        if (aw_delay > 0) aw_delay--;
+        if (w_delay > 0) w_delay--;
+      end
+      vif.bready <= 1'b1;
+      do @(posedge vif.clk); while (!vif.bvalid);
+      resp = vif.bresp;
+      vif.bready <= 1'b0;
+      write_lock.put();
+    endtask
+  endclass
+
+  class wk_top_env;
+    virtual wk_top_if vif;
+    wk_top_lite lite;
+    int num_siso;
+
+    localparam int RecordWords = CplBytes / 4;
+    localparam addr_t RingRegion = 48'h0000_8000_0000;
+
+    function new(virtual wk_top_if vif, int num_siso);
+      this.vif = vif;
+      this.num_siso = num_siso;
+      lite = new(vif);
+    endfunction
+
+    // Results
+    int passed;
+    int failed;
+    string test_name;
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        $display("[%0d] ERROR %s", cycle, what);
+      end
+    endfunction
+
+    function void note(string what);
+      $display("[%0d] %s", cycle, what);
+    endfunction
+
+    // Interleaver table as the firmware has set it
+    int tbl_p [TableEntries];
+    int tbl_q [TableEntries] [4];
+    bit tbl_ok[TableEntries];
+
+    function void tbl_reset();
+      for (int i = 0; i < TableEntries; i++) begin
+        int p, q0, q1, q2, q3;
+        int rc = wk_top_tbl_default(i, p, q0, q1, q2, q3);
+        tbl_p[i]  = p;
+        tbl_q[i]  = '{q0, q1, q2, q3};
+        tbl_ok[i] = rc >= 0;
+      end
+    endfunction
+
+    // Register access
+    task reg_write(input int addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+      logic [1:0] resp;
+      lite.write32(16'(addr), data, resp, strb);
+      if (resp != AxiRespOkay) check(0, $sformatf("write of 0x%03h got response %0d", addr, resp));
+    endtask
+
+    task reg_read(input int addr, output logic [31:0] data);
+      logic [1:0] resp;
+      lite.read32(16'(addr), data, resp);
+      if (resp != AxiRespOkay) check(0, $sformatf("read of 0x%03h got response %0d", addr, resp));
+    endtask
+
+    function int qreg(int q, logic [7:0] offset);
+      return int'(QueuePageBase) + q * int'(QueuePageStride) + int'(offset);
+    endfunction
+
+    // Queue state of the firmware
+    addr_t dq_base[NumQueues];
+    addr_t cq_base[NumQueues];
+    int dq_size[NumQueues];
+    int cq_size[NumQueues];
+    int dq_tail[NumQueues];
+    int cq_cons[NumQueues];
+    bit queue_polled[NumQueues];
+    wk_top_job pending[NumQueues][$];
+    wk_top_job finished[$];
+    int nwin;
+
+    bit service_on;
+    bit service_busy;
+    int poll_gap = 16;
+
+    task queue_setup(input int q, input int size, input int prio = 32'h100,
+                     input int coal_count = 1, input int coal_timer = 0,
+                     input int int_mask = 32'hF);
+      dq_base[q] = RingRegion + addr_t'(q) * 48'h0010_0000 + (q[0] ? 48'h0001_0000_0000 : 48'h0);
+      cq_base[q] = dq_base[q] + 48'h0008_0000;
+      dq_size[q] = size;
+      cq_size[q] = size;
+      dq_tail[q] = 0;
+      cq_cons[q] = 0;
+      allow(cq_base[q], size * CplBytes);
+      note($sformatf(
+           "queue %0d: rings of %0d entries at %012h and %012h", q, size, dq_base[q], cq_base[q]));
+      reg_write(qreg(q, QrCtrl), 0);
+      reg_write(qreg(q, QrDqBaseLo), dq_base[q][31:0]);
+      reg_write(qreg(q, QrDqBaseHi), 32'(dq_base[q][47:32]));
+      reg_write(qreg(q, QrDqSize), size);
+      reg_write(qreg(q, QrCqBaseLo), cq_base[q][31:0]);
+      reg_write(qreg(q, QrCqBaseHi), 32'(cq_base[q][47:32]));
+      reg_write(qreg(q, QrCqSize), size);
+      reg_write(qreg(q, QrPrio), prio);
+      reg_write(qreg(q, QrCoalCount), coal_count);
+      reg_write(qreg(q, QrCoalTimer), coal_timer);
+      reg_write(qreg(q, QrIntMask), int_mask);
+      reg_write(qreg(q, QrCtrl), 1);
+      queue_polled[q] = 1'b1;
+    endtask
+
+    task block_enable();
+      logic [31:0] caps;
+      reg_read(RegCaps, caps);
+      nwin = int'(caps[7:0]);
+      reg_write(RegCtrl, 1);
+    endtask
+
+    // Posts one descriptor, waiting for room in the ring
+    task post(input wk_top_job job);
+      int q = job.queue;
+      logic [31:0] head;
+      longint unsigned start = cycle;
+      reg_read(qreg(q, QrDqHead), head);
+      while ((dq_tail[q] + 1) % dq_size[q] == int'(head[11:0])) begin
+        repeat (32) @(posedge vif.clk);
+        reg_read(qreg(q, QrDqHead), head);
+        if (cycle - start > 200_000) begin
+          check(0, $sformatf("descriptor ring of queue %0d stays full", q));
+          return;
+        end
+      end
+      job.index = dq_tail[q];
+      for (int w = 0; w < DescBytes / 4; w++) begin
+        mem_write_word(dq_base[q] + addr_t'(job.index * DescBytes + 4 * w), job.word(w));
+      end
+      pending[q].push_back(job);
+      posted[q]++;
+      dq_tail[q] = (dq_tail[q] + 1) % dq_size[q];
+      reg_write(qreg(q, QrDqTail), dq_tail[q]);
+    endtask
+
+    function addr_t record_addr(int q, int index);
+      return cq_base[q] + addr_t'(index * CplBytes);
+    endfunction
+
+    // Compares one completion record and the output bytes with the job
+    function void check_record(int q, int index);
+      logic [31:0] seen[RecordWords];
+      logic [31:0] want[RecordWords];
+      logic [31:0] mask0;
+      wk_top_job job;
+      string where;
+      int bad_bytes = 0;
+      for (int w = 0; w < RecordWords; w++)
+      seen[w] = mem_read_word(record_addr(q, index) + addr_t'(4 * w));
+      if (pending[q].size() == 0) begin
+        check(0, $sformatf("record q%0d[%0d] %08h with no job pending", q, index, seen[0]));
+        return;
+      end
+      job = pending[q].pop_front();
+      job.done = 1'b1;
+      job.done_cycle = cycle;
+      for (int w = 0; w < RecordWords; w++) job.record[w*32+:32] = seen[w];
+      note($sformatf("record %s: %08h %08h %06h", job.name(), seen[0], seen[1], seen[2]));
+      finished.push_back(job);
+      want = '{default: 32'h0};
+      want[0] = {job.half_iters, job.detail, job.flags, job.status};
+      want[1] = {4'd0, 12'(job.index), job.expect_tag ? job.tag : 16'h0};
+      want[2] = {8'd0, job.crc_rem};
+      mask0 = {8'hFF, 8'hFF, job.flag_mask, 8'hFF};
+      where = job.name();
+      check((seen[0] & mask0) == (want[0] & mask0), $sformatf(
+            "%s: word 0 %08h, expected %08h (status, flags, detail, half-iterations)",
+            where,
+            seen[0],
+            want[0]
+            ));
+      for (int w = 1; w < RecordWords; w++) begin
+        check(seen[w] == want[w], $sformatf(
+              "%s: word %0d %08h, expected %08h", where, w, seen[w], want[w]));
+      end
+      if (job.check_output) begin
+        for (int i = 0; i < job.out_bytes; i++) begin
+          addr_t addr = job.out_addr + addr_t'(i);
+          if (!mem_byte_written(addr) || mem_read_byte(addr) != job.expect_out[i]) begin
+            if (bad_bytes < 4) begin
+              note($sformatf(
+                   "%s: output byte %0d is %02h (written %0b), expected %02h",
+                   where,
+                   i,
+                   mem_read_byte(
+                       addr
+                   ),
+                   mem_byte_written(
+                       addr
+                   ),
+                   job.expect_out[i]
+                   ));
+            end
+            bad_bytes++;
+          end
+        end
+        check(bad_bytes == 0, $sformatf(
+              "%s: %0d of %0d output bytes wrong", where, bad_bytes, job.out_bytes));
+      end
+    endfunction
+
+    // Records written into a ring never overtake the firmware
+    int consumed[NumQueues];
+    int posted[NumQueues];
+    bit queue_was_reset;
+
+    function void check_ring(int q);
+      int written = records_written_since(q, 0);
+      if (written - consumed[q] > cq_size[q] - 1)
+        check(0, $sformatf(
+              "queue %0d: %0d records written, %0d consumed, ring of %0d overflows",
+              q,
+              written,
+              consumed[q],
+              cq_size[q]
+              ));
+    endfunction
+
+    // Descriptors read at the port for a queue, counted in bytes
+    function int descriptor_reads(int q);
+      longint unsigned bytes = 0;
+      foreach (ar_events[i]) begin
+        if (ar_events[i].addr >= dq_base[q] &&
+            ar_events[i].addr < dq_base[q] + addr_t'(dq_size[q] * DescBytes))
+          bytes += longint'((ar_events[i].len + 1) * BeatBytes);
+      end
+      return int'(bytes / DescBytes);
+    endfunction
+
+    // Queue of each descriptor fetch after a cycle, in the order of the reads
+    function void fetch_order(longint unsigned since, ref int order[$]);
+      order.delete();
+      foreach (ar_events[i]) begin
+        if (ar_events[i].cycle < since) continue;
+        for (int q = 0; q < NumQueues; q++) begin
+          if (dq_size[q] != 0 && ar_events[i].addr >= dq_base[q] &&
+              ar_events[i].addr < dq_base[q] + addr_t'(dq_size[q] * DescBytes) &&
+              (ar_events[i].addr - dq_base[q]) % DescBytes == 0)
+            order.push_back(q);
+        end
+      end
+    endfunction
+
+    // Firmware state of a queue after its reset
+    function void queue_cleared(int q);
+      pending[q].delete();
+      dq_tail[q] = 0;
+      cq_cons[q] = 0;
+      consumed[q] = records_written_since(q, 0);
+      queue_was_reset = 1'b1;
+    endfunction
+
+    // Reads new records of every polled queue and hands back the slots
+    task poll_once();
+      for (int q = 0; q < NumQueues; q++) begin
+        logic [31:0] prod;
+        if (!service_on || !queue_polled[q] || pending[q].size() == 0) continue;
+        reg_read(qreg(q, QrCqProd), prod);
+        check_ring(q);
+        if (int'(prod[11:0]) != cq_cons[q]) begin
+          while (cq_cons[q] != int'(prod[11:0])) begin
+            check_record(q, cq_cons[q]);
+            cq_cons[q] = (cq_cons[q] + 1) % cq_size[q];
+            consumed[q]++;
+          end
+          reg_write(qreg(q, QrCqCons), cq_cons[q]);
+        end
+      end
+    endtask
+
+    task service_loop();
+      forever begin
+        @(posedge vif.clk);
+        if (service_on && vif.rst_n) begin
+          service_busy = 1'b1;
+          poll_once();
+          service_busy = 1'b0;
+          repeat (poll_gap) @(posedge vif.clk);
+        end
+      end
+    endtask
+
+    function int jobs_pending();
+      int count = 0;
+      for (int q = 0; q < NumQueues; q++) if (queue_polled[q]) count += pending[q].size();
+      return count;
+    endfunction
+
+    // Waits until every polled queue has all its records
+    task wait_done(input longint unsigned limit);
+      longint unsigned start = cycle;
+      while (jobs_pending() != 0 && cycle - start < limit) @(posedge vif.clk);
+      if (jobs_pending() != 0) begin
+        check(0, $sformatf("%0d jobs without a record after %0d cycles", jobs_pending(), limit));
+        for (int q = 0; q < NumQueues; q++) begin
+          foreach (pending[q][i]) note($sformatf("  waiting: %s", pending[q][i].name()));
+        end
+      end
+    endtask
+
+    task service_stop();
+      service_on = 1'b0;
+      while (service_busy) @(posedge vif.clk);
+    endtask
+
+    // Cycle of the B response that wrote a record, 0 when none was seen
+    function longint unsigned record_cycle(int q, int index);
+      addr_t line = record_addr(q, index) >> 5;
+      longint unsigned found = 0;
+      foreach (b_events[i]) begin
+        if ((b_events[i].addr >> 5) == line && b_events[i].resp == AxiRespOkay)
+          found = b_events[i].cycle;
+      end
+      return found;
+    endfunction
+
+    function int records_written_since(int q, longint unsigned since);
+      int count = 0;
+      foreach (b_events[i]) begin
+        if (b_events[i].cycle >= since && b_events[i].addr >= cq_base[q] &&
+            b_events[i].addr < cq_base[q] + addr_t'(cq_size[q] * CplBytes))
+          count++;
+      end
+      return count;
+    endfunction
+
+    // Job generation
+    function int e_for_rate(int k, int rate);
+      case (rate)
+        0: return 3 * k + 12;
+        1: return 2 * k;
+        2: return (3 * k + 1) / 2;
+        3: return (4 * k + 2) / 3;
+        default: return (6 * k + 4) / 5;
+      endcase
+    endfunction
+
+    function real snr_for(int k, int e, real margin);
+      return 10.0 * $log10(real'(k) / real'(e)) + margin;
+    endfunction
+
+    function wk_top_job new_job(int q, int k, int e, int rv, int max_iter, bit early_term,
+                                int misalign = 0);
+      wk_top_job job = new();
+      job.queue = q;
+      job.k = k;
+      job.e = e;
+      job.rv = rv;
+      job.max_iter = max_iter;
+      job.early_term = early_term;
+      job.tag = 16'($urandom());
+      job.pid = 8'($urandom());
+      job.seq = 16'($urandom());
+      job.out_bytes = (k - 24) / 8;
+      job.in_addr = alloc(e, misalign);
+      job.out_addr = alloc(job.out_bytes, (misalign * 7) % 32);
+      return job;
+    endfunction
+
+    // A decode job with its burst in memory and its expected record and output
+    function wk_top_job decode_job(int q, int k, int e, int rv, int max_iter, bit early_term,
+                                   channel_e channel, real snr, int misalign = 0);
+      wk_top_job job = new_job(q, k, e, rv, max_iter, early_term, misalign);
+      int index = k / KStep - 1;
+      int rc;
+      rc = wk_top_gen(
+          k,
+          rv,
+          e,
+          tbl_p[index],
+          tbl_q[index][0],
+          tbl_q[index][1],
+          tbl_q[index][2],
+          tbl_q[index][3],
+          int'(channel),
+          snr,
+          int'($urandom()),
+          max_iter,
+          int'(early_term),
+          nwin
+      );
+      check(rc == e, $sformatf("model refused K=%0d E=%0d rv=%0d", k, e, rv));
+      for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(wk_top_llr(i)));
+      job.expect_out = new[job.out_bytes];
+      for (int i = 0; i < job.out_bytes; i++) job.expect_out[i] = 8'(wk_top_decoded(i));
+      job.half_iters = 8'(wk_top_res(ResHalfIters));
+      job.crc_rem = 24'(wk_top_res(ResCrcRem));
+      job.status = wk_top_res(ResCrcPass) != 0 ? StatusOk : StatusCrcFail;
+      job.flags = '0;
+      job.flags[FlagCrcPass] = wk_top_res(ResCrcPass) != 0;
+      job.flags[FlagIlConflict] = wk_top_res(ResConflict) != 0;
+      job.detail = FieldNone;
+      job.check_output = 1'b1;
+      allow(job.out_addr, job.out_bytes);
+      return job;
+    endfunction
+
+    // Turns a decode job into one that stops on a fault
+    function void expect_fault(wk_top_job job, logic [7:0] status, logic [7:0] detail, bit decoded);
+      job.status = status;
+      job.detail = detail;
+      job.check_output = 1'b0;
+      job.flags = '0;
+      if (decoded) begin
+        job.flag_mask = ~(8'(1 << FlagCrcPass) | 8'(1 << FlagIlConflict));
+      end else begin
+        job.half_iters = '0;
+        job.crc_rem = '0;
+      end
+    endfunction
+
+    function wk_top_job random_decode(int q, int k);
+      int rate = $urandom_range(4);
+      int e = e_for_rate(k, rate);
+      int rv = $urandom_range(3);
+      int roll = $urandom_range(19);
+      channel_e channel = roll < 16 ? ChanAwgn : roll == 16 ? ChanRandom :
+          roll == 17 ? ChanSaturated : roll == 18 ? ChanZero : ChanAwgn;
+      real snr = snr_for(k, e, 1.5 + real'($urandom_range(30)) / 10.0);
+      return decode_job(
+          q, k, e, rv, $urandom_range(1, 6), $urandom_range(1), channel, snr, $urandom_range(63)
+      );
+    endfunction
+
+    // Memory bus and register port settings
+    task bus_setup(input int latency, input int backpressure, input int gaps, input int lite_delay);
+      read_latency = latency;
+      write_latency = latency / 4 + 1;
+      backpressure_pct = backpressure;
+      response_gap_pct = gaps;
+      lite.delay_max = lite_delay;
+    endtask
+
+    task final_checks();
+      int stray;
+      longint unsigned seen;
+      repeat (200) @(posedge vif.clk);
+      if (vif.rst_n && jobs_pending() == 0) begin
+        wait_released();
+        wait_bits(RegStatus, 32'h1, 32'h1, 20_000, "block IDLE at the end", seen);
+        read_check(RegWrDrain, 32'hF, 32'h0, "WR_DRAIN at the end");
+      end
+      if (!queue_was_reset) begin
+        for (int q = 0; q < NumQueues; q++) begin
+          check(descriptor_reads(q) == posted[q], $sformatf(
+                "queue %0d: %0d descriptor reads for %0d descriptors posted",
+                q,
+                descriptor_reads(
+                    q
+                ),
+                posted[q]
+                ));
+        end
+      end
+      stray = stray_writes();
+      check(stray == 0, $sformatf("%0d bytes written outside every output buffer and ring", stray));
+      check(check_errors == 0, $sformatf("%0d checker failures", check_errors));
+    endtask
+
+
+    `include "wk_top_tests.svh"
+
+    // Runs one test under a cycle watchdog and prints the closing line
+    task run(string name, longint unsigned limit);
+      test_name = name;
+      lite.idle();
+      vif.rst_n <= 1'b0;
+      tbl_reset();
+      bus_setup(20, 0, 0, 2);
+      note($sformatf("test %s", test_name));
+      repeat (5) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      @(posedge vif.clk);
+      fork
+        service_loop();
+      join_none
+      fork
+        begin
+          run_test(test_name);
+          final_checks();
+        end
+        begin
+          while (cycle < limit) @(posedge vif.clk);
+          check(0, $sformatf("cycle limit %0d reached, the test hangs", limit));
+        end
+      join_any
+      $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    endtask
+
+  endclass
+
+endpackage

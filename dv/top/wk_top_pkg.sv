@@ -1,0 +1,252 @@
+// Shared state of the top-level testbench: system memory, fault rules, jobs
+package wk_top_pkg;
+  import wk_pkg::*;
+
+  // Reference model
+  import "DPI-C" function int wk_top_tbl_default(
+    input  int index,
+    output int p,
+    output int q0,
+    output int q1,
+    output int q2,
+    output int q3
+  );
+  import "DPI-C" function int wk_top_tbl_check(
+    input  int k,
+    input  int p,
+    input  int q0,
+    input  int q1,
+    input  int q2,
+    input  int q3,
+    output int contention_free
+  );
+  import "DPI-C" function int wk_top_gen(
+    input int  k,
+    input int  rv,
+    input int  e,
+    input int  p,
+    input int  q0,
+    input int  q1,
+    input int  q2,
+    input int  q3,
+    input int  channel,
+    input real es_n0_db,
+    input int  seed,
+    input int  max_iter,
+    input int  early_term,
+    input int  nwin
+  );
+  import "DPI-C" function int wk_top_llr(input int index);
+  import "DPI-C" function int wk_top_decoded(input int index);
+  import "DPI-C" function int wk_top_res(input int field);
+
+  localparam int ResHalfIters = 0;
+  localparam int ResCrcPass = 1;
+  localparam int ResCrcRem = 2;
+  localparam int ResConflict = 3;
+
+  typedef enum int {
+    ChanAwgn = 0,
+    ChanRandom = 1,
+    ChanSaturated = 2,
+    ChanZero = 3
+  } channel_e;
+
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [AxiDataWidth-1:0] line_t;
+  typedef logic [AxiStrbWidth-1:0] strb_t;
+
+  // Clock count, kept by the testbench top
+  longint unsigned cycle;
+
+  // Failures of the bound checker and the bus models
+  int check_errors;
+
+  // System memory, one entry per 32-byte line
+  line_t mem_line[addr_t];
+  strb_t mem_written[addr_t];
+
+  function automatic void mem_write_byte(addr_t addr, logic [7:0] value);
+    addr_t line_addr = addr >> 5;
+    line_t line = mem_line.exists(line_addr) ? mem_line[line_addr] : '0;
+    line[addr[4:0]*8+:8] = value;
+    mem_line[line_addr]  = line;
+  endfunction
+
+  function automatic logic [7:0] mem_read_byte(addr_t addr);
+    addr_t line_addr = addr >> 5;
+    if (!mem_line.exists(line_addr)) return 8'h00;
+    return mem_line[line_addr][addr[4:0]*8+:8];
+  endfunction
+
+  function automatic void mem_write_word(addr_t addr, logic [31:0] value);
+    for (int i = 0; i < 4; i++) mem_write_byte(addr + addr_t'(i), value[i*8+:8]);
+  endfunction
+
+  function automatic logic [31:0] mem_read_word(addr_t addr);
+    logic [31:0] value;
+    for (int i = 0; i < 4; i++) value[i*8+:8] = mem_read_byte(addr + addr_t'(i));
+    return value;
+  endfunction
+
+  function automatic bit mem_byte_written(addr_t addr);
+    addr_t line_addr = addr >> 5;
+    if (!mem_written.exists(line_addr)) return 1'b0;
+    return mem_written[line_addr][addr[4:0]];
+  endfunction
+
+  // Bus settings of the memory model
+  int read_latency = 20;
+  int write_latency = 8;
+  int backpressure_pct = 0;
+  int response_gap_pct = 0;
+
+  // A fault rule: an error response or a held response on bursts that touch [lo, hi)
+  class wk_top_fault;
+    bit is_write;
+    addr_t lo;
+    addr_t hi;
+    int nth;
+    logic [1:0] resp;
+    int hold;
+    int count;
+    bit fired;
+    longint unsigned fire_cycle;
+    longint unsigned release_cycle;
+    longint unsigned beat_cycles[$];
+
+    function new(bit is_write, addr_t lo, addr_t hi, int nth, logic [1:0] resp, int hold);
+      this.is_write = is_write;
+      this.lo = lo;
+      this.hi = hi;
+      this.nth = nth;
+      this.resp = resp;
+      this.hold = hold;
+    endfunction
+
+    // Last beat or response of the region before a cycle, 0 when none
+    function longint unsigned last_beat_before(longint unsigned limit);
+      longint unsigned found = 0;
+      foreach (beat_cycles[i]) if (beat_cycles[i] < limit) found = beat_cycles[i];
+      return found;
+    endfunction
+
+    function bit touches(addr_t addr, int len);
+      addr_t first = {addr[AddrWidth-1:5], 5'd0};
+      addr_t last = first + addr_t'((len + 1) * BeatBytes - 1);
+      return (last >= lo) && (first < hi);
+    endfunction
+  endclass
+
+  wk_top_fault faults[$];
+
+  // Write and read events seen at the memory port
+  typedef struct {
+    longint unsigned cycle;
+    addr_t addr;
+    int len;
+    logic [1:0] resp;
+  } bus_event_t;
+
+  bus_event_t b_events[$];
+  bus_event_t ar_events[$];
+
+  // One job and what the scoreboard expects of it
+  class wk_top_job;
+    int queue;
+    int index;
+    logic [15:0] tag;
+    logic [7:0] opcode = OpDecode;
+    int k;
+    int e;
+    int rv;
+    int max_iter;
+    bit early_term;
+    bit combine;
+    bit harq;
+    bit ndi;
+    logic [7:0] pid;
+    logic [15:0] seq;
+    addr_t in_addr;
+    addr_t out_addr;
+    logic [31:0] extra_word[int];
+    int out_bytes;
+    logic [7:0] expect_out[];
+
+    // Expected record
+    logic [7:0] status;
+    logic [7:0] flags;
+    logic [7:0] flag_mask = 8'hFF;
+    logic [7:0] detail;
+    logic [7:0] half_iters;
+    logic [23:0] crc_rem;
+    bit check_output;
+    bit expect_tag = 1'b1;
+
+    // Seen
+    bit done;
+    longint unsigned done_cycle;
+    logic [CplWidth-1:0] record;
+
+    function logic [31:0] word(int w);
+      logic [31:0] value;
+      case (w)
+        0: value = {4'd0, 4'(rv), 3'd0, 5'(max_iter), 4'd0, early_term, ndi, harq, combine, opcode};
+        1: value = {tag, 2'd0, 14'(k)};
+        2: value = 32'(e);
+        3: value = {seq, 8'd0, pid};
+        4: value = in_addr[31:0];
+        5: value = {16'd0, in_addr[47:32]};
+        6: value = out_addr[31:0];
+        7: value = {16'd0, out_addr[47:32]};
+        default: value = '0;
+      endcase
+      if (extra_word.exists(w)) value = value ^ extra_word[w];
+      return value;
+    endfunction
+
+    function string name();
+      return $sformatf("q%0d[%0d] tag %04h K=%0d E=%0d rv=%0d", queue, index, tag, k, e, rv);
+    endfunction
+  endclass
+
+  // Address space for buffers, handed out upward from a base with guard gaps
+  addr_t alloc_next = 48'h0000_1000_0000;
+
+  function automatic addr_t alloc(int bytes, int misalign);
+    addr_t addr = alloc_next + addr_t'(misalign);
+    alloc_next = ((addr + addr_t'(bytes) + 48'h1FF) >> 8) << 8;
+    return addr;
+  endfunction
+
+  // Allowed byte ranges for writes of the block
+  longint unsigned allow_lo[$];
+  longint unsigned allow_hi[$];
+
+  // Takes [lo, lo + bytes), which may end exactly at 2^48
+  function automatic void allow(addr_t lo, int bytes);
+    allow_lo.push_back(longint'(lo));
+    allow_hi.push_back(longint'(lo) + longint'(bytes));
+  endfunction
+
+  // Counts bytes written outside every allowed range and prints the first few
+  function automatic int stray_writes();
+    int stray = 0;
+    foreach (mem_written[line_addr]) begin
+      for (int b = 0; b < BeatBytes; b++) begin
+        if (mem_written[line_addr][b]) begin
+          addr_t addr = (line_addr << 5) + addr_t'(b);
+          bit allowed = 1'b0;
+          foreach (allow_lo[i])
+          if (longint'(addr) >= allow_lo[i] && longint'(addr) < allow_hi[i]) allowed = 1'b1;
+          if (!allowed) begin
+            if (stray < 4) $display("[%0d] ERROR stray write at 0x%012h", cycle, addr);
+            stray++;
+          end
+        end
+      end
+    end
+    return stray;
+  endfunction
+
+endpackage
