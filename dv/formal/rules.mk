@@ -1,0 +1,51 @@
+# Formal proofs of the FIFO, completion slots and fetch arbiter, and the
+# simulation harness of their SVA checkers
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_DIR := $(abspath $(FORMAL_BUILD))
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+
+# proof folder:task; every task must end in PASS
+FORMAL_TASKS := \
+	fifo:prove_d2 fifo:prove_d4 fifo:cover_d2 fifo:cover_d4 \
+	cpl_slots:prove_s2 cpl_slots:prove_s4 cpl_slots:prove_ring_s4 cpl_slots:cover_s4 \
+	queue_arb:prove_w3 queue_arb:cover_w3
+
+FORMAL_SVA_SRC := $(shell cat dv/formal/sva.f)
+FORMAL_SVA_JOBS ?= 2
+FORMAL_SVA_FLAGS := $(subst -j $(NPROC),-j $(FORMAL_SVA_JOBS) --build-jobs $(FORMAL_SVA_JOBS),$(SIM_FLAGS))
+
+UNIT_TESTS += test-formal-sva
+.PHONY: formal test-formal-sva
+
+# Every task runs even when an earlier one fails, and the summary lists them
+# all. TMPDIR is kept short because ABC can hang on a long one.
+formal:
+	mkdir -p $(FORMAL_BUILD)
+	@status=0; passed=0; failed=0; \
+	printf '%-24s %-8s %s\n' task result seconds > $(FORMAL_BUILD)/summary.txt; \
+	for entry in $(FORMAL_TASKS); do \
+	  proof=$${entry%%:*}; task=$${entry##*:}; \
+	  rm -rf $(FORMAL_DIR)/$$proof/$$task; \
+	  mkdir -p $(FORMAL_DIR)/$$proof; \
+	  start=$$(date +%s); rc=0; \
+	  ( cd dv/formal/$$proof && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f \
+	      -d $(FORMAL_DIR)/$$proof/$$task $$proof.sby $$task \
+	      > $(FORMAL_DIR)/$$proof/$$task.log 2>&1 ) || rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  result=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$$proof/$$task.log | tail -1 | cut -c7- || true); \
+	  if [ $$rc -eq 124 ]; then result=TIMEOUT; fi; \
+	  if [ -z "$$result" ]; then result=ERROR; fi; \
+	  if [ $$rc -eq 0 ] && [ "$$result" = PASS ]; then passed=$$((passed + 1)); \
+	  else status=1; failed=$$((failed + 1)); fi; \
+	  printf '%-24s %-8s %s\n' $$proof/$$task $$result $$seconds | tee -a $(FORMAL_BUILD)/summary.txt; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	exit $$status
+
+$(FORMAL_BUILD)/sva/Vtb_formal_sva: dv/formal/sva.f $(FORMAL_SVA_SRC)
+	$(VERILATOR) $(FORMAL_SVA_FLAGS) --top-module tb_formal_sva --Mdir $(FORMAL_BUILD)/sva \
+		-o Vtb_formal_sva -f dv/formal/sva.f
+
+test-formal-sva: $(FORMAL_BUILD)/sva/Vtb_formal_sva
+	$(FORMAL_BUILD)/sva/Vtb_formal_sva

@@ -1,0 +1,399 @@
+// Random harness that runs the bound checkers of the units under proof
+module tb_formal_sva;
+  import wk_pkg::*;
+
+  localparam int RunCycles = 100000;
+  localparam int CycleLimit = RunCycles + 1000;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  logic [3:0] goals_met;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("FAIL watchdog: %0d cycles", cycle);
+      $fatal(1, "cycle watchdog expired");
+    end
+  end
+
+  tb_formal_fifo #(
+      .Depth(2)
+  ) u_fifo2 (
+      .clk     (clk),
+      .goal_met(goals_met[0])
+  );
+
+  tb_formal_fifo #(
+      .Depth(4)
+  ) u_fifo4 (
+      .clk     (clk),
+      .goal_met(goals_met[1])
+  );
+
+  tb_formal_cpl_slots u_cpl_slots (
+      .clk     (clk),
+      .goal_met(goals_met[2])
+  );
+
+  tb_formal_queue_arb u_queue_arb (
+      .clk     (clk),
+      .goal_met(goals_met[3])
+  );
+
+  initial begin
+    int passed;
+    int failed;
+    repeat (RunCycles) @(posedge clk);
+    passed = 0;
+    failed = 0;
+    // Every checker must have been exercised
+    for (int unit = 0; unit < 4; unit++) begin
+      if (goals_met[unit]) begin
+        passed++;
+      end else begin
+        failed++;
+      end
+    end
+    $display("tb_formal_sva: %0d cycles", RunCycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "FAIL: a unit was not exercised");
+    end
+    $display("PASS");
+    $finish;
+  end
+endmodule
+
+// wk_fifo under random push, pop, flush and reset. The two marked values
+// of the checker are pushed once per reset or flush, the second after the first.
+module tb_formal_fifo #(
+    parameter int Depth = 2
+) (
+    input  logic clk,
+    output logic goal_met
+);
+  localparam int Width = 4;
+  localparam int CountWidth = $clog2(Depth + 1);
+  localparam logic [Width-1:0] FirstTag = Width'(5);
+  localparam logic [Width-1:0] SecondTag = Width'(10);
+
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+  logic push_valid = 1'b0;
+  logic push_ready;
+  logic [Width-1:0] push_data = '0;
+  logic pop_valid;
+  logic pop_ready = 1'b0;
+  logic [Width-1:0] pop_data;
+  logic [CountWidth-1:0] count;
+
+  wk_fifo #(
+      .Width(Width),
+      .Depth(Depth)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_data (push_data),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (count)
+  );
+
+  int second_delivered = 0;
+  int refused = 0;
+  int flushed_inside = 0;
+
+  initial begin
+    bit first_pushed;
+    bit second_pushed;
+    int push_percent;
+    int pop_percent;
+    first_pushed  = 1'b0;
+    second_pushed = 1'b0;
+    push_percent  = 50;
+    pop_percent   = 50;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    forever begin
+      @(posedge clk);
+
+      // What the edge did
+      if (rst_n && pop_valid && pop_ready && pop_data == SecondTag) second_delivered++;
+      if (rst_n && push_valid && !push_ready) refused++;
+      if (!rst_n || flush) begin
+        if (first_pushed && count != '0) flushed_inside++;
+        first_pushed  = 1'b0;
+        second_pushed = 1'b0;
+      end else if (push_valid && push_ready) begin
+        if (push_data == FirstTag) first_pushed = 1'b1;
+        if (push_data == SecondTag) second_pushed = 1'b1;
+      end
+
+      // Next cycle
+      #1;
+      if ($urandom_range(255) == 0) begin
+        push_percent = $urandom_range(100);
+        pop_percent  = $urandom_range(100);
+      end
+      rst_n = ($urandom_range(999) != 0);
+      flush = ($urandom_range(99) == 0);
+      push_valid = ($urandom_range(99) < push_percent);
+      pop_ready = ($urandom_range(99) < pop_percent);
+      do begin
+        push_data = Width'($urandom);
+      end while (push_data == FirstTag || push_data == SecondTag);
+      if ($urandom_range(3) == 0) begin
+        if (!first_pushed) begin
+          push_data = FirstTag;
+        end else if (!second_pushed) begin
+          push_data = SecondTag;
+        end
+      end
+    end
+  end
+
+  final begin
+    $display(
+        "fifo Depth %0d: second token out %0d times, %0d pushes refused, %0d flushes with tokens",
+        Depth, second_delivered, refused, flushed_inside);
+  end
+
+  assign goal_met = (second_delivered > 100) && (refused > 100) && (flushed_inside > 10);
+endmodule
+
+// wk_cpl_slots with four queues: fetches while a slot is free, records of
+// jobs in flight in random order, retires of full heads, queue resets
+module tb_formal_cpl_slots (
+    input  logic clk,
+    output logic goal_met
+);
+  import wk_pkg::*;
+
+  localparam int SlotsPerQueue = 4;
+  localparam int SlotCountWidth = $clog2(SlotsPerQueue + 1);
+
+  wk_cpl_if cpl ();
+
+  logic rst_n = 1'b0;
+  logic reserve_valid = 1'b0;
+  logic [QueueWidth-1:0] reserve_qid = '0;
+  logic [RingIndexWidth-1:0] reserve_index = '0;
+  logic [NumQueues-1:0] retire = '0;
+  logic [NumQueues-1:0] drop = '0;
+  logic [NumQueues-1:0][SlotCountWidth-1:0] inflight;
+  logic [NumQueues-1:0] head_full;
+  cpl_t [NumQueues-1:0] head_record;
+  logic [NumQueues-1:0] arriving;
+
+  wk_cpl_slots #(
+      .SlotsPerQueue (SlotsPerQueue),
+      .SlotCountWidth(SlotCountWidth)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reserve_valid(reserve_valid),
+      .reserve_qid  (reserve_qid),
+      .reserve_index(reserve_index),
+      .cpl          (cpl.regs),
+      .retire       (retire),
+      .drop         (drop),
+      .inflight     (inflight),
+      .head_full    (head_full),
+      .head_record  (head_record),
+      .arriving     (arriving)
+  );
+
+  // Jobs in flight per queue, oldest first
+  int unsigned next_job[NumQueues];
+  int unsigned oldest_job[NumQueues];
+  int unsigned ring_size[NumQueues];
+  int unsigned ring_head[NumQueues];
+  bit sent[NumQueues][SlotsPerQueue];
+  int unsigned job_index[NumQueues][SlotsPerQueue];
+
+  int retired = 0;
+  int late_arrivals = 0;
+  int drops = 0;
+  int full_queues = 0;
+
+  task automatic clear_queue(input int q);
+    next_job[q]   = 0;
+    oldest_job[q] = 0;
+    ring_head[q]  = 0;
+    ring_size[q]  = $urandom_range(12, 2);
+    if ($urandom_range(7) == 0) ring_size[q] = RingSizeMax;
+    for (int slot = 0; slot < SlotsPerQueue; slot++) sent[q][slot] = 1'b0;
+  endtask
+
+  initial begin
+    cpl.valid  = 1'b0;
+    cpl.qid    = '0;
+    cpl.index  = '0;
+    cpl.record = '0;
+    for (int q = 0; q < NumQueues; q++) clear_queue(q);
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    forever begin
+      @(posedge clk);
+
+      // What the edge did
+      if (!rst_n) begin
+        for (int q = 0; q < NumQueues; q++) clear_queue(q);
+      end else begin
+        for (int q = 0; q < NumQueues; q++) begin
+          if (drop[q]) begin
+            clear_queue(q);
+            drops++;
+          end else if (retire[q]) begin
+            sent[q][oldest_job[q]%SlotsPerQueue] = 1'b0;
+            oldest_job[q]++;
+            retired++;
+          end
+        end
+        if (reserve_valid && !drop[reserve_qid]) begin
+          job_index[reserve_qid][next_job[reserve_qid]%SlotsPerQueue] = reserve_index;
+          next_job[reserve_qid]++;
+          ring_head[reserve_qid] = (ring_head[reserve_qid] + 1) % ring_size[reserve_qid];
+        end
+        if (cpl.valid && cpl.ready) begin
+          sent[cpl.qid][cpl.record.tag%SlotsPerQueue] = 1'b1;
+          if (cpl.record.tag != oldest_job[cpl.qid]) late_arrivals++;
+        end
+      end
+
+      // Next cycle
+      #1;
+      rst_n  = ($urandom_range(4999) != 0);
+      drop   = '0;
+      retire = '0;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (next_job[q] - oldest_job[q] == SlotsPerQueue) full_queues++;
+        if (head_full[q] && $urandom_range(3) == 0) retire[q] = 1'b1;
+        if (!arriving[q] && !retire[q] && $urandom_range(1999) == 0) drop[q] = 1'b1;
+      end
+
+      reserve_qid = QueueWidth'($urandom);
+      // A queue fetches while it has fewer jobs in flight than slots and ring entries
+      reserve_valid = (next_job[reserve_qid] - oldest_job[reserve_qid] < SlotsPerQueue)
+          && (next_job[reserve_qid] - oldest_job[reserve_qid] < ring_size[reserve_qid])
+          && !drop[reserve_qid] && ($urandom_range(2) == 0);
+      reserve_index = RingIndexWidth'(ring_head[reserve_qid]);
+
+      // A record of a random job in flight that has not sent one
+      cpl.valid = 1'b0;
+      if ($urandom_range(1) == 0) begin
+        int q;
+        int unsigned offset;
+        int unsigned job;
+        q = $urandom_range(NumQueues - 1);
+        if (next_job[q] != oldest_job[q] && !drop[q]) begin
+          offset = $urandom_range(next_job[q] - oldest_job[q] - 1);
+          job = oldest_job[q] + offset;
+          if (!sent[q][job%SlotsPerQueue]) begin
+            cpl.valid = 1'b1;
+            cpl.qid = QueueWidth'(unsigned'(q));
+            cpl.index = RingIndexWidth'(job_index[q][job%SlotsPerQueue]);
+            cpl.record = cpl_t'({
+              $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+            });
+            cpl.record.tag = 16'(job);
+            cpl.record.index = cpl.index;
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    $display(
+        "cpl_slots: %0d retired, %0d records before the oldest, %0d queue resets, %0d full cycles",
+        retired, late_arrivals, drops, full_queues);
+  end
+
+  assign goal_met = (retired > 1000) && (late_arrivals > 1000) && (drops > 10)
+      && (full_queues > 100);
+endmodule
+
+// wk_queue_arb with eligibility that comes and goes, occasional strict
+// queues, weights up to 4 and a scheduler that takes offers at random
+module tb_formal_queue_arb (
+    input  logic clk,
+    output logic goal_met
+);
+  import wk_pkg::*;
+
+  localparam int MaxWeight = 4;
+
+  wk_fetch_if fetch ();
+
+  logic rst_n = 1'b0;
+  logic [NumQueues-1:0] eligible = '0;
+  logic [NumQueues-1:0] strict = '0;
+  logic [NumQueues-1:0][7:0] weight = '0;
+  logic [NumQueues-1:0][AddrWidth-1:0] desc_addr = '0;
+  logic [NumQueues-1:0][RingIndexWidth-1:0] dq_head = '0;
+  logic [NumQueues-1:0] pop;
+  logic [NumQueues-1:0] offer_pending;
+
+  wk_queue_arb u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eligible     (eligible),
+      .strict       (strict),
+      .weight       (weight),
+      .desc_addr    (desc_addr),
+      .dq_head      (dq_head),
+      .fetch        (fetch.regs),
+      .pop          (pop),
+      .offer_pending(offer_pending)
+  );
+
+  int offers[NumQueues];
+  int strict_over_shared = 0;
+
+  initial begin
+    int ready_percent;
+    ready_percent = 50;
+    fetch.ready   = 1'b0;
+    for (int q = 0; q < NumQueues; q++) offers[q] = 0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    forever begin
+      @(posedge clk);
+
+      // What the edge did
+      if (rst_n && fetch.valid && fetch.ready) begin
+        offers[fetch.qid]++;
+        if (strict[fetch.qid] && (eligible & ~strict) != '0) strict_over_shared++;
+      end
+
+      // Next cycle
+      #1;
+      if ($urandom_range(511) == 0) ready_percent = $urandom_range(10, 100);
+      rst_n = ($urandom_range(4999) != 0);
+      fetch.ready = ($urandom_range(99) < ready_percent);
+      for (int q = 0; q < NumQueues; q++) begin
+        if ($urandom_range(7) == 0) eligible[q] = ~eligible[q];
+        if ($urandom_range(999) == 0) strict[q] = ($urandom_range(3) == 0);
+        if ($urandom_range(499) == 0) weight[q] = 8'($urandom_range(MaxWeight));
+        desc_addr[q] = {$urandom, $urandom};
+        dq_head[q]   = RingIndexWidth'($urandom);
+      end
+    end
+  end
+
+  final begin
+    $display("queue_arb: offers taken %0d %0d %0d %0d, %0d strict over shared", offers[0],
+             offers[1], offers[2], offers[3], strict_over_shared);
+  end
+
+  assign goal_met = (offers[0] > 1000) && (offers[1] > 1000) && (offers[2] > 1000)
+      && (offers[3] > 1000) && (strict_over_shared > 100);
+endmodule
