@@ -20,7 +20,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 # Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
-KNOWN_FAILURES := r56_rv3_alone budget_half_iteration
+KNOWN_FAILURES := r56_rv3_alone
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -60,7 +60,7 @@ mutants:
 .PHONY: all ci lint test elab clean model mutants
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)

@@ -152,9 +152,11 @@ The descriptor ring of queue q holds DQ_SIZE descriptors of 64 bytes at
 DQ_BASE. Firmware writes descriptors at DQ_TAIL and onward, then writes the
 new DQ_TAIL (modulo DQ_SIZE). The ring is empty when DQ_HEAD equals DQ_TAIL,
 so at most DQ_SIZE - 1 descriptors are posted at once. The block reads each
-descriptor exactly once and advances DQ_HEAD when the read has been issued.
-Firmware must not change a descriptor between posting it and seeing DQ_HEAD
-pass it.
+descriptor exactly once and advances DQ_HEAD once the descriptor's bytes
+have arrived (or its read has failed). Firmware must not change a descriptor
+between posting it and seeing DQ_HEAD pass it. Clearing ENABLE stops every
+fetch that has not started. A descriptor whose read had already started at
+the write is still read, and DQ_HEAD passes it when its bytes are in.
 
 The completion ring holds CQ_SIZE records of 32 bytes at CQ_BASE. The block
 writes the record of every descriptor at CQ_PROD, in descriptor order within
@@ -387,8 +389,9 @@ TBL_COMMIT written while BUSY                   ignored
 job validated in the cycle a commit writes its  the job uses the old entry
 entry
 CTRL.RESET written while RESET_BUSY             ignored
-CTRL.ENABLE cleared with jobs in flight         no new fetch, jobs in flight complete
-                                                normally
+CTRL.ENABLE cleared with jobs in flight         no new fetch, a descriptor read already
+                                                started completes, jobs in flight
+                                                complete normally
 two jobs whose output buffers overlap           the order of their writes is free
 firmware writes a posted descriptor             the block reads old or new bytes, firmware
                                                 must not do this

@@ -94,9 +94,12 @@ Job path
 --------
 
 ``wk_fetch_if``: the register block offers the descriptor address of the
-queue that won arbitration, with its ring index. The transfer pops the
-descriptor from the ring (the head moves) and reserves the next in-order
-completion slot of that queue. A queue is offered only when it is enabled,
+queue that won arbitration, with its ring index, and only while the
+scheduler's ``ready`` is high, which stays high until it takes an offer. The
+transfer moves the queue's fetch pointer and reserves the next in-order
+completion slot of that queue. ``done`` pulses, with the queue, once the
+descriptor's bytes are in or its read was given up, and only then does the
+DQ_HEAD that firmware reads move. A queue is offered only when it is enabled,
 not in reset or error, has a descriptor pending and has a free completion
 slot.
 
@@ -161,6 +164,23 @@ incrementally.
 ``wk_mem_ctl_if`` tells the memories and the address generator which buffer,
 code, copy and entry the half-iteration uses, whether the a-priori value is
 forced to zero (h = 0) and whether interleaved steps are serialized.
-``conflict`` is a pulse per colliding step that the run-time detector saw.
+``prepare`` is a pulse that announces the next half-iteration. The other
+fields already hold its set-up, and the address generator starts computing
+its first routes. Iteration control sends it when it accepts a job and in the
+cycle after the last write transfer of a half-iteration that may be followed
+by another, so no field changes under a transfer of the running one.
+``hi_start`` then comes at least three cycles after ``prepare``, which lets
+the first read go ahead without a stall. If the decode stops instead, the
+prepared set-up is dropped. A ``hi_start`` without a ``prepare`` before it
+still works, but the address generator then stalls the array for three
+cycles while it computes the first routes.
+
+``conflict`` is a pulse for every step that the run-time detector flags, and
+a flagged step is split over two cycles. A step is flagged when two of its
+accesses fall on one sub-bank, or when a lane is routed to a segment other
+than the one its position lies in. The detector finds the
+second case by walking the positions a second time as plain numbers modulo K
+and comparing their segments with the crossbar selects.
+
 The plane read port gives the output pass two decisions of every window per
 cycle.

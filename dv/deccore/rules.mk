@@ -11,6 +11,7 @@ DECCORE_DEPS = $(DECCORE_SRC) $(DECCORE_TB) $(DECCORE_C) $(DECCORE_F) \
 
 # One build per array width
 $(DECCORE_BUILD)/n%/Vtb_deccore: $(DECCORE_DEPS)
+	mkdir -p $(DECCORE_BUILD)/n$*
 	$(VERILATOR) $(SIM_FLAGS) --top-module tb_deccore -GNumSiso=$* \
 		--Mdir $(DECCORE_BUILD)/n$* -o Vtb_deccore \
 		$(DECCORE_SRC) $(addprefix -f ,$(DECCORE_F)) $(DECCORE_TB) $(DECCORE_C)

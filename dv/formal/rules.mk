@@ -44,6 +44,7 @@ formal:
 	exit $$status
 
 $(FORMAL_BUILD)/sva/Vtb_formal_sva: dv/formal/sva.f $(FORMAL_SVA_SRC)
+	mkdir -p $(@D)
 	$(VERILATOR) $(FORMAL_SVA_FLAGS) --top-module tb_formal_sva --Mdir $(FORMAL_BUILD)/sva \
 		-o Vtb_formal_sva -f dv/formal/sva.f
 

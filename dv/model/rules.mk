@@ -36,10 +36,21 @@ test-model: $(MODEL_BUILD)/wk_test $(MODEL_BUILD)/smoke/Vtb_model_smoke
 	$(MODEL_BUILD)/smoke/Vtb_model_smoke || status=1; \
 	exit $$status
 
-# Outside CI: fixed point against floating point, and the metric span search
+# Outside CI: fixed point against floating point at one K, E, iteration count and LLR scale,
+# then the metric span search
+MODEL_BER_K = $(or $(K),1024)
+MODEL_BER_E = $(or $(E),$(shell echo $$((3 * $(MODEL_BER_K) + 12))))
+MODEL_BER_ITER = $(or $(ITER),8)
+MODEL_BER_SCALE = $(or $(SCALE),4)
+MODEL_BER_START = $(or $(START),0.5)
+MODEL_BER_LOG = $(MODEL_BUILD)/ber_k$(MODEL_BER_K)_e$(MODEL_BER_E)_i$(MODEL_BER_ITER)_s$(MODEL_BER_SCALE).log
+
 ber: $(MODEL_BUILD)/wk_ber
-	$(MODEL_BUILD)/wk_ber | tee $(MODEL_BUILD)/ber.log
+	$(MODEL_BUILD)/wk_ber ber $(MODEL_BER_K) $(MODEL_BER_E) $(MODEL_BER_ITER) $(MODEL_BER_SCALE) \
+		$(MODEL_BER_START) | tee $(MODEL_BER_LOG)
+	$(MODEL_BUILD)/wk_ber span | tee -a $(MODEL_BER_LOG)
 
 # Regenerates the default table in the RTL and in the model
 model-table: $(MODEL_BUILD)/wk_tablegen
-	$(MODEL_BUILD)/wk_tablegen rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_table_default.inc
+	$(MODEL_BUILD)/wk_tablegen rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_table_default.inc \
+		| tee $(MODEL_BUILD)/tablegen.log

@@ -12,6 +12,7 @@ UNIT_TESTS += test-regs
 .PHONY: test-regs lint-regs
 
 $(BUILD)/regs/tb/Vtb_regs: $(REGS_TB_DEPS)
+	mkdir -p $(@D)
 	$(VERILATOR) $(REGS_SIM_FLAGS) --top-module tb_regs --Mdir $(BUILD)/regs/tb -o Vtb_regs \
 		-Idv/regs $(REGS_TB_SRC)
 

@@ -20,10 +20,12 @@ UNIT_TESTS += test-sched
 .PHONY: test-sched
 
 $(SCHED_BUILD)/sched/Vwk_sched_tb: $(SCHED_TB_DEPS)
+	mkdir -p $(@D)
 	$(VERILATOR) $(SCHED_SIM_FLAGS) --top-module wk_sched_tb --Mdir $(SCHED_BUILD)/sched \
 		-o Vwk_sched_tb $(SCHED_TB_SRC)
 
 $(SCHED_BUILD)/rr%/Vwk_rr_tb: $(RR_TB_DEPS)
+	mkdir -p $(@D)
 	$(VERILATOR) $(SCHED_SIM_FLAGS) --top-module wk_rr_tb -GNumSiso=$* --Mdir $(SCHED_BUILD)/rr$* \
 		-o Vwk_rr_tb -LDFLAGS -lm $(RR_TB_SRC) $(MODEL_SRC)
 

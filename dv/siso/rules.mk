@@ -11,6 +11,7 @@ UNIT_TESTS += test-siso
 .PHONY: test-siso
 
 $(BUILD)/siso/n%/Vtb_siso_array: $(SISO_TB_DEPS)
+	mkdir -p $(BUILD)/siso/n$*
 	$(VERILATOR) $(SISO_SIM_FLAGS) --top-module tb_siso_array -GNumSiso=$* \
 		--Mdir $(BUILD)/siso/n$* -o Vtb_siso_array -LDFLAGS -lm \
 		$(SISO_TB_SRC) $(MODEL_SRC)

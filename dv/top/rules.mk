@@ -3,7 +3,7 @@ TOP_DIR := dv/top
 TOP_BUILD := $(BUILD)/top
 TOP_SV := $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_axi_mem.sv \
 	$(TOP_DIR)/wk_top_if.sv $(TOP_DIR)/wk_top_checker.sv \
-	$(TOP_DIR)/wk_top_env_pkg.sv $(TOP_DIR)/tb_top.sv
+	$(TOP_DIR)/wk_top_env_pkg.sv $(TOP_DIR)/tb_top.sv $(shell cat dv/checkers.f)
 TOP_C := $(TOP_DIR)/wk_top_dpi.c $(MODEL_SRC)
 TOP_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2
 TOP_DEPS := $(TOP_SV) $(TOP_DIR)/wk_top_tests.svh $(TOP_C) $(wildcard dv/model/*.h) $(RTL_F) \

@@ -1,0 +1,64 @@
+Known issues
+============
+
+This list holds every check that fails today, every target that is missed and
+every feature that is not built, one line and a reason each. A check named
+here still runs in ``make test``. The Makefile passes its name to the tests
+(``KNOWN_FAILURES``), which report it as KNOWN instead of failing. A release
+has none of the missing features and no known data corruption or hang.
+
+Failing checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - check
+     - reason
+   * - ``r56_rv3_alone`` (model test)
+     - A rate-5/6 burst with redundancy version 3 does not decode on its own
+       at high SNR with the specified 32-step sub-windows, in the model and so
+       in the RTL. The same burst decodes with 64-step sub-windows, with a
+       full-trellis decoder and when combined with redundancy version 0.
+       The requirements fix the sub-window at 32 steps.
+
+Missing features
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - feature
+     - state
+   * - encoder
+     - Not built. An encode descriptor that passes validation ends with
+       DESC_INVALID, field OPCODE.
+   * - soft-buffer manager, combining and write-back
+     - Not built. COMBINE and HARQ are accepted and the job decodes from the
+       burst alone. A COMBINE job reports SB_DISCARDED. No record is read or
+       written. The directed tests from the protocol models wait for it.
+   * - coverage in CI
+     - Not yet part of ``make ci``. Formal proofs (doc/formal.rst) and
+       mutants are. The scheduler's buffer ownership and the DMA's ID
+       retirement have no formal proof yet.
+
+Sign-off runs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - run
+     - state
+   * - layout of the DMA, and of the whole block at two decoders
+     - Not run. The SISO array at two decoders was placed and routed with
+       every net routed, no router DRC violation and positive setup and hold
+       slack at both corners (``make pnr PNR_UNIT=siso2``, see syn/README.rst).
+   * - equivalence of the routed netlist to the RTL
+     - Not proved. The check on the routed SISO array gave no answer within
+       ten minutes and was stopped.
+   * - gate-level test and start from unknown state in the second simulator
+     - Not run. The macros have no simulation models yet.

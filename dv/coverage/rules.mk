@@ -1,0 +1,135 @@
+# Line and branch coverage of the RTL over the unit and top-level tests, and the test plan's
+# cover points (doc/verification.rst)
+COV_BUILD := $(BUILD)/cov
+COV_DIR := dv/coverage
+COV_MIN ?= 90
+COV_TIMEOUT ?= 1200
+COV_JOBS ?= 2
+COV_PARALLEL ?= $(shell echo $$(( $(NPROC) / $(COV_JOBS) > 0 ? $(NPROC) / $(COV_JOBS) : 1 )))
+COV_EXCLUDE := $(COV_DIR)/exclusions.txt
+COV_POINTS := $(COV_DIR)/wk_cov_points.sv
+
+# This file is read before the test rules, so everything that uses their variables is
+# recursive and expands in the recipes
+COV_FLAGS = $(subst -j $(NPROC),-j $(COV_JOBS) --build-jobs $(COV_JOBS),$(SIM_FLAGS)) \
+	--coverage-line --coverage-user
+COV_DEPS := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv dv/*.f dv/*/*.f dv/*/*.sv dv/*/*.svh dv/*/*.c \
+	dv/*/*.h dv/*/*.inc)
+
+# Sources of each build, from the test rules
+COV_SRC_deccore = --top-module tb_deccore $(DECCORE_SRC) $(addprefix -f ,$(DECCORE_F)) \
+	$(DECCORE_TB) $(DECCORE_C)
+COV_SRC_dma = --top-module tb_dma -f dv/dma/tb_dma.f
+COV_SRC_sva = --top-module tb_formal_sva -f dv/formal/sva.f
+COV_SRC_il = --top-module tb_il $(IL_TB_FILES) $(MODEL_SRC)
+COV_SRC_smoke = --top-module tb_model_smoke $(MODEL_SMOKE_SV) $(MODEL_SRC)
+COV_SRC_regs = --top-module tb_regs -Idv/regs $(REGS_TB_SRC)
+COV_SRC_sched = --top-module wk_sched_tb $(SCHED_TB_SRC)
+COV_SRC_rr = --top-module wk_rr_tb -LDFLAGS -lm $(RR_TB_SRC) $(MODEL_SRC)
+COV_SRC_siso = --top-module tb_siso_array -LDFLAGS -lm $(SISO_TB_SRC) $(MODEL_SRC)
+COV_SRC_top = --top-module tb_top -f $(RTL_F) $(TOP_SV) $(TOP_C) -I$(TOP_DIR) $(COV_POINTS) \
+	$(COV_DIR)/wk_cov_bind.sv
+
+COV_BINS := $(addprefix $(COV_BUILD)/,$(addsuffix /Vtb,deccore_n8 deccore_n2 dma sva il_n8 il_n2 \
+	smoke regs sched rr_n8 rr_n2 siso_n8 siso_n2 top_n8 top_n2))
+
+cov_verilate = mkdir -p $(@D) && $(VERILATOR) $(COV_FLAGS) --Mdir $(@D) -o Vtb $(1) \
+	> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_BUILD)/deccore_n%/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_deccore) -GNumSiso=$*)
+$(COV_BUILD)/il_n%/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_il) -GNumSiso=$*)
+$(COV_BUILD)/rr_n%/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_rr) -GNumSiso=$*)
+$(COV_BUILD)/siso_n%/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_siso) -GNumSiso=$*)
+$(COV_BUILD)/top_n%/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_top) -GNumSiso=$*)
+$(COV_BUILD)/dma/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_dma))
+$(COV_BUILD)/sva/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_sva))
+$(COV_BUILD)/smoke/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_smoke))
+$(COV_BUILD)/regs/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_regs))
+$(COV_BUILD)/sched/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_sched))
+
+# The runs of make test with their arguments. The C self-test of the model has no RTL, and
+# the second simulator counts no coverage, so neither runs here.
+COV_ARGS_deccore_n8 = +verilator+seed+1 +known=$(WK_KNOWN)
+COV_ARGS_deccore_n2 = +verilator+seed+1 +known=$(WK_KNOWN)
+COV_ARGS_regs = +verilator+error+limit+1
+COV_ARGS_siso_n8 = +verilator+error+limit+10000
+COV_ARGS_siso_n2 = +verilator+error+limit+10000
+COV_UNIT_RUNS := deccore_n8 deccore_n2 sva il_n8 il_n2 smoke regs sched rr_n8 rr_n2 siso_n8 siso_n2
+COV_RUNS = $(COV_UNIT_RUNS) $(addprefix dma_,$(DMA_SEEDS)) \
+	$(addprefix top_,$(subst :,_,$(TOP_CI_RUNS)))
+
+# Each run leaves its log, its coverage file and a result line: PASS or FAIL, run, reason
+cov_result = if [ $(2) ]; then echo "PASS $(1)"; else echo "FAIL $(1) ($(3))"; fi \
+	> $(COV_BUILD)/runs/$(1).result
+cov_exec = rc=0; timeout $(COV_TIMEOUT) $(1) +verilator+coverage+file+$(COV_BUILD)/dat/$(2).dat \
+	> $(COV_BUILD)/runs/$(2).log 2>&1 || rc=$$?; echo $$rc > $(COV_BUILD)/runs/$(2).rc
+
+cov-run-%:
+	@$(call cov_exec,$(COV_BUILD)/$*/Vtb $(COV_ARGS_$*),$*)
+	@rc=$$(cat $(COV_BUILD)/runs/$*.rc); \
+	$(call cov_result,$*,"$$rc" = 0,exit $$rc)
+
+cov-run-dma_%:
+	@$(call cov_exec,$(COV_BUILD)/dma/Vtb +verilator+seed+$* +verilator+error+limit+1000,dma_$*)
+	@rc=$$(cat $(COV_BUILD)/runs/dma_$*.rc); \
+	if tail -n 20 $(COV_BUILD)/runs/dma_$*.log | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
+		line=1; else line=0; fi; \
+	$(call cov_result,dma_$*,"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
+
+# Top runs are top_NAME_SEED_DECODERS, and test names contain underscores
+cov-run-top_%:
+	@name=$$(echo $* | sed -E 's/_[0-9]+_[0-9]+$$//'); \
+	seed=$$(echo $* | sed -E 's/.*_([0-9]+)_[0-9]+$$/\1/'); \
+	decoders=$$(echo $* | sed -E 's/.*_//'); \
+	$(call cov_exec,$(COV_BUILD)/top_n$$decoders/Vtb +test=$$name +seed=$$seed \
+		+verilator+rand+reset+2 +verilator+seed+$$seed,top_$*); \
+	rc=$$(cat $(COV_BUILD)/runs/top_$*.rc); \
+	if grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $(COV_BUILD)/runs/top_$*.log; then \
+		line=1; else line=0; fi; \
+	$(call cov_result,top_$*,"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
+
+.PHONY: coverage cov-bins cov-runs cov-report
+cov-bins: $(COV_BINS)
+
+cov-runs:
+	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/runs
+	mkdir -p $(COV_BUILD)/dat $(COV_BUILD)/runs
+	$(MAKE) --no-print-directory -j $(NPROC) $(addprefix cov-run-,$(COV_RUNS))
+
+# Every run must leave a result and a coverage file, or the report fails
+cov-report:
+	@for run in $(COV_RUNS); do \
+		if [ -f $(COV_BUILD)/runs/$$run.result ]; then cat $(COV_BUILD)/runs/$$run.result; \
+		else echo "FAIL $$run (no result)"; fi; \
+		[ -s $(COV_BUILD)/dat/$$run.dat ] || echo "FAIL $$run (no coverage file)"; \
+	done > $(COV_BUILD)/runs.txt
+	@grep '^FAIL' $(COV_BUILD)/runs.txt || true
+	@echo "$$(grep -c '^PASS' $(COV_BUILD)/runs.txt) runs passed, $$(grep -c '^FAIL' $(COV_BUILD)/runs.txt || true) failed"
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(wildcard $(COV_BUILD)/dat/*.dat)
+	rc=0; awk -v min=$(COV_MIN) -v known="$(WK_KNOWN)" -v exclude=$(COV_EXCLUDE) \
+		-v points=$(COV_POINTS) -v out=$(COV_BUILD) -f $(COV_DIR)/report.awk \
+		$(COV_BUILD)/merged.dat > $(COV_BUILD)/report.txt || rc=$$?; \
+	cat $(COV_BUILD)/report.txt; \
+	rm -rf $(COV_BUILD)/annotate; \
+	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/rtl.dat \
+		> $(COV_BUILD)/annotate.log 2>&1 || { tail -n 5 $(COV_BUILD)/annotate.log; rc=1; }; \
+	echo "details: $(COV_BUILD)/uncovered.txt, excluded.txt, annotate/"; \
+	if grep -q '^FAIL' $(COV_BUILD)/runs.txt; then echo "coverage: a run failed"; rc=1; fi; \
+	exit $$rc
+
+coverage:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(COV_PARALLEL) cov-bins && \
+	$(MAKE) --no-print-directory cov-runs && \
+	$(MAKE) --no-print-directory cov-report; status=$$?; \
+	echo "coverage run took $$(( $$(date +%s) - start )) s"; exit $$status
