@@ -144,13 +144,22 @@ module tb_regs;
   job_t jobs[$];
   job_t fetch_log[$];
   int fetch_ready_percent = 100;
+  int after_reset_fetch_percent = 100;
   logic [NumQueues-1:0] reset_seen;
+
+  // Scheduler side of the fetch: ready stays high until an offer is taken, and each
+  // taken descriptor reports its bytes in, in order, some cycles later
+  int done_wait[$];
+  int done_qid[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch.ready <= 1'b0;
+      fetch.done <= 1'b0;
+      fetch.done_qid <= '0;
+      done_wait.delete();
+      done_qid.delete();
     end else begin
-      fetch.ready <= ($urandom_range(99) < fetch_ready_percent);
       if (fetch.valid && fetch.ready) begin
         job_t job;
         job.qid   = int'(fetch.qid);
@@ -158,6 +167,19 @@ module tb_regs;
         job.addr  = fetch.addr;
         jobs.push_back(job);
         fetch_log.push_back(job);
+        done_wait.push_back($urandom_range(30, 2));
+        done_qid.push_back(job.qid);
+        fetch.ready <= 1'b0;
+      end else if (!fetch.ready) begin
+        fetch.ready <= ($urandom_range(99) < fetch_ready_percent);
+      end
+      fetch.done <= 1'b0;
+      foreach (done_wait[i]) done_wait[i]--;
+      if (done_wait.size() != 0 && done_wait[0] <= 0) begin
+        fetch.done <= 1'b1;
+        fetch.done_qid <= QueueWidth'(done_qid[0]);
+        void'(done_wait.pop_front());
+        void'(done_qid.pop_front());
       end
     end
   end
@@ -370,7 +392,8 @@ module tb_regs;
     write_log.delete();
     mem.delete();
     error_addr.delete();
-    fetch_ready_percent = 100;
+    fetch_ready_percent = after_reset_fetch_percent;
+    after_reset_fetch_percent = 100;
     dma_ready_percent = 100;
     dma_latency = 6;
     wr_abandoned <= '0;

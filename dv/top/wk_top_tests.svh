@@ -1188,6 +1188,8 @@ task test_arbitration();
             "queue 1 fetched two of six", seen);
   reg_write(qreg(1, QrCtrl), 0);
   start = cycle;
+  // A descriptor read already started at the write still lands; give it time
+  repeat (2_000) @(posedge vif.clk);
   reg_read(qreg(1, QrDqHead), head);
   repeat (12_000) @(posedge vif.clk);
   read_check(qreg(1, QrDqHead), 32'hFFF, head, "no fetch after ENABLE is cleared");

@@ -7,7 +7,25 @@ interface wk_fetch_if;
   logic [QueueWidth-1:0] qid;
   logic [AddrWidth-1:0] addr;
   logic [RingIndexWidth-1:0] index;
+  logic done;
+  logic [QueueWidth-1:0] done_qid;
 
-  modport regs(output valid, input ready, output qid, output addr, output index);
-  modport sched(input valid, output ready, input qid, input addr, input index);
+  modport regs(
+      output valid,
+      input ready,
+      output qid,
+      output addr,
+      output index,
+      input done,
+      input done_qid
+  );
+  modport sched(
+      input valid,
+      output ready,
+      input qid,
+      input addr,
+      input index,
+      output done,
+      output done_qid
+  );
 endinterface

@@ -71,7 +71,9 @@ module wk_queue_arb
     end
   end
 
-  assign pick_valid = !offer_valid && (strict_hit || shared_hit);
+  // An offer is made only while the scheduler can take it, so it never waits in the
+  // register and a queue that firmware disables gets no fetch after the write
+  assign pick_valid = !offer_valid && fetch.ready && (strict_hit || shared_hit);
   assign pick = strict_hit ? strict_pick : (owner_keeps ? turn_owner : shared_pick);
   assign take = fetch.valid && fetch.ready;
 

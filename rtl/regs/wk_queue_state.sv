@@ -23,6 +23,7 @@ module wk_queue_state
 
     // Fetch side
     input  logic                      fetch_pop,
+    input  logic                      desc_done,
     input  logic                      offer_pending,
     input  logic [SlotCountWidth-1:0] inflight,
     output logic                      eligible,
@@ -95,6 +96,10 @@ module wk_queue_state
   logic reset_start;
   logic reset_finish;
   logic [RingIndexWidth-1:0] dq_head_next;
+
+  // DQ_HEAD as firmware sees it moves once a descriptor's bytes are in, so that firmware
+  // never rewrites an entry the block has still to read. Offers run on dq_head.
+  logic [RingIndexWidth-1:0] dq_consumed;
   logic [RingIndexWidth-1:0] cq_prod_next;
   logic fire_count;
   logic fire_timer;
@@ -170,6 +175,7 @@ module wk_queue_state
       dq_base_hi <= '0;
       dq_size <= '0;
       dq_head <= '0;
+      dq_consumed <= '0;
       dq_tail <= '0;
       cq_base_lo <= '0;
       cq_base_hi <= '0;
@@ -215,6 +221,9 @@ module wk_queue_state
       if (fetch_pop) begin
         dq_head <= dq_head_next;
       end
+      if (desc_done) begin
+        dq_consumed <= ring_next(dq_consumed, dq_size);
+      end
       if (record_written) begin
         cq_prod <= cq_prod_next;
       end
@@ -225,6 +234,7 @@ module wk_queue_state
       // Reset clears the pointers last, so it wins over anything above
       if (reset_finish) begin
         dq_head <= '0;
+        dq_consumed <= '0;
         dq_tail <= '0;
         cq_prod <= '0;
         cq_cons <= '0;
@@ -284,7 +294,7 @@ module wk_queue_state
       QrDqBaseLo: word = dq_base_lo;
       QrDqBaseHi: word[15:0] = dq_base_hi;
       QrDqSize: word[SizeWidth-1:0] = dq_size;
-      QrDqHead: word[RingIndexWidth-1:0] = dq_head;
+      QrDqHead: word[RingIndexWidth-1:0] = dq_consumed;
       QrDqTail: word[RingIndexWidth-1:0] = dq_tail;
       QrCqBaseLo: word = cq_base_lo;
       QrCqBaseHi: word[15:0] = cq_base_hi;

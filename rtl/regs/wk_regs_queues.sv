@@ -160,6 +160,7 @@ module wk_regs_queues
         .rd_data        (page_data[q+1]),
         .global_enable  (qctl.cfg.enable),
         .fetch_pop      (pop[q]),
+        .desc_done      (fetch.done && (fetch.done_qid == QueueWidth'(unsigned'(q)))),
         .offer_pending  (offer_pending[q]),
         .inflight       (inflight[q]),
         .eligible       (eligible[q]),

@@ -218,6 +218,7 @@ module wk_sched
 
   // Handshakes
   assign fetch.ready = fetch_idle && any_free;
+  assign fetch.done_qid = fetch_qid;
   assign fetch_take = fetch.valid && fetch.ready;
   assign load_take = load.start_valid && load.start_ready;
   assign dec_take = dec.start_valid && dec.start_ready;
@@ -242,6 +243,7 @@ module wk_sched
       .start_index(fetch.index),
       .idle       (fetch_idle),
       .cur_qid    (fetch_qid),
+      .read_done  (fetch.done),
       .wdog_limit (qctl.cfg.wdog_limit),
       .sb_stride  (qctl.cfg.sb_stride),
       .qreset_req (qctl.qreset_req),

@@ -16,6 +16,7 @@ module wk_sched_fetch
     input  logic [RingIndexWidth-1:0] start_index,
     output logic                      idle,
     output logic [    QueueWidth-1:0] cur_qid,
+    output logic                      read_done,
 
     input logic [WdogWidth-1:0] wdog_limit,
     input logic [         31:0] sb_stride,
@@ -100,9 +101,14 @@ module wk_sched_fetch
       desc_rd.req_valid <= 1'b0;
       desc_rd.abort <= 1'b0;
       tbl.lk_valid <= 1'b0;
+      read_done <= 1'b0;
     end else begin
       desc_rd.abort <= 1'b0;
       tbl.lk_valid  <= 1'b0;
+      // The descriptor's bytes are in, or its read was given up
+      read_done <= (state == FData && (qreset_req[qid] || wdog_expire ||
+                                       (desc_rd.dat_valid && desc_rd.dat_last))) ||
+          (state == FAbort);
       case (state)
         FIdle: begin
           read_error <= 1'b0;
