@@ -21,6 +21,7 @@ bind wk_iter_ctrl wk_iter_ctrl_checker #(
     .sctl_hi_done      (sctl.hi_done),
     .sctl_abort        (sctl.abort),
     .sctl_busy         (sctl.busy),
+    .mctl_prepare      (mctl.prepare),
     .mctl_hi_start     (mctl.hi_start),
     .mctl_pl_valid     (mctl.pl_valid),
     .mctl_pl_data_valid(mctl.pl_data_valid),

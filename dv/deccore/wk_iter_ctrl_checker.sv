@@ -27,6 +27,7 @@ module wk_iter_ctrl_checker
     input logic sctl_hi_done,
     input logic sctl_abort,
     input logic sctl_busy,
+    input logic mctl_prepare,
     input logic mctl_hi_start,
     input logic mctl_pl_valid,
     input logic mctl_pl_data_valid,
@@ -63,9 +64,13 @@ module wk_iter_ctrl_checker
   endclocking
   default disable iff (!rst_n);
 
+  // The first edge has no past sample to judge by
+  logic past_valid = 1'b0;
+  always @(posedge clk) past_valid <= 1'b1;
+
   // Nothing is driven while reset is low
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && $past(
+  assert property (@(posedge clk) disable iff (1'b0) past_valid && !rst_n && $past(
       !rst_n
   ) |-> !start_ready && !released && !result_valid && !abort_done && !sctl_job_start &&
       !sctl_hi_start && !sctl_abort && !mctl_pl_valid && !req_valid && !dat_valid && !dma_abort);
@@ -90,6 +95,33 @@ module wk_iter_ctrl_checker
   assert property (sctl_job_start |=> !sctl_job_start);
   a_hi_start_both :
   assert property (sctl_hi_start == mctl_hi_start);
+
+  // Every half-iteration is prepared early enough for its first read route
+  localparam int PrepareLead = 3;
+
+  logic prepare_seen;
+  logic [2:0] prepare_lead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prepare_seen <= 1'b0;
+      prepare_lead <= '0;
+    end else if (mctl_prepare) begin
+      prepare_seen <= 1'b1;
+      prepare_lead <= 3'd1;
+    end else begin
+      if (mctl_hi_start) begin
+        prepare_seen <= 1'b0;
+      end
+      if (prepare_lead != '1) begin
+        prepare_lead <= prepare_lead + 1'b1;
+      end
+    end
+  end
+
+  a_prepare_ahead :
+  assert property (mctl_hi_start |-> prepare_seen && (prepare_lead >= 3'(PrepareLead)))
+  else $error("hi_start %0d cycles after prepare", prepare_lead);
 
   // Result offer holds until taken, unless its job is aborted
   a_result_hold :

@@ -198,6 +198,10 @@ module tb_il
   bit expect_stall;
   bit expect_conflict;
 
+  // Set while a forced lane rotation makes every step of that side fail the lane check
+  bit misroute_rd;
+  bit misroute_wr;
+
   always @(posedge clk) begin
     rd_accepted = 1'b0;
     wr_accepted = 1'b0;
@@ -258,14 +262,14 @@ module tb_il
         if (smem.rd_valid) begin
           rd_accepted = 1'b1;
           rd_done++;
-          if (step_collides(int'(smem.rd_pair))) expect_conflict = 1;
-          if (hi_serialize || step_collides(int'(smem.rd_pair))) expect_stall = 1;
+          if (misroute_rd || step_collides(int'(smem.rd_pair))) expect_conflict = 1;
+          if (misroute_rd || hi_serialize || step_collides(int'(smem.rd_pair))) expect_stall = 1;
         end
         if (smem.wr_valid) begin
           wr_accepted = 1'b1;
           wr_done++;
-          if (step_collides(int'(smem.wr_pair))) expect_conflict = 1;
-          if (hi_serialize || step_collides(int'(smem.wr_pair))) expect_stall = 1;
+          if (misroute_wr || step_collides(int'(smem.wr_pair))) expect_conflict = 1;
+          if (misroute_wr || hi_serialize || step_collides(int'(smem.wr_pair))) expect_stall = 1;
           for (int lane = 0; lane < NumSiso; lane++) begin
             for (int step = 0; step < 2; step++) begin
               automatic int pos = position(int'(smem.wr_pair), lane, step);
@@ -307,6 +311,7 @@ module tb_il
 
   // Control side
   initial begin
+    mctl.prepare = 1'b0;
     mctl.hi_start = 1'b0;
     mctl.buf_sel = 1'b0;
     mctl.interleaved = 1'b0;
@@ -377,10 +382,12 @@ module tb_il
     end
   endfunction
 
+  // A lead of zero starts with hi_start alone, otherwise prepare comes that many cycles earlier
   task automatic half_iteration(int k, il_entry_t entry, int buffer, bit interleaved, int rd_copy,
-                                bit apr_zero, bit serialize);
+                                bit apr_zero, bit serialize, int lead);
     longint start_cycle;
     int steps;
+    int pulses_before = conflict_pulses;
     hi_k = k;
     hi_len = k / NumSiso;
     hi_interleaved = interleaved;
@@ -396,7 +403,8 @@ module tb_il
     wr_done = 0;
     stall_cycles = 0;
     @(negedge clk);
-    mctl.hi_start = 1'b1;
+    mctl.prepare = (lead > 0);
+    mctl.hi_start = (lead == 0);
     mctl.buf_sel = 1'(buffer);
     mctl.interleaved = interleaved;
     mctl.rd_copy = 1'(rd_copy);
@@ -405,6 +413,12 @@ module tb_il
     mctl.k = KWidth'(k);
     mctl.seg_len = SegLenWidth'(hi_len);
     mctl.entry = entry;
+    if (lead > 0) begin
+      @(negedge clk);
+      mctl.prepare = 1'b0;
+      repeat (lead - 1) @(negedge clk);
+      mctl.hi_start = 1'b1;
+    end
     @(negedge clk);
     mctl.hi_start = 1'b0;
     start_cycle = cycle;
@@ -413,9 +427,14 @@ module tb_il
     repeat (8) @(negedge clk);
     siso_run = 1'b0;
     steps = hi_len / 2;
-    $display("  K=%0d %s%s copy %0d: %0d steps in %0d cycles, %0d stall cycles", k,
+    $display("  K=%0d %s%s copy %0d lead %0d: %0d steps in %0d cycles, %0d stall cycles", k,
              interleaved ? "interleaved" : "natural", hi_serialize ? " serialized" : "", rd_copy,
-             steps, cycle - start_cycle - 8, stall_cycles);
+             lead, steps, cycle - start_cycle - 8, stall_cycles);
+    // Routes prepared three cycles ahead are ready for a read in the cycle after hi_start
+    if (lead >= 3 && !hi_serialize && conflict_pulses == pulses_before && stall_cycles != 0) begin
+      fail($sformatf("prepared half-iteration without collisions stalled %0d cycles", stall_cycles
+           ));
+    end
   endtask
 
   task automatic check_planes(int k);
@@ -459,14 +478,65 @@ module tb_il
     end
     load_buffer(buffer, k);
     check_tails(buffer);
-    half_iteration(k, entry, buffer, 1'b0, 0, 1'b1, serialize);
-    half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, serialize);
+    half_iteration(k, entry, buffer, 1'b0, 0, 1'b1, serialize, 4);
+    half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, serialize, $urandom_range(4));
     check_planes(k);
-    half_iteration(k, entry, buffer, 1'b0, 0, 1'b0, serialize);
+    half_iteration(k, entry, buffer, 1'b0, 0, 1'b0, serialize, 0);
     check_planes(k);
-    half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, serialize);
+    half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, serialize, 3);
     check_planes(k);
     $display("  conflict pulses %0d", conflict_pulses - pulses_at_start);
+  endtask
+
+  // Lane check of the conflict detector. Forcing the lane rotation of one walk to zero makes
+  // its reference segment differ from the route on every step, while the routes stay right:
+  // each step of that side must pulse conflict and split, and the data checks still hold.
+  task automatic misroute_job(int k, il_entry_t entry, int buffer);
+    int pulses_before;
+    int steps = k / NumSiso / 2;
+    $display("Lane check K=%0d P=%0d with forced lane rotations", k, entry.p);
+    for (int copy = 0; copy < NumCopies; copy++) begin
+      for (int pos = 0; pos < KMax; pos++) begin
+        ext[copy][pos] = -1;
+        dec[copy][pos] = -1;
+      end
+    end
+    load_buffer(buffer, k);
+    half_iteration(k, entry, buffer, 1'b0, 0, 1'b1, 1'b0, 4);
+
+    force u_il_agen.u_rd_walk.lane_rotation = '0;
+    misroute_rd   = 1'b1;
+    pulses_before = conflict_pulses;
+    half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, 1'b0, 4);
+    release u_il_agen.u_rd_walk.lane_rotation;
+    misroute_rd = 1'b0;
+    if (conflict_pulses - pulses_before != steps) begin
+      fail($sformatf(
+           "forced read misroute gave %0d conflict pulses for %0d steps",
+           conflict_pulses - pulses_before,
+           steps
+           ));
+    end
+
+    force u_il_agen.u_wr_walk.lane_rotation = '0;
+    misroute_wr   = 1'b1;
+    pulses_before = conflict_pulses;
+    half_iteration(k, entry, buffer, 1'b0, 0, 1'b0, 1'b0, 4);
+    release u_il_agen.u_wr_walk.lane_rotation;
+    misroute_wr = 1'b0;
+    if (conflict_pulses - pulses_before != steps) begin
+      fail($sformatf(
+           "forced write misroute gave %0d conflict pulses for %0d steps",
+           conflict_pulses - pulses_before,
+           steps
+           ));
+    end
+
+    // Routes are reloaded at the next start, so the check passes again
+    pulses_before = conflict_pulses;
+    half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, 1'b0, 4);
+    if (conflict_pulses != pulses_before) fail("conflict pulses after the forced rotations");
+    check_planes(k);
   endtask
 
   // Table checks
@@ -593,6 +663,9 @@ module tb_il
     rd_gap_pct = 20;
     wr_gap_pct = 20;
     run_job(2048, make_entry(2048, 301, 2, 7, 5, 10), 1, 1'b1);
+
+    misroute_job(256, make_entry(256, 45, 0, 8, 4, 12), 0);
+    misroute_job(1088, make_entry(1088, coprime_p(1088, 411), 1, 5, 77, 301), 1);
 
     // Default table entries of several sizes
     for (int index = 3; index < TableEntries; index += 31) begin

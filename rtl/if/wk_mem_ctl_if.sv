@@ -6,6 +6,7 @@ interface wk_mem_ctl_if #(
 
   localparam int PairWidth = $clog2(KMax / NumSiso / 2);
 
+  logic prepare;
   logic hi_start;
   logic buf_sel;
   logic interleaved;
@@ -25,6 +26,7 @@ interface wk_mem_ctl_if #(
   logic [NumSiso-1:0][1:0] pl_data;
 
   modport ctrl(
+      output prepare,
       output hi_start,
       output buf_sel,
       output interleaved,
@@ -60,6 +62,7 @@ interface wk_mem_ctl_if #(
   );
 
   modport agen(
+      input prepare,
       input hi_start,
       input interleaved,
       input serialize,

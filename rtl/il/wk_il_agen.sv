@@ -1,7 +1,7 @@
 // Interleaver address generator: table, per-entry constants, read and write routes, stall.
 // Routes for the next read and the next write wait at the head of two walk FIFOs. A step
-// whose accesses collide, or every interleaved step under serialize, is split over two
-// clocks by a registered stall in the cycle after its transfer.
+// whose accesses collide or whose lanes fail the segment check, and every interleaved step
+// under serialize, is split over two clocks by a registered stall after its transfer.
 module wk_il_agen
   import wk_pkg::*;
 #(
@@ -31,7 +31,11 @@ module wk_il_agen
       .tbl  (tbl)
   );
 
-  // Half-iteration set-up
+  // Half-iteration set-up. The walks start on prepare, or on a hi_start that no prepare
+  // announced, and stall the SISO array only once hi_start has armed them. A walk loads its
+  // start values in the start cycle, from the interface while its registers follow.
+  logic prepared;
+  logic walk_start;
   logic hi_interleaved;
   logic hi_serialize;
   logic [KWidth-1:0] hi_k;
@@ -40,8 +44,17 @@ module wk_il_agen
   il_entry_t cache_entry;
   logic setup_start;
 
-  assign setup_start = mctl.hi_start &&
+  assign walk_start = mctl.prepare || (mctl.hi_start && !prepared);
+  assign setup_start = walk_start &&
       (!cache_valid || mctl.k != cache_k || mctl.entry != cache_entry);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prepared <= 1'b0;
+    end else if (mctl.prepare || mctl.hi_start) begin
+      prepared <= mctl.prepare && !mctl.hi_start;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,7 +62,7 @@ module wk_il_agen
       hi_serialize <= 1'b0;
       hi_k <= '0;
       cache_valid <= 1'b0;
-    end else if (mctl.hi_start) begin
+    end else if (walk_start) begin
       hi_interleaved <= mctl.interleaved;
       hi_serialize <= mctl.serialize && mctl.interleaved;
       hi_k <= mctl.k;
@@ -73,6 +86,13 @@ module wk_il_agen
   logic [1:0][PosWidth-1:0] even_add;
   logic [1:0][PosWidth-1:0] odd_add;
   logic [NumSiso-1:0][SegWidth-1:0] rotation;
+  logic [KWidth-1:0] plain_step_up;
+  logic [KWidth-1:0] plain_step_down;
+  logic [KWidth-1:0] plain_sub_step;
+  logic [KWidth-1:0] plain_top_start;
+  logic [KWidth-1:0] plain_last_start;
+  logic [1:0][KWidth-1:0] plain_even_add;
+  logic [1:0][KWidth-1:0] plain_odd_add;
 
   wk_il_setup #(
       .NumSiso(NumSiso)
@@ -90,14 +110,35 @@ module wk_il_agen
       .last_start(last_start),
       .even_add  (even_add),
       .odd_add   (odd_add),
-      .rotation  (rotation)
+      .rotation  (rotation),
+
+      .plain_step_up   (plain_step_up),
+      .plain_step_down (plain_step_down),
+      .plain_sub_step  (plain_sub_step),
+      .plain_top_start (plain_top_start),
+      .plain_last_start(plain_last_start),
+      .plain_even_add  (plain_even_add),
+      .plain_odd_add   (plain_odd_add)
   );
+
+  // Values of the walks, taken from the interface in the start cycle
+  logic walk_interleaved;
+  logic walk_serialize;
+  logic [KWidth-1:0] walk_k;
+  logic [SegWidth-1:0] walk_p_low;
+  logic walk_setup_ready;
+
+  assign walk_interleaved = walk_start ? mctl.interleaved : hi_interleaved;
+  assign walk_serialize = walk_start ? (mctl.serialize && mctl.interleaved) : hi_serialize;
+  assign walk_k = walk_start ? mctl.k : hi_k;
+  assign walk_p_low = walk_start ? mctl.entry.p[SegWidth-1:0] : cache_entry.p[SegWidth-1:0];
+  assign walk_setup_ready = setup_ready && !setup_start;
 
   logic [PairWidth:0] half_len;
   logic [ OffWidth:0] seg_len;
 
-  assign seg_len  = (OffWidth + 1)'(hi_k >> SegShift);
-  assign half_len = (PairWidth + 1)'(hi_k >> (SegShift + 1));
+  assign seg_len  = (OffWidth + 1)'(walk_k >> SegShift);
+  assign half_len = (PairWidth + 1)'(walk_k >> (SegShift + 1));
 
   // Read and write walks
   logic stall;
@@ -115,58 +156,76 @@ module wk_il_agen
       .NumSiso (NumSiso),
       .ReadSide(1'b1)
   ) u_rd_walk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (mctl.hi_start),
-      .interleaved  (hi_interleaved),
-      .serialize    (hi_serialize),
-      .half_len     (half_len),
-      .seg_len      (seg_len),
-      .setup_ready  (setup_ready),
-      .step         (step_down),
-      .sub_step     (sub_step),
-      .top_start    (top_start),
-      .last_start   (last_start),
-      .even_add     (even_add),
-      .odd_add      (odd_add),
-      .rotation     (rotation),
-      .pop          (rd_pop),
-      .head_valid   (route.rd_valid),
-      .head_addr    (route.rd_addr),
-      .head_odd     (route.rd_odd),
-      .head_split   (route.rd_split),
-      .head_conflict(rd_conflict),
-      .head_sel     (route.rd_sel),
-      .starve_next  (rd_starve)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (walk_start),
+      .arm             (mctl.hi_start),
+      .interleaved     (walk_interleaved),
+      .serialize       (walk_serialize),
+      .half_len        (half_len),
+      .seg_len         (seg_len),
+      .setup_ready     (walk_setup_ready),
+      .step            (step_down),
+      .sub_step        (sub_step),
+      .top_start       (top_start),
+      .last_start      (last_start),
+      .even_add        (even_add),
+      .odd_add         (odd_add),
+      .rotation        (rotation),
+      .k               (walk_k),
+      .p_low           (walk_p_low),
+      .plain_step      (plain_step_down),
+      .plain_sub_step  (plain_sub_step),
+      .plain_top_start (plain_top_start),
+      .plain_last_start(plain_last_start),
+      .plain_even_add  (plain_even_add),
+      .plain_odd_add   (plain_odd_add),
+      .pop             (rd_pop),
+      .head_valid      (route.rd_valid),
+      .head_addr       (route.rd_addr),
+      .head_odd        (route.rd_odd),
+      .head_split      (route.rd_split),
+      .head_conflict   (rd_conflict),
+      .head_sel        (route.rd_sel),
+      .starve_next     (rd_starve)
   );
 
   wk_il_walk #(
       .NumSiso (NumSiso),
       .ReadSide(1'b0)
   ) u_wr_walk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (mctl.hi_start),
-      .interleaved  (hi_interleaved),
-      .serialize    (hi_serialize),
-      .half_len     (half_len),
-      .seg_len      (seg_len),
-      .setup_ready  (setup_ready),
-      .step         (step_up),
-      .sub_step     (sub_step),
-      .top_start    (top_start),
-      .last_start   (last_start),
-      .even_add     (even_add),
-      .odd_add      (odd_add),
-      .rotation     (rotation),
-      .pop          (wr_pop),
-      .head_valid   (route.wr_valid),
-      .head_addr    (route.wr_addr),
-      .head_odd     (route.wr_odd),
-      .head_split   (route.wr_split),
-      .head_conflict(wr_conflict),
-      .head_sel     (route.wr_sel),
-      .starve_next  (wr_starve)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (walk_start),
+      .arm             (mctl.hi_start),
+      .interleaved     (walk_interleaved),
+      .serialize       (walk_serialize),
+      .half_len        (half_len),
+      .seg_len         (seg_len),
+      .setup_ready     (walk_setup_ready),
+      .step            (step_up),
+      .sub_step        (sub_step),
+      .top_start       (top_start),
+      .last_start      (last_start),
+      .even_add        (even_add),
+      .odd_add         (odd_add),
+      .rotation        (rotation),
+      .k               (walk_k),
+      .p_low           (walk_p_low),
+      .plain_step      (plain_step_up),
+      .plain_sub_step  (plain_sub_step),
+      .plain_top_start (plain_top_start),
+      .plain_last_start(plain_last_start),
+      .plain_even_add  (plain_even_add),
+      .plain_odd_add   (plain_odd_add),
+      .pop             (wr_pop),
+      .head_valid      (route.wr_valid),
+      .head_addr       (route.wr_addr),
+      .head_odd        (route.wr_odd),
+      .head_split      (route.wr_split),
+      .head_conflict   (wr_conflict),
+      .head_sel        (route.wr_sel),
+      .starve_next     (wr_starve)
   );
 
   // Stall and conflict pulse, both registered

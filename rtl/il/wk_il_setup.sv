@@ -23,7 +23,16 @@ module wk_il_setup
     output logic      [PosWidth-1:0]               last_start,
     output logic      [         1:0][PosWidth-1:0] even_add,
     output logic      [         1:0][PosWidth-1:0] odd_add,
-    output logic      [ NumSiso-1:0][SegWidth-1:0] rotation
+    output logic      [ NumSiso-1:0][SegWidth-1:0] rotation,
+
+    // The same constants as plain positions modulo K, for the lane check
+    output logic [KWidth-1:0]             plain_step_up,
+    output logic [KWidth-1:0]             plain_step_down,
+    output logic [KWidth-1:0]             plain_sub_step,
+    output logic [KWidth-1:0]             plain_top_start,
+    output logic [KWidth-1:0]             plain_last_start,
+    output logic [       1:0][KWidth-1:0] plain_even_add,
+    output logic [       1:0][KWidth-1:0] plain_odd_add
 );
   localparam int NumValues = 5;
   localparam int Doublings = 5;
@@ -65,6 +74,14 @@ module wk_il_setup
     return result;
   endfunction
 
+  // Sum of two positions below K, modulo K
+  function automatic logic [KWidth-1:0] plain_add(logic [KWidth-1:0] a, logic [KWidth-1:0] b,
+                                                  logic [KWidth-1:0] k_value);
+    logic [KWidth:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= {1'b0, k_value}) ? KWidth'(sum - {1'b0, k_value}) : sum[KWidth-1:0];
+  endfunction
+
   typedef enum logic [2:0] {
     SetupIdle,
     SetupDivide,
@@ -84,6 +101,13 @@ module wk_il_setup
   pos_t minus_two_p;
   logic [KWidth-1:0] threshold;
   logic [SegWidth-1:0] entry_p_low;
+  logic [KWidth-1:0] modulus;
+  logic [KWidth-1:0] plain_p;
+  logic [1:0][KWidth-1:0] plain_q_odd;
+  logic [KWidth-1:0] plain_doubled;
+  logic [KWidth-1:0] plain_two_p;
+  logic [KWidth-1:0] plain_minus_two_p;
+  logic [KWidth-1:0] plain_last_top;
   logic divide_done;
   logic double_done;
 
@@ -144,6 +168,12 @@ module wk_il_setup
       remainder[4] <= KWidth'(entry.p);
       quotient <= '0;
       entry_p_low <= entry.p[SegWidth-1:0];
+      modulus <= k;
+      plain_p <= KWidth'(entry.p);
+      plain_even_add[0] <= KWidth'(entry.q[0]);
+      plain_even_add[1] <= KWidth'(entry.q[2]);
+      plain_q_odd[0] <= KWidth'(entry.q[1]);
+      plain_q_odd[1] <= KWidth'(entry.q[3]);
     end else begin
       case (state)
         SetupIdle: begin
@@ -166,14 +196,20 @@ module wk_il_setup
         SetupDouble: begin
           if (count == '0) begin
             doubled <= pos_add(value[4], value[4], len);
-            two_p   <= pos_add(value[4], value[4], len);
+            two_p <= pos_add(value[4], value[4], len);
+            plain_doubled <= plain_add(plain_p, plain_p, modulus);
+            plain_two_p <= plain_add(plain_p, plain_p, modulus);
           end else begin
             doubled <= pos_add(doubled, doubled, len);
+            plain_doubled <= plain_add(plain_doubled, plain_doubled, modulus);
           end
           count <= count + 1'b1;
         end
         SetupNegate: begin
           minus_two_p <= pos_neg(two_p, len);
+          plain_minus_two_p <= (plain_two_p == '0) ? '0 : modulus - plain_two_p;
+          // (P mod NumSiso) * L is P*L modulo K
+          plain_last_top <= KWidth'(entry_p_low) * KWidth'(len);
         end
         SetupFinish: begin
           step_up <= two_p;
@@ -188,6 +224,13 @@ module wk_il_setup
           for (int lane = 0; lane < NumSiso; lane++) begin
             rotation[lane] <= entry_p_low * lane[SegWidth-1:0];
           end
+          plain_step_up <= plain_two_p;
+          plain_step_down <= plain_minus_two_p;
+          plain_sub_step <= plain_doubled;
+          plain_top_start <= plain_add(plain_doubled, plain_minus_two_p, modulus);
+          plain_last_start <= plain_add(plain_last_top, plain_minus_two_p, modulus);
+          plain_odd_add[0] <= plain_add(plain_p, plain_q_odd[0], modulus);
+          plain_odd_add[1] <= plain_add(plain_p, plain_q_odd[1], modulus);
         end
         default: begin
         end

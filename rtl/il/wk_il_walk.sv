@@ -2,7 +2,9 @@
 // We step 2P*s in segment and offset form in the SISO order (sub-windows ascending with
 // pairs descending inside for reads, ascending pairs for writes) and add the Q terms to
 // get both positions of window 0. Every lane then sits at the same offset, rotated by
-// P*d segments. Routes queue in a short FIFO whose head serves the next transfer.
+// P*d segments. A second walk in plain positions modulo K checks that every lane is routed
+// to the segment its position lies in, and a step that fails is flagged and split like a
+// collision. Routes queue in a short FIFO whose head serves the next transfer.
 module wk_il_walk
   import wk_pkg::*;
 #(
@@ -18,6 +20,7 @@ module wk_il_walk
 
     // Half-iteration set-up
     input logic                              start,
+    input logic                              arm,
     input logic                              interleaved,
     input logic                              serialize,
     input logic [ PairWidth:0]               half_len,
@@ -30,6 +33,16 @@ module wk_il_walk
     input logic [         1:0][PosWidth-1:0] even_add,
     input logic [         1:0][PosWidth-1:0] odd_add,
     input logic [ NumSiso-1:0][SegWidth-1:0] rotation,
+
+    // Lane check in plain positions
+    input logic [  KWidth-1:0]             k,
+    input logic [SegWidth-1:0]             p_low,
+    input logic [  KWidth-1:0]             plain_step,
+    input logic [  KWidth-1:0]             plain_sub_step,
+    input logic [  KWidth-1:0]             plain_top_start,
+    input logic [  KWidth-1:0]             plain_last_start,
+    input logic [         1:0][KWidth-1:0] plain_even_add,
+    input logic [         1:0][KWidth-1:0] plain_odd_add,
 
     // Route of the next transfer
     input  logic                                    pop,
@@ -77,6 +90,13 @@ module wk_il_walk
     return result;
   endfunction
 
+  function automatic logic [KWidth-1:0] plain_add(logic [KWidth-1:0] a, logic [KWidth-1:0] b,
+                                                  logic [KWidth-1:0] k_value);
+    logic [KWidth:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= {1'b0, k_value}) ? KWidth'(sum - {1'b0, k_value}) : sum[KWidth-1:0];
+  endfunction
+
   typedef enum logic [1:0] {
     WalkIdle,
     WalkWait,
@@ -101,6 +121,15 @@ module wk_il_walk
 
   logic s1_valid;
   pos_t [1:0] s1_pos;
+  logic [1:0][KWidth-1:0] s1_plain;
+  logic s2_valid;
+  route_t s2_route;
+  logic [1:0][SegWidth-1:0] s2_plain_seg;
+
+  logic [KWidth-1:0] plain_base;
+  logic [KWidth-1:0] plain_top;
+  logic [NumSiso-1:1][KWidth-1:0] seg_start;
+  logic [NumSiso-1:0][SegWidth-1:0] lane_rotation;
 
   // Order of the walk
   assign low_next = low + SubPairs;
@@ -111,13 +140,14 @@ module wk_il_walk
     assign last_pair = (pair == half_len - 1'b1);
   end
 
-  assign issue = (state == WalkRun) && (fifo_count + CountWidth'(s1_valid) < FifoSize);
+  assign issue = (state == WalkRun)
+      && (fifo_count + CountWidth'(s1_valid) + CountWidth'(s2_valid) < FifoSize);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= WalkIdle;
     end else if (start) begin
-      state <= WalkWait;
+      state <= (!interleaved || setup_ready) ? WalkRun : WalkWait;
     end else begin
       case (state)
         WalkIdle: begin
@@ -141,7 +171,7 @@ module wk_il_walk
   end
 
   always_ff @(posedge clk) begin
-    if (state == WalkWait) begin
+    if (start || state == WalkWait) begin
       low <= '0;
       top <= top_start;
       if (!ReadSide) begin
@@ -171,23 +201,58 @@ module wk_il_walk
     end
   end
 
+  // The same walk in plain positions
+  always_ff @(posedge clk) begin
+    if (start || state == WalkWait) begin
+      plain_top <= plain_top_start;
+      if (!ReadSide) begin
+        plain_base <= '0;
+      end else if (half_len > SubPairs) begin
+        plain_base <= plain_top_start;
+      end else begin
+        plain_base <= plain_last_start;
+      end
+      for (int segment = 1; segment < NumSiso; segment++) begin
+        seg_start[segment] <= KWidth'(segment) * KWidth'(seg_len);
+      end
+      for (int lane = 0; lane < NumSiso; lane++) begin
+        lane_rotation[lane] <= interleaved ? p_low * lane[SegWidth-1:0] : lane[SegWidth-1:0];
+      end
+    end else if (issue) begin
+      if (!ReadSide || pair != low) begin
+        plain_base <= plain_add(plain_base, plain_step, k);
+      end else if (next_is_last) begin
+        plain_base <= plain_last_start;
+      end else begin
+        plain_base <= plain_add(plain_top, plain_sub_step, k);
+        plain_top  <= plain_add(plain_top, plain_sub_step, k);
+      end
+    end
+  end
+
   // Positions of window 0
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
     end else begin
       s1_valid <= issue;
+      s2_valid <= s1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
       if (interleaved) begin
-        s1_pos[0] <= pos_add(base, even_add[pair[0]], seg_len);
-        s1_pos[1] <= pos_add(base, odd_add[pair[0]], seg_len);
+        s1_pos[0]   <= pos_add(base, even_add[pair[0]], seg_len);
+        s1_pos[1]   <= pos_add(base, odd_add[pair[0]], seg_len);
+        s1_plain[0] <= plain_add(plain_base, plain_even_add[pair[0]], k);
+        s1_plain[1] <= plain_add(plain_base, plain_odd_add[pair[0]], k);
       end else begin
-        s1_pos[0] <= {SegWidth'(0), pair[OffWidth-2:0], 1'b0};
-        s1_pos[1] <= {SegWidth'(0), pair[OffWidth-2:0], 1'b1};
+        s1_pos[0]   <= {SegWidth'(0), pair[OffWidth-2:0], 1'b0};
+        s1_pos[1]   <= {SegWidth'(0), pair[OffWidth-2:0], 1'b1};
+        s1_plain[0] <= KWidth'({pair[OffWidth-2:0], 1'b0});
+        s1_plain[1] <= KWidth'({pair[OffWidth-2:0], 1'b1});
       end
     end
   end
@@ -231,17 +296,60 @@ module wk_il_walk
     end
   end
 
+  // Segment of each plain position, from the segment starts
+  logic [1:0][SegWidth-1:0] plain_seg;
+
   always_comb begin
     for (int t = 0; t < 2; t++) begin
-      fifo_in.addr[t] = PairWidth'(s1_pos[t].off >> 1);
-      fifo_in.odd[t]  = s1_pos[t].off[0];
+      plain_seg[t] = '0;
+      for (int segment = 1; segment < NumSiso; segment++) begin
+        if (s1_plain[t] >= seg_start[segment]) begin
+          plain_seg[t] = plain_seg[t] + 1'b1;
+        end
+      end
     end
-    fifo_in.conflict = collision;
-    fifo_in.split = collision || (serialize && interleaved);
-    fifo_in.sel = ReadSide ? lane_seg : seg_lane;
   end
 
-  assign fifo_push = s1_valid && fifo_push_ready;
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      for (int t = 0; t < 2; t++) begin
+        s2_route.addr[t] <= PairWidth'(s1_pos[t].off >> 1);
+        s2_route.odd[t]  <= s1_pos[t].off[0];
+      end
+      s2_route.conflict <= collision;
+      s2_route.split <= collision || (serialize && interleaved);
+      s2_route.sel <= ReadSide ? lane_seg : seg_lane;
+      s2_plain_seg <= plain_seg;
+    end
+  end
+
+  // Lane check: lane d belongs to segment (seg + P*d) mod NumSiso
+  logic [1:0][NumSiso-1:0][SegWidth-1:0] plain_lane_seg;
+  logic misroute;
+
+  always_comb begin
+    misroute = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      for (int lane = 0; lane < NumSiso; lane++) begin
+        plain_lane_seg[t][lane] = s2_plain_seg[t] + lane_rotation[lane];
+        if (ReadSide) begin
+          if (s2_route.sel[t][lane] != plain_lane_seg[t][lane]) begin
+            misroute = 1'b1;
+          end
+        end else if (s2_route.sel[t][plain_lane_seg[t][lane]] != lane[SegWidth-1:0]) begin
+          misroute = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_in = s2_route;
+    fifo_in.conflict = s2_route.conflict || misroute;
+    fifo_in.split = s2_route.split || misroute;
+  end
+
+  assign fifo_push = s2_valid && fifo_push_ready;
 
   wk_fifo #(
       .Width($bits(route_t)),
@@ -265,11 +373,22 @@ module wk_il_walk
   assign head_conflict = fifo_out.conflict;
   assign head_sel = fifo_out.sel;
 
-  // Stall while more routes are due and the FIFO runs dry
+  // Stall while more routes are due and the FIFO runs dry, once armed
+  logic armed;
   logic busy;
   logic [CountWidth-1:0] count_next;
 
-  assign busy = (state != WalkIdle) || s1_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+    end else if (arm) begin
+      armed <= 1'b1;
+    end else if (start) begin
+      armed <= 1'b0;
+    end
+  end
+
+  assign busy = (state != WalkIdle) || s1_valid || s2_valid;
   assign count_next = fifo_count + CountWidth'(fifo_push) - CountWidth'(pop && head_valid);
-  assign starve_next = start || (busy && count_next == '0);
+  assign starve_next = (arm && start) || ((arm || (armed && !start)) && busy && count_next == '0);
 endmodule

@@ -26,6 +26,7 @@ module wk_iter_crc_weights
   localparam int ProductWidth = 2 * CrcWidth - 1;
   localparam int LaneWidth = (NumSiso > 1) ? $clog2(NumSiso) : 1;
   localparam int BitWidth = $clog2(LenWidth + 1);
+  localparam int ExponentWidth = 2 ** BitWidth;
 
   typedef logic [CrcWidth-1:0] crc_t;
   typedef crc_t [ProductWidth-1:CrcWidth] reduce_table_t;
@@ -85,7 +86,8 @@ module wk_iter_crc_weights
   state_e state;
   logic [BitWidth-1:0] bit_index;
   logic [LaneWidth-1:0] lane;
-  logic [LenWidth-1:0] exponent;
+  // Padded to a power of two so that every bit index lies inside it
+  logic [ExponentWidth-1:0] exponent;
   crc_t power;
   crc_t seg_power;
   crc_t squared;
@@ -127,10 +129,10 @@ module wk_iter_crc_weights
   // x^L by square-and-multiply, most significant bit first
   always_ff @(posedge clk) begin
     if (start) begin
-      exponent <= seg_len;
+      exponent <= ExponentWidth'(seg_len);
       power <= crc_t'(1);
     end else if (state == StPower) begin
-      power <= exponent[bit_index[BitWidth-1:0]] ? times_x(squared) : squared;
+      power <= exponent[bit_index] ? times_x(squared) : squared;
     end
   end
 

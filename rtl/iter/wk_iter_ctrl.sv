@@ -92,6 +92,12 @@ module wk_iter_ctrl
   logic odd_stop;
   logic even_stop;
 
+  // Set-up of the next half-iteration
+  logic [PairWidth-1:0] last_pair;
+  logic last_write;
+  logic prepare;
+  logic [HalfIterWidth-1:0] prepare_half;
+
   // Sequencer events
   logic accept;
   logic launch;
@@ -289,6 +295,7 @@ module wk_iter_ctrl
       job_early_term <= dec.job.early_term;
       job_entry_cf <= dec.job.entry_cf;
       last_half <= {accept_limit, 1'b0} - 1'b1;
+      last_pair <= PairWidth'(dec.job.k >> (LaneShift + 1)) - 1'b1;
     end
   end
 
@@ -302,14 +309,24 @@ module wk_iter_ctrl
     end
   end
 
+  // The memories and the address generator take the next half-iteration's set-up with the
+  // last write of the current one, so that the first read routes are ready before hi_start.
+  // The set-up of a half-iteration that never runs is simply dropped.
+  assign last_write = (state == SeqRun) && smem.wr_valid && !smem.stall
+      && (smem.wr_pair == last_pair) && (half != last_half);
+  assign prepare = accept || last_write;
+  assign prepare_half = accept ? '0 : half + 1'b1;
+
   // Memory and SISO set-up
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      mctl.prepare <= 1'b0;
       mctl.hi_start <= 1'b0;
       sctl.hi_start <= 1'b0;
       sctl.job_start <= 1'b0;
       sctl.abort <= 1'b0;
     end else begin
+      mctl.prepare <= prepare;
       mctl.hi_start <= launch;
       sctl.hi_start <= launch;
       sctl.job_start <= accept;
@@ -325,11 +342,13 @@ module wk_iter_ctrl
       mctl.entry <= dec.job.entry;
       sctl.seg_len <= SegLenWidth'(dec.job.k >> LaneShift);
     end
+    if (prepare) begin
+      mctl.interleaved <= prepare_half[0];
+      mctl.rd_copy <= prepare_half[0] ? CopyB : CopyA;
+      mctl.apr_zero <= (prepare_half == '0);
+      mctl.serialize <= !job_entry_cf && prepare_half[0];
+    end
     if (launch) begin
-      mctl.interleaved <= launch_half[0];
-      mctl.rd_copy <= launch_half[0] ? CopyB : CopyA;
-      mctl.apr_zero <= (launch_half == '0);
-      mctl.serialize <= !job_entry_cf && launch_half[0];
       sctl.hi_interleaved <= launch_half[0];
       sctl.hi_iter <= 4'(launch_half >> 1);
     end

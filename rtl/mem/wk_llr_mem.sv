@@ -57,7 +57,7 @@ module wk_llr_mem
   lane_sel_t [1:0] a_sel;
   logic a_buf;
   logic a_copy;
-  logic [1:0] a_par_stream;
+  logic a_par2;
   logic a_apr_zero;
 
   always_ff @(posedge clk) begin
@@ -80,7 +80,7 @@ module wk_llr_mem
       a_sel <= route.rd_sel;
       a_buf <= mctl.buf_sel;
       a_copy <= mctl.rd_copy;
-      a_par_stream <= par_stream;
+      a_par2 <= mctl.interleaved;
       a_apr_zero <= mctl.apr_zero;
     end
   end
@@ -277,8 +277,9 @@ module wk_llr_mem
   soft_word_t hold_soft;
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_rdata
-    assign sys_word[parity]  = chan_rdata[a_buf][StreamSys][parity];
-    assign par_word[parity]  = chan_rdata[a_buf][a_par_stream][parity];
+    assign sys_word[parity] = chan_rdata[a_buf][StreamSys][parity];
+    assign par_word[parity]  = a_par2 ? chan_rdata[a_buf][StreamPar2][parity] :
+        chan_rdata[a_buf][StreamPar1][parity];
     assign soft_word[parity] = soft_rdata[a_copy][parity];
   end
 

@@ -43,6 +43,8 @@ module wk_siso_array
   logic tail_busy;
   metric_vec_t [NumCodes-1:0] tail_beta;
 
+  // Stall fans out to every register enable here. We keep it unregistered, because a local
+  // copy would see it a cycle after the memories and the address generator do.
   assign adv = !smem.stall;
 
   // Half-iteration set-up
@@ -234,6 +236,21 @@ module wk_siso_array
 
   // Decoders
   for (genvar lane = 0; lane < NumSiso; lane++) begin : g_siso
+    // Each decoder keeps its own copy of the first-pair flags, which select the start metrics
+    // of its recursions on the ACS path. The keep stops synthesis from joining the copies.
+    (* keep *)logic bwd_first_q;
+    (* keep *)logic fwd_first_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || ctl.abort) begin
+        bwd_first_q <= 1'b0;
+        fwd_first_q <= 1'b0;
+      end else if (adv) begin
+        bwd_first_q <= bwd_q[BwdDelay-1].first;
+        fwd_first_q <= fwd_q[FwdAcsStage-1].first;
+      end
+    end
+
     wk_siso u_siso (
         .clk          (clk),
         .adv          (adv),
@@ -243,14 +260,14 @@ module wk_siso_array
         .rd_apr       (smem.rd_apr[lane]),
         .rd_oth       (smem.rd_oth[lane]),
         .bwd_valid    (bwd_q[BwdDelay].valid),
-        .bwd_first    (bwd_q[BwdDelay].first),
+        .bwd_first    (bwd_first_q),
         .rev_waddr    ({bwd_q[BwdDelay].window[0], bwd_q[BwdDelay].offset}),
         .beta_start   (beta_start[lane]),
         .beta_end     (beta_end[lane]),
         .rev_re       (fwd_q[0].valid),
         .rev_raddr    ({fwd_q[0].window[0], fwd_q[0].offset}),
         .fwd_valid    (fwd_q[FwdAcsStage].valid),
-        .fwd_first    (fwd_q[FwdAcsStage].first),
+        .fwd_first    (fwd_first_q),
         .alpha_start  (alpha_start[lane]),
         .alpha_end    (alpha_end[lane]),
         .wr_ext       (smem.wr_ext[lane]),
