@@ -41,6 +41,10 @@ module wk_axi_checker #(
   localparam int SizeCode = $clog2(BeatBytes);
 
   int failures = 0;
+
+  // The first edge has no past sample to judge by
+  logic past_valid = 1'b0;
+  always @(posedge clk) past_valid <= 1'b1;
   int reads_open;
   int writes_open;
   int w_beats;
@@ -86,7 +90,7 @@ module wk_axi_checker #(
   end
 
   // Nothing driven after a reset edge
-  assert property (@(posedge clk) !$past(
+  assert property (@(posedge clk) past_valid && !$past(
       rst_n
   ) |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
   else begin

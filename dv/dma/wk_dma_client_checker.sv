@@ -7,13 +7,17 @@ module wk_dma_client_checker (
 );
   int failures = 0;
 
+  // The first edge has no past sample to judge by
+  logic past_valid = 1'b0;
+  always @(posedge clk) past_valid <= 1'b1;
+
   // Quiet in reset
-  assert property (@(posedge clk) !$past(rst_n) |-> !rd.req_ready && !rd.dat_valid && !rd.busy)
+  assert property (@(posedge clk) past_valid && !$past(rst_n) |-> !rd.req_ready && !rd.dat_valid && !rd.busy)
   else begin
     failures++;
     $error("read stream active in reset");
   end
-  assert property (@(posedge clk) !$past(
+  assert property (@(posedge clk) past_valid && !$past(
       rst_n
   ) |-> !wr.req_ready && !wr.dat_ready && !wr.done && !wr.busy)
   else begin

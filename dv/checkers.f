@@ -1,0 +1,15 @@
+dv/checkers/wk_llr_mem_chk.sv
+dv/checkers/wk_il_agen_chk.sv
+dv/checkers/wk_mem_binds.sv
+dv/regs/wk_regs_queues_checker.sv
+dv/regs/wk_regs_queues_bind.sv
+dv/dma/wk_axi_checker.sv
+dv/dma/wk_dma_client_checker.sv
+dv/dma/wk_dma_bind.sv
+dv/sched/wk_sched_checker.sv
+dv/sched/wk_sched_fetch_checker.sv
+dv/sched/wk_sched_bind.sv
+dv/sched/wk_rr_checker.sv
+dv/sched/wk_rr_bind.sv
+dv/deccore/wk_iter_ctrl_checker.sv
+dv/deccore/wk_iter_ctrl_bind.sv
