@@ -169,7 +169,7 @@ void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb) {
   if (k < WK_K_MIN || k > WK_K_MAX || k % 64) return NULL;
   if (cfg->nwin < 1 || k % cfg->nwin || (k / cfg->nwin) % 8) return NULL;
   if (cfg->max_iter < 1 || cfg->max_iter > 16) return NULL;
-  if (!wk_entry_bijective(k, &cfg->entry)) return NULL;
+  if (!wk_tbl_check(k, &cfg->entry, NULL, NULL)) return NULL;
   build_paths();
 
   wk_dec *d = (wk_dec *)calloc(1, sizeof(wk_dec));

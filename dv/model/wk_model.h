@@ -18,7 +18,7 @@ typedef struct {
   int q[4];
 } wk_entry;
 
-/* Interleaver table; wk_tbl_check returns 1 for a bijection */
+/* Interleaver table; wk_tbl_check returns 1 for an entry in range that is a bijection */
 int wk_tbl_default(int index, wk_entry *entry);
 int wk_tbl_check(int k, const wk_entry *entry, int *contention_free, int *min_spread);
 int wk_pi(int k, const wk_entry *entry, int i);

@@ -57,9 +57,17 @@ int wk_spread(int k, const wk_entry *entry, int bound) {
   return best;
 }
 
+/* P in 1..K-1 and every Q in 0..K-1 */
+static int in_range(int k, const wk_entry *entry) {
+  if (entry->p < 1 || entry->p >= k) return 0;
+  for (int r = 0; r < 4; r++)
+    if (entry->q[r] < 0 || entry->q[r] >= k) return 0;
+  return 1;
+}
+
 int wk_tbl_check(int k, const wk_entry *entry, int *contention_free, int *min_spread) {
-  int ok = wk_entry_bijective(k, entry);
-  if (contention_free) *contention_free = wk_entry_contention_free(k, entry);
+  int ok = in_range(k, entry) && wk_entry_bijective(k, entry);
+  if (contention_free) *contention_free = ok && wk_entry_contention_free(k, entry);
   if (min_spread) *min_spread = wk_spread(k, entry, 0);
   return ok;
 }

@@ -1,24 +1,47 @@
 /* Default interleaver table generator */
+#define _POSIX_C_SOURCE 200809L
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/wait.h>
 #include <time.h>
+#include <unistd.h>
 
 #include "wk_model.h"
 #include "wk_model_int.h"
 
+/* Almost regular permutation as in Classical turbo codes and interleaver design, section 3.4.2:
+   Q[r] = 4*(alpha[r]*P + beta[r]) mod K with alpha and beta from 0 to 8. Every Q is a multiple
+   of 4, so an odd P coprime with K always gives a contention-free bijection. Q[0] = 0 because a
+   common shift keeps the spread. */
 #define FIRST_INDEX 3
-#define P_CANDIDATES 24
-#define Q_TRIALS 4000
-#define CLIMB_ROUNDS 3
+#define CYCLE 4
+#define DITHER_MAX 8
+#define SHIFTS ((DITHER_MAX + 1) * (DITHER_MAX + 1))
+#define WORKERS 2
 
 static const char *program = "dv/model/wk_tablegen_main.c";
 
 typedef struct {
   wk_entry entry;
   int spread;
+  int order;
 } candidate;
+
+typedef struct {
+  int p;
+  int bound;
+} multiplier;
+
+typedef struct {
+  int k;
+  int p;
+  int q[4];
+  int partial[4];
+  int order;
+  candidate *best;
+} walk;
 
 static int gcd(int a, int b) {
   while (b) {
@@ -29,78 +52,109 @@ static int gcd(int a, int b) {
   return a;
 }
 
-static int distinct_offsets(const wk_entry *e) {
-  int count = 0;
-  for (int r = 0; r < 4; r++) {
-    int seen = 0;
-    for (int j = 0; j < r; j++) seen |= e->q[j] == e->q[r];
-    count += !seen;
+/* Smallest d + |P*d + dq| over d = first, first+4, ... below limit. It stops early once
+   the value drops under need, because the caller only needs to know that. */
+static int pair_spread(int k, int p, int first, int dq, int limit, int need) {
+  int x = (int)(((long)p * first + dq) % k), step = (int)((long)CYCLE * p % k);
+  if (x < 0) x += k;
+  for (int d = first; d < limit; d += CYCLE) {
+    int v = d + (x > k - x ? k - x : x);
+    if (v < limit) {
+      limit = v;
+      if (limit < need) break;
+    }
+    x += step;
+    if (x >= k) x -= k;
   }
-  return count;
+  return limit;
 }
 
-/* Larger spread wins, and at equal spread the entry with more distinct offsets */
-static int better(const candidate *a, const candidate *b) {
-  if (a->spread != b->spread) return a->spread > b->spread;
-  return distinct_offsets(&a->entry) > distinct_offsets(&b->entry);
+/* Pairs of two positions with the same residue see only P */
+static int same_class_spread(int k, int p) { return pair_spread(k, p, CYCLE, 0, k / 2 + 1, 0); }
+
+static int arithmetic(int k, const int *q) {
+  int step = (q[1] - q[0] + k) % k;
+  return (q[2] - q[1] + k) % k == step && (q[3] - q[2] + k) % k == step;
 }
 
-static int valid(int k, const wk_entry *e) {
-  int parity = e->q[0] & 1;
+static int distinct(const int *q) {
   for (int r = 1; r < 4; r++)
-    if ((e->q[r] & 1) != parity) return 0;
-  return wk_entry_bijective(k, e);
+    for (int s = 0; s < r; s++)
+      if (q[r] == q[s]) return 0;
+  return 1;
 }
 
-static void try_entry(int k, const wk_entry *e, candidate *best) {
-  if (!valid(k, e)) return;
-  candidate c;
-  c.entry = *e;
-  /* Entries that cannot reach the best spread are cut short */
-  c.spread = wk_spread(k, e, best->spread - 1);
-  if (better(&c, best)) *best = c;
+/* Ties go to the smaller P, then to the earlier (alpha, beta) in search order */
+static int threshold(const walk *w) {
+  const candidate *b = w->best;
+  if (b->spread < 0) return 0;
+  return w->p < b->entry.p ? b->spread : b->spread + 1;
 }
 
-static candidate search(int k, wk_rng *rng) {
-  candidate top[P_CANDIDATES];
+/* Depth-first over Q[1], Q[2], Q[3]. Each level adds the pairs between the new residue and the
+   ones above it, so a branch is cut as soon as its partial spread cannot win. */
+static void descend(walk *w, int r) {
+  int k = w->k, p = w->p;
+  for (int shift = 0; shift < SHIFTS; shift++) {
+    int alpha = shift / (DITHER_MAX + 1), beta = shift % (DITHER_MAX + 1);
+    w->q[r] = (int)((CYCLE * ((long)alpha * p + beta)) % k);
+    int need = threshold(w), spread = w->partial[r - 1];
+    for (int s = 0; s < r && spread >= need; s++) {
+      spread = pair_spread(k, p, (r - s) & 3, w->q[r] - w->q[s], spread, need);
+      if (spread >= need) spread = pair_spread(k, p, (s - r) & 3, w->q[s] - w->q[r], spread, need);
+    }
+    if (spread < need) continue;
+    w->partial[r] = spread;
+
+    if (r < 3) {
+      int saved = w->order;
+      w->order = w->order * SHIFTS + shift;
+      descend(w, r + 1);
+      w->order = saved;
+      continue;
+    }
+    if (!distinct(w->q) || arithmetic(k, w->q)) continue;
+    candidate *b = w->best;
+    b->entry.p = p;
+    memcpy(b->entry.q, w->q, sizeof w->q);
+    b->spread = spread;
+    b->order = w->order * SHIFTS + shift;
+  }
+}
+
+static int by_bound(const void *a, const void *b) {
+  const multiplier *x = (const multiplier *)a, *y = (const multiplier *)b;
+  if (x->bound != y->bound) return y->bound - x->bound;
+  return x->p - y->p;
+}
+
+static candidate search(int k) {
+  static multiplier list[WK_K_MAX / 2];
   int count = 0;
-
-  /* Regular permutations rank the multipliers */
   for (int p = 1; p < k; p += 2) {
     if (gcd(p, k) != 1) continue;
-    candidate c = {{p, {0, 0, 0, 0}}, 0};
-    int floor_spread = count == P_CANDIDATES ? top[count - 1].spread : 0;
-    c.spread = wk_spread(k, &c.entry, floor_spread);
-    if (count == P_CANDIDATES && c.spread <= floor_spread) continue;
-    int pos = count < P_CANDIDATES ? count++ : P_CANDIDATES - 1;
-    while (pos > 0 && top[pos - 1].spread < c.spread) {
-      top[pos] = top[pos - 1];
-      pos--;
-    }
-    top[pos] = c;
+    list[count].p = p;
+    list[count].bound = same_class_spread(k, p);
+    count++;
   }
+  qsort(list, (size_t)count, sizeof list[0], by_bound);
 
-  candidate best = top[0];
+  /* The same-residue pairs bound the spread from above, so the walk ends at the first P whose
+     bound falls under the best spread found */
+  candidate best;
+  memset(&best, 0, sizeof best);
+  best.spread = -1;
+  walk w;
+  memset(&w, 0, sizeof w);
+  w.k = k;
+  w.best = &best;
   for (int n = 0; n < count; n++) {
-    candidate local = top[n];
-
-    /* Random offsets, Q[0] = 0 because a common shift keeps the spread */
-    for (int trial = 0; trial < Q_TRIALS; trial++) {
-      wk_entry e = {local.entry.p, {0, 0, 0, 0}};
-      for (int r = 1; r < 4; r++) e.q[r] = (int)(wk_rng_next(rng) % (uint64_t)(k / 2)) * 2;
-      try_entry(k, &e, &local);
-    }
-
-    /* Coordinate climb on each offset */
-    for (int round = 0; round < CLIMB_ROUNDS; round++)
-      for (int r = 1; r < 4; r++)
-        for (int q = 0; q < k; q += 2) {
-          wk_entry e = local.entry;
-          e.q[r] = q;
-          try_entry(k, &e, &local);
-        }
-
-    if (better(&local, &best)) best = local;
+    if (list[n].bound < best.spread) break;
+    if (list[n].bound == best.spread && list[n].p > best.entry.p) continue;
+    w.p = list[n].p;
+    w.partial[0] = list[n].bound;
+    w.order = 0;
+    descend(&w, 1);
   }
   return best;
 }
@@ -134,47 +188,87 @@ static int write_inc(const char *path, const wk_entry *table) {
   return fclose(f);
 }
 
+/* Worker w searches the entries whose index is w modulo WORKERS */
+static void generate(int worker, candidate *result) {
+  for (int index = FIRST_INDEX; index < WK_TABLE_ENTRIES; index++)
+    if (index % WORKERS == worker) result[index] = search(64 * (index + 1));
+}
+
 int main(int argc, char **argv) {
   if (argc != 3) {
     fprintf(stderr, "usage: %s SV_PACKAGE C_INCLUDE\n", argv[0]);
     return 2;
   }
+  time_t begin = time(NULL);
+
+  static candidate result[WORKERS][WK_TABLE_ENTRIES];
+  pid_t child[WORKERS];
+  int fds[WORKERS][2];
+  for (int w = 1; w < WORKERS; w++) {
+    if (pipe(fds[w])) return 1;
+    child[w] = fork();
+    if (child[w] < 0) return 1;
+    if (child[w] == 0) {
+      close(fds[w][0]);
+      generate(w, result[w]);
+      ssize_t size = (ssize_t)sizeof result[w];
+      _exit(write(fds[w][1], result[w], sizeof result[w]) == size ? 0 : 1);
+    }
+    close(fds[w][1]);
+  }
+  generate(0, result[0]);
+  int failed = 0;
+  for (int w = 1; w < WORKERS; w++) {
+    size_t got = 0;
+    char *at = (char *)result[w];
+    for (ssize_t n; got < sizeof result[w]; got += (size_t)n)
+      if ((n = read(fds[w][0], at + got, sizeof result[w] - got)) <= 0) break;
+    int status = 0;
+    waitpid(child[w], &status, 0);
+    if (got != sizeof result[w] || !WIFEXITED(status) || WEXITSTATUS(status)) {
+      fprintf(stderr, "tablegen: worker %d did not finish\n", w);
+      failed = 1;
+    }
+  }
+  if (failed) return 1;
 
   wk_entry table[WK_TABLE_ENTRIES];
   memset(table, 0, sizeof table);
-  wk_rng rng;
-  wk_rng_seed(&rng, 0x5745464543ull);
-  clock_t begin = clock();
-
   int below = 0, worst_k = 0;
   double worst_ratio = 1e9;
   for (int index = FIRST_INDEX; index < WK_TABLE_ENTRIES; index++) {
     int k = 64 * (index + 1);
-    candidate c = search(k, &rng);
-    table[index] = c.entry;
+    const candidate *c = &result[index % WORKERS][index];
+    table[index] = c->entry;
 
     int cf = 0, spread = 0;
-    if (!wk_tbl_check(k, &c.entry, &cf, &spread) || !cf || spread != c.spread) {
-      fprintf(stderr, "K=%d: generated entry fails its own check\n", k);
+    if (c->spread < 0 || !wk_tbl_check(k, &c->entry, &cf, &spread) || !cf ||
+        spread != c->spread) {
+      fprintf(stderr, "tablegen: K=%d has no entry, or its entry fails the check\n", k);
       return 1;
     }
-    double ratio = spread / sqrt(2.0 * k);
+    double bound = sqrt(2.0 * k), ratio = spread / bound;
     if (ratio < worst_ratio) {
       worst_ratio = ratio;
       worst_k = k;
     }
-    below += spread < (int)floor(sqrt(2.0 * k));
-    printf("K=%-5d P=%-5d Q=(%d,%d,%d,%d) spread %d bound %.1f\n", k, c.entry.p, c.entry.q[0],
-           c.entry.q[1], c.entry.q[2], c.entry.q[3], spread, sqrt(2.0 * k));
+    below += spread < (int)floor(bound);
+
+    /* Recover (alpha, beta) of Q[1..3] from the search order */
+    int shift[4] = {0, c->order / (SHIFTS * SHIFTS), c->order / SHIFTS % SHIFTS, c->order % SHIFTS};
+    printf("K=%-5d P=%-5d Q=(%d,%d,%d,%d) alpha=(0,%d,%d,%d) beta=(0,%d,%d,%d) spread %d bound %.1f\n",
+           k, c->entry.p, c->entry.q[0], c->entry.q[1], c->entry.q[2], c->entry.q[3],
+           shift[1] / (DITHER_MAX + 1), shift[2] / (DITHER_MAX + 1), shift[3] / (DITHER_MAX + 1),
+           shift[1] % (DITHER_MAX + 1), shift[2] % (DITHER_MAX + 1), shift[3] % (DITHER_MAX + 1),
+           spread, bound);
   }
 
   if (write_sv(argv[1], table) || write_inc(argv[2], table)) {
-    fprintf(stderr, "cannot write the table files\n");
+    fprintf(stderr, "tablegen: cannot write the table files\n");
     return 1;
   }
-  printf("tablegen: %d entries, worst spread/sqrt(2K) %.3f at K=%d, %d below floor(sqrt(2K)), "
-         "%.1f s\n",
-         WK_TABLE_ENTRIES - FIRST_INDEX, worst_ratio, worst_k, below,
-         (double)(clock() - begin) / CLOCKS_PER_SEC);
+  printf("tablegen: %d dithered entries, worst spread/sqrt(2K) %.3f at K=%d, %d below "
+         "floor(sqrt(2K)), %ld s\n",
+         WK_TABLE_ENTRIES - FIRST_INDEX, worst_ratio, worst_k, below, (long)(time(NULL) - begin));
   return 0;
 }

@@ -118,6 +118,16 @@ static void test_basics(void) {
   wk_entry even_p = {2, {0, 0, 0, 0}};
   check(!wk_tbl_check(256, &even_p, NULL, NULL), "even P is not a bijection");
 
+  /* Range rule: these are bijections modulo K but out of range */
+  wk_entry wide_p = {256 + 45, {0, 8, 4, 12}};
+  wk_entry wide_q = {45, {0, 8, 256 + 4, 12}};
+  wk_entry negative_q = {45, {0, 8 - 256, 4, 12}};
+  wk_entry top_q = {45, {0, 8, 4, 252}};
+  check(!wk_tbl_check(256, &wide_p, &cf, NULL) && !cf, "K=256 P=301 refused");
+  check(!wk_tbl_check(256, &wide_q, &cf, NULL) && !cf, "K=256 Q[2]=260 refused");
+  check(!wk_tbl_check(256, &negative_q, &cf, NULL) && !cf, "K=256 Q[1]=-248 refused");
+  check(wk_tbl_check(256, &top_q, &cf, NULL) && cf, "K=256 P=45 Q=(0,8,4,252) accepted");
+
   /* Spread against a direct pair search */
   wk_entry e;
   wk_tbl_default(3, &e);
@@ -423,9 +433,24 @@ static void test_saturation(void) {
   printf("saturation: largest candidate span %d of 511\n", max_span);
 }
 
+/* Regular (one Q), repeated Q, arithmetic progression, or dithered */
+enum { ENTRY_REGULAR, ENTRY_REPEATED, ENTRY_PROGRESSION, ENTRY_DITHERED, ENTRY_KINDS };
+
+static int entry_kind(int k, const wk_entry *e) {
+  int equal = 0;
+  for (int r = 1; r < 4; r++)
+    for (int s = 0; s < r; s++) equal += e->q[r] == e->q[s];
+  if (equal == 6) return ENTRY_REGULAR;
+  if (equal) return ENTRY_REPEATED;
+  int step = (e->q[1] - e->q[0] + k) % k;
+  if ((e->q[2] - e->q[1] + k) % k == step && (e->q[3] - e->q[2] + k) % k == step)
+    return ENTRY_PROGRESSION;
+  return ENTRY_DITHERED;
+}
+
 /* Every default entry */
 static void test_table(void) {
-  int bad = 0, below = 0, worst_k = 0;
+  int bad = 0, below = 0, worst_k = 0, kinds[ENTRY_KINDS] = {0};
   double worst = 1e9;
   for (int index = 0; index < WK_TABLE_ENTRIES; index++) {
     wk_entry e;
@@ -436,9 +461,16 @@ static void test_table(void) {
     }
     int k = 64 * (index + 1), cf = 0, spread = 0;
     int ok = wk_tbl_check(k, &e, &cf, &spread);
+    int parity = (e.q[0] | e.q[1] | e.q[2] | e.q[3]) & 1, one_parity = 1;
+    for (int r = 0; r < 4; r++) one_parity &= (e.q[r] & 1) == parity;
+    int kind = entry_kind(k, &e);
+    kinds[kind]++;
     double bound = sqrt(2.0 * k);
-    bad += !ok || !cf || spread > bound;
-    if (!ok || !cf) printf("FAIL entry K=%d bijective %d contention-free %d\n", k, ok, cf);
+    int entry_bad = !ok || !cf || !one_parity || kind != ENTRY_DITHERED || spread > bound;
+    bad += entry_bad;
+    if (entry_bad)
+      printf("FAIL entry K=%d valid %d contention-free %d one parity %d kind %d spread %d\n", k,
+             ok, cf, one_parity, kind, spread);
     below += spread < (int)floor(bound);
     if (spread / bound < worst) {
       worst = spread / bound;
@@ -446,9 +478,10 @@ static void test_table(void) {
     }
   }
   check(!bad, "default table entries (%d bad)", bad);
-  printf("table: 125 entries bijective and contention-free, spread/sqrt(2K) from %.3f (K=%d), "
-         "%d under floor(sqrt(2K))\n",
-         worst, worst_k, below);
+  printf("table: 125 entries checked, %d dithered, %d arithmetic progressions, %d with a repeated "
+         "Q, %d regular, spread/sqrt(2K) from %.3f (K=%d), %d under floor(sqrt(2K))\n",
+         kinds[ENTRY_DITHERED], kinds[ENTRY_PROGRESSION], kinds[ENTRY_REPEATED],
+         kinds[ENTRY_REGULAR], worst, worst_k, below);
 }
 
 /* Floating-point decoder at high SNR */
