@@ -60,7 +60,14 @@ mutants:
 .PHONY: all ci lint test elab clean model mutants
 all: lint test elab
 
-ci: lint test elab formal mutants
+# Stages in order; the tests build side by side
+CI_JOBS ?= 4
+ci:
+	$(MAKE) lint
+	$(MAKE) -j $(CI_JOBS) --output-sync=target test
+	$(MAKE) elab
+	$(MAKE) formal
+	$(MAKE) mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)
