@@ -133,3 +133,21 @@ formal-sva-poppy:
 
 UNIT_TESTS += formal-sva-poppy
 .PHONY: formal-sva-poppy
+
+# Top-level smoke and one random run in the second simulator, with every checker bound
+POPPY_TOP_SV := dv/top/wk_top_pkg.sv dv/top/wk_top_axi_mem.sv dv/top/wk_top_if.sv \
+	dv/top/wk_top_checker.sv dv/top/wk_top_env_pkg.sv dv/top/tb_top.sv
+POPPY_TOP_RUNS := smoke:1 random:11
+
+test-poppy-top:
+	mkdir -p $(BUILD)/poppy
+	for run in $(POPPY_TOP_RUNS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; \
+	  $(POPPY) sim -f $(RTL_F) $(POPPY_TOP_SV) -f dv/checkers.f dv/top/wk_top_dpi.c $(POPPY_MODEL_C) \
+	    -Idv/top -Idv/model --top tb_top --seed $$seed +test=$$name +seed=$$seed \
+	    > $(BUILD)/poppy/top-$$name-$$seed.log 2>&1 || { tail -20 $(BUILD)/poppy/top-$$name-$$seed.log; exit 1; }; \
+	  grep -E "^$$name: [0-9]+ passed, 0 failed$$" $(BUILD)/poppy/top-$$name-$$seed.log || exit 1; \
+	done
+
+TOP_TESTS += test-poppy-top
+.PHONY: test-poppy-top
