@@ -45,8 +45,10 @@ AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs|   |      |
   iteration control) against the model at K from 256 to 8,192, early
   termination on and off, both stopping decoders, saturated and erased bursts,
   entries that are not contention-free (`make test-deccore`, `make test-siso`).
-- Descriptor validation, DMA errors, watchdog, queue reset, interrupt
-  coalescing and the full register map (see the known issues for gaps).
+- Descriptor validation, DMA read and write errors, the watchdog and the
+  4,000-cycle fault bound, queue reset in mid-decode, global reset in
+  mid-traffic, interrupt coalescing, strict and weighted arbitration and the
+  full register map (`make test-top`, 23 runs on fixed seeds).
 
 ## Not built yet
 
@@ -58,17 +60,29 @@ AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs|   |      |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded bits per clock, K=6144, rate 1/3, 6 iterations | 1.0 | see known issues | `make perf` |
-| decoded bits per clock, K=512 | 0.45 | see known issues | `make perf` |
+| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.129 | `make perf` |
+| decoded bits per clock, K=512, same conditions | 0.45 | 0.590 | `make perf` |
+| clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +483 ps | `make synth` |
+| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,270 / +1,662 ps, +68 / +14 ps | `make pnr PNR_UNIT=siso2` |
+| mutants killed | 30, at most 2 waived | 29, 1 waived as equivalent | `make mutants` |
+
+The fixed-point against floating-point comparison is in `doc/ber.rst`, and
+the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
+`syn/README.rst`, and the tools that run them in `tools/README.rst`.
 
 ## Use
 
 ```
-make ci        # lint, test and elab, as CI runs them
+make ci        # what CI runs: lint, test, elab, formal and mutants
 make lint      # Verilator -Wall and slang on both builds
-make test      # unit and top-level tests
+make test      # unit and top-level tests, in two simulators
 make elab      # synthesis read of the whole design: latches, loops, drivers
-make perf      # throughput runs
+make formal    # SymbiYosys proofs
+make mutants   # deliberate test bugs on copies of the tree
+make perf      # throughput runs, outside CI
+make synth     # full-size synthesis and timing, outside CI
+make pnr       # layout, outside CI (syn/README.rst)
 make ber       # fixed point against floating point, outside CI
 make model     # protocol models, outside CI
 ```
