@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 and a second set of cases came from a later reading of the plan and the
 requirements. Each row gives the failing case, its severity, what was changed,
-and the test or run that covers it. A row whose cover says "not yet run" has
-no test on main yet.
+and the test or run that covers it.
 
 First review
 ------------
@@ -28,8 +27,10 @@ First review
      - Even-step and odd-step crossbars in each direction, each with its own
        base per step, plus the parity swap. The conflict detector also checks
        that each lane maps to the segment of its position.
-     - not yet run (decoder-core test with P+Q step over L and all-Q-odd
-       entries, lane-to-segment assertion)
+     - ``make test-deccore``: committed entries P=45 at K=256, P over L at
+       K=1024, all Q odd at K=1024 and 2048, bit-exact. Lane-to-segment
+       check in hardware and as an assertion (``make test-il``, forced
+       misroute)
    * - DR-2
      - K=1024: decoder 4 overwrites the beta at step 512 in the current
        iteration before decoder 3 reads it for its last sub-window, so
@@ -39,8 +40,8 @@ First review
      - Boundary metrics in two banks selected by iteration parity, so every
        read in iteration i returns iteration i-1 (code definition, Windows
        and boundaries).
-     - not yet run (SISO-array test at K=256, 320, 1088, 6144, 8192 over
-       several iterations)
+     - ``make test-siso``: K=256, 320, 384, 448, 512, 1024, 1088, 6144 and
+       8192 over four to six iterations, bit-exact against the model
    * - DR-3
      - Two jobs of one HARQ process: the younger one waits inside the rate
        recovery unit on the interlock while the older one needs the same unit
@@ -49,8 +50,9 @@ First review
      - The interlock holds the younger job while it is staged, before it
        takes a buffer or the loader, and write-back read-out has priority
        over loads.
-     - not yet run (record protocol models, back-to-back same-process jobs
-       once the soft-buffer manager exists)
+     - ``make model`` (both protocol models, no violation; the variant with
+       the interlock inside the loader fails). The directed top-level tests
+       wait for the soft-buffer manager (known issues)
    * - DR-4
      - The output pass reads two bits per segment per clock, so in-order
        bytes leave at 2 bits per clock and both throughput targets are
@@ -58,8 +60,8 @@ First review
      - breaks a target
      - An output reorder store of one lane bank per segment, filled at 16 bits
        per clock and drained in byte order while the next job decodes.
-     - not yet run (throughput runs at K=6144 and 512, output bytes at
-       K=320 and 1088)
+     - ``make perf``: 1.129 and 0.590 bits per clock. ``make
+       test-deccore``: output bytes at K=320 and 1088
    * - DR-5
      - A K=8192 decode with 16 iterations runs about 17,700 cycles. A
        no-progress watchdog short enough for the 4,000-cycle bound times out
@@ -68,8 +70,8 @@ First review
      - The watchdog counts only while a job waits on its own AXI responses or
        a unit handshake (interface specification, Errors, watchdog and fault
        timing).
-     - not yet run (top-level long-decode test with jobs queued on every
-       queue)
+     - ``make test-top``, test watchdog: a K=8192 16-iteration decode with
+       jobs queued on every queue, none times out
    * - DR-6
      - Decoder 2's CRC for half-iteration h is only known during h+1, from
        decisions read in reverse step order.
@@ -77,8 +79,8 @@ First review
      - A second set of CRC lanes after the reversal buffer, and the stop
        rule and count of the code definition (Stopping and the reported
        count).
-     - not yet run (early-termination decodes stopping on each decoder,
-       counts against the model)
+     - ``make test-deccore``: stops on decoder 1 and on decoder 2 at K=512
+       and 1024, counts against the model
    * - DR-7
      - With a-priori values up to 127 the four radix-4 candidates of a state
        can span 567, over the 511 that the 10-bit modulo compare allows.
@@ -86,8 +88,8 @@ First review
      - Extrinsics saturate to 8 bits when written and are scaled by 3/4 when
        read, so |La| is at most 95 and the span at most 471. The start
        penalty is 128, under the 197 limit.
-     - not yet run (model span check at every compare, saturated-input SISO
-       and decoder-core tests)
+     - model span check at every compare (largest 471) and span search;
+       saturated cases in ``make test-siso`` and ``make test-deccore``
    * - DR-8
      - A read error of a job queued behind a long decode of the same queue
        can only be reported after that decode, about 18,000 cycles later. A
@@ -97,8 +99,9 @@ First review
      - The bound is defined from the fault at the ports to the record written
        when no older job of the queue is pending, else to the record complete
        in its slot. A fault that the job survives adds at most 4,000 cycles.
-     - not yet run (fault-injection tests with and without an older job
-       pending)
+     - ``make test-top``, tests errors and random_errors: each fault's
+       record measured against 4,000 cycles, with and without an older job
+       of the queue pending
 
 Second review
 -------------
@@ -121,7 +124,9 @@ Second review
      - A 16-bit packet sequence number in the descriptor and the record
        header, covered by the record CRC. A record whose SEQ differs is
        refused (interface specification, HARQ records).
-     - not yet run (needs the soft-buffer manager)
+     - the message model finds the combination without SEQ in the check
+       (``make model``); the top-level test waits for the soft-buffer
+       manager
    * - R2-2
      - After a TIMEOUT, the late response of the stopped job's burst blocks
        the next job on the same AXI ID, which then times out too.
@@ -129,7 +134,8 @@ Second review
      - The DMA retires the ID of an aborted request until it drains and
        gives the client a spare ID, and late bursts hold no FIFO space of the
        next request.
-     - not yet run (top-level late-response test, DMA unit abort test)
+     - ``make test-top``, test late_response; ``make test-dma``, responses
+       held 4,000 cycles after an abort
    * - R2-3
      - A TIMEOUT completion is written while a write of the job is still
        outstanding. Firmware reuses the buffer and the late write corrupts
@@ -139,7 +145,8 @@ Second review
        WRITES_PENDING when some are missing, and WR_DRAIN shows when the
        stopped jobs' writes have all returned. Firmware must not reuse the
        buffers until then.
-     - not yet run (top-level delayed-B test)
+     - ``make test-top``, test write_pending: WRITES_PENDING set and
+       WR_DRAIN falling to 0 when the response comes
    * - R2-4
      - K=8192, P=1, Q=(0,1,3,0) is a bijection that collides in every
        interleaved step, so serializing adds 512 clocks per iteration and
@@ -148,5 +155,5 @@ Second review
      - A job whose entry is not contention-free runs with its iteration
        limit lowered to min(limit, floor(64000/K)), 7 at K=8192 (code
        definition, Interleaver).
-     - not yet run (model test, decoder-core and top-level mixed-parity
-       decodes)
+     - ``make test-model``, ``make test-deccore`` (K=8192, 14
+       half-iterations, IL_CONFLICT) and ``make test-top``, test validation
