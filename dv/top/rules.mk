@@ -7,7 +7,7 @@ TOP_SV := $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_axi_mem.sv \
 TOP_C := $(TOP_DIR)/wk_top_dpi.c $(MODEL_SRC)
 TOP_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2
 TOP_DEPS := $(TOP_SV) $(TOP_DIR)/wk_top_tests.svh $(TOP_C) $(wildcard dv/model/*.h) $(RTL_F) \
-	$(shell cat $(RTL_F) $(wildcard rtl/*/*.f) 2>/dev/null | grep -v '^-f')
+	$(shell cat $(wildcard rtl/*.f rtl/*/*.f) 2>/dev/null | grep -v '^-f')
 
 # Runs are NAME:SEED:DECODERS, for the full build (8) and the two-decoder build (2)
 TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:3:8 \

@@ -22,7 +22,7 @@ module wk_dma_rr_arb #(
       if (candidate >= Requesters) begin
         candidate = candidate - Requesters;
       end
-      if (request[candidate]) begin
+      if (request[IndexWidth'(unsigned'(candidate))]) begin
         grant_valid = 1'b1;
         grant_index = IndexWidth'(unsigned'(candidate));
       end
