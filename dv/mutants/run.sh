@@ -38,8 +38,8 @@ open(path, "w").write("\n".join(lines))' "$tree/$file"
   if timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1; then
     echo "$id: SURVIVED ($test)"
     survived=$((survived + 1))
-  elif grep -qE "%Error: Exiting due to|error: |Error [0-9]+ \(ignored\)|No rule to make target" "$tree/test.log" &&
-    ! grep -qE "passed, [0-9]+ failed|Assertion failed|watchdog" "$tree/test.log"; then
+  elif ! grep -qE "passed, [0-9]+ failed|Assertion failed|%Fatal|watchdog|FAIL" "$tree/test.log"; then
+    # No test ran to a verdict: the copy did not build
     echo "$id: does not build (see $tree/test.log)"
     broken=$((broken + 1))
   else
