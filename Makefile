@@ -52,7 +52,8 @@ mutants:
 	mkdir -p $(BUILD)
 	tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
 		xargs -P $(MUTANT_JOBS) -I{} env ONLY={} BUILD=$(CURDIR)/$(BUILD) dv/mutants/run.sh \
-		| grep "^M" | sort | tee $(BUILD)/mutants.log
+		> $(BUILD)/mutants.raw || true
+	grep "^M" $(BUILD)/mutants.raw | sort | tee $(BUILD)/mutants.log
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
 	! grep "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log | grep -v "^\($(subst $(space),\|,$(MUTANT_WAIVED))\):"
 
