@@ -54,6 +54,7 @@ mutants:
 		xargs -P $(MUTANT_JOBS) -I{} env ONLY={} BUILD=$(CURDIR)/$(BUILD) dv/mutants/run.sh \
 		> $(BUILD)/mutants.raw || true
 	grep "^M" $(BUILD)/mutants.raw | sort | tee $(BUILD)/mutants.log
+	test $$(grep -c "^M" $(BUILD)/mutants.log) -eq $$(tail -n +2 dv/mutants/mutants.tsv | wc -l)
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
 	! grep "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log | grep -v "^\($(subst $(space),\|,$(MUTANT_WAIVED))\):"
 
