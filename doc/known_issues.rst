@@ -23,6 +23,20 @@ Failing checks
        full-trellis decoder and when combined with redundancy version 0.
        The requirements fix the sub-window at 32 steps.
 
+   * - cover points ``cp_flag_sb_discarded``, ``cp_timeout_descriptor``,
+       ``cp_desc_abort``, ``cp_desc_spare_id``, ``cp_cq_full_q1`` to
+       ``cp_cq_full_q3``, ``cp_qreset_aborts_load`` (coverage)
+     - Never hit by the tests on main: no valid COMBINE job at the top, no
+       descriptor response held past the watchdog, a full completion ring on
+       queue 0 only, and no queue reset while a job loads
+       (doc/verification.rst lists the reachable lines behind them).
+   * - cover point ``cp_stop_odd_abandons`` (coverage)
+     - Iteration control takes a stop on decoder 2 at the end of the next
+       half-iteration, because the CRC of the odd half-iteration is final
+       only after that half-iteration's last write. The result and the
+       reported count are those of the code definition, but the abandon path
+       never runs and the stop costs one half-iteration of time.
+
 Missing features
 ----------------
 
@@ -39,10 +53,11 @@ Missing features
      - Not built. COMBINE and HARQ are accepted and the job decodes from the
        burst alone. A COMBINE job reports SB_DISCARDED. No record is read or
        written. The directed tests from the protocol models wait for it.
-   * - coverage in CI
-     - Not yet part of ``make ci``. Formal proofs (doc/formal.rst) and
-       mutants are. The scheduler's buffer ownership and the DMA's ID
-       retirement have no formal proof yet.
+   * - formal proofs of the scheduler and the DMA
+     - The scheduler's buffer ownership and the DMA's ID retirement have no
+       formal proof yet (doc/formal.rst).
+   * - encode jobs and HARQ in the top-level test
+     - Untested for lack of the units above.
 
 Sign-off runs
 -------------

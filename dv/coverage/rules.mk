@@ -8,6 +8,7 @@ COV_JOBS ?= 2
 COV_PARALLEL ?= $(shell echo $$(( $(NPROC) / $(COV_JOBS) > 0 ? $(NPROC) / $(COV_JOBS) : 1 )))
 COV_EXCLUDE := $(COV_DIR)/exclusions.txt
 COV_POINTS := $(COV_DIR)/wk_cov_points.sv
+VERILATOR_COVERAGE ?= verilator_coverage
 
 # This file is read before the test rules, so everything that uses their variables is
 # recursive and expands in the recipes
@@ -115,21 +116,22 @@ cov-report:
 	done > $(COV_BUILD)/runs.txt
 	@grep '^FAIL' $(COV_BUILD)/runs.txt || true
 	@echo "$$(grep -c '^PASS' $(COV_BUILD)/runs.txt) runs passed, $$(grep -c '^FAIL' $(COV_BUILD)/runs.txt || true) failed"
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(wildcard $(COV_BUILD)/dat/*.dat)
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(wildcard $(COV_BUILD)/dat/*.dat)
 	rc=0; awk -v min=$(COV_MIN) -v known="$(WK_KNOWN)" -v exclude=$(COV_EXCLUDE) \
 		-v points=$(COV_POINTS) -v out=$(COV_BUILD) -f $(COV_DIR)/report.awk \
 		$(COV_BUILD)/merged.dat > $(COV_BUILD)/report.txt || rc=$$?; \
 	cat $(COV_BUILD)/report.txt; \
 	rm -rf $(COV_BUILD)/annotate; \
-	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/rtl.dat \
+	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/rtl.dat \
 		> $(COV_BUILD)/annotate.log 2>&1 || { tail -n 5 $(COV_BUILD)/annotate.log; rc=1; }; \
 	echo "details: $(COV_BUILD)/uncovered.txt, excluded.txt, annotate/"; \
 	if grep -q '^FAIL' $(COV_BUILD)/runs.txt; then echo "coverage: a run failed"; rc=1; fi; \
 	exit $$rc
 
+# Builds side by side, COV_JOBS compile jobs each, then every run, then the report
 coverage:
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j $(COV_PARALLEL) cov-bins && \
-	$(MAKE) --no-print-directory cov-runs && \
-	$(MAKE) --no-print-directory cov-report; status=$$?; \
+	@start=$$(date +%s); status=0; \
+	{ $(MAKE) --no-print-directory -j $(COV_PARALLEL) cov-bins && \
+	  $(MAKE) --no-print-directory cov-runs && \
+	  $(MAKE) --no-print-directory cov-report; } || status=$$?; \
 	echo "coverage run took $$(( $$(date +%s) - start )) s"; exit $$status

@@ -1,0 +1,494 @@
+Verification
+============
+
+Every unit has a testbench of its own, and the top-level testbench runs whole
+jobs through ``wk_fec`` from the register port to memory. A unit testbench
+drives the unit's interfaces from small models of its neighbours and binds a
+checker module that holds the concurrent assertions of the unit's handshakes
+and invariants. Wherever a unit produces data, the result is compared with the
+C reference model over DPI, bit for bit: the SISO array's extrinsics and
+decisions, the circular buffer written by rate recovery, the decoder core's
+output bytes, half-iteration counts and CRC, and at the top level every
+completion record and every output byte. The unit checkers are bound into the
+top-level build as well, so every top-level run also checks every unit's
+assertions.
+
+On top of simulation, the FIFO, the completion slots and the fetch arbiter are
+proved formally (see Formal proofs), thirty one-line RTL faults are run
+against the tests (``make mutants``), and ``make coverage`` measures line and
+branch coverage over the same runs as ``make test`` together with the cover
+points of this plan.
+
+Test suites
+-----------
+
+Every testbench ends with a line of passed and failed checks, exits non-zero on
+a failure and has a cycle watchdog. A check listed in the known issues is
+reported as KNOWN and does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - target
+     - testbench
+     - runs
+   * - ``make test-regs``
+     - ``tb_regs``
+     - 16 directed tests of the register block with models of the
+       scheduler, the completion DMA and the table: register map, ring
+       rules, fetch and in-order completion, ring full, weighted and strict
+       arbitration, coalescing, completion write error, queue reset (also
+       with a pending offer), table commit, read and write in one cycle,
+       ENABLE cleared, random traffic on four queues
+   * - ``make test-dma``
+     - ``tb_dma``
+     - seeds 1 to 3: eight clients against a random AXI memory with error
+       granules, aborts with held responses, reset in traffic, read
+       bandwidth
+   * - ``make test-sched``
+     - ``wk_sched_tb``, ``wk_rr_tb``
+     - the scheduler against models of every neighbour (validation, mixed
+       results, watchdog in each phase, long decode, HARQ interlock, queue
+       reset), and rate recovery against the model's de-rate-matching with
+       eight and two decoders
+   * - ``make test-il``
+     - ``tb_il``
+     - table defaults and 300 commits, contention-free and serialized jobs,
+       a forced misroute, with eight and two decoders
+   * - ``make test-siso``
+     - ``tb_siso_array``
+     - 17 cases with eight decoders and 7 with two, K from 256 to 8192,
+       random, zero, saturated and AWGN inputs, 0 to 30% stalls, an abort
+   * - ``make test-deccore``
+     - ``tb_deccore``
+     - 32 cases with eight decoders and 7 with two, through the SISO array,
+       memories, address generator and iteration control
+   * - ``make test-model``
+     - C self-test, ``tb_model_smoke``
+     - the reference model's own checks and the DPI layer
+   * - ``make test-formal-sva``
+     - ``tb_formal_sva``
+     - the assertions of the formal proofs under random stimulus
+   * - ``make test-top``
+     - ``tb_top``
+     - 20 runs with eight decoders and 3 with two (smoke, random,
+       random_errors, corner, validation, errors, late_response,
+       write_pending, watchdog, queue_reset, global_reset, interrupts,
+       regmap, ring_full, small_ring, arbitration)
+
+``make test`` also repeats some tests in the second simulator (see the tools
+README). Outside ``make test`` we have ``make perf`` (throughput at K=6144 and
+512), ``make test-deccore-long``, ``make ber`` (fixed point against floating
+point and the metric span search), ``make model`` (the protocol models),
+``make formal``, ``make mutants`` and ``make coverage``.
+
+Scoreboards
+~~~~~~~~~~~
+
+The top-level environment keeps every posted descriptor with the record and
+output bytes that the model predicts for it. It checks that every descriptor
+yields exactly one record, in ring order per queue, with the expected status,
+flags, detail, half-iterations, TAG, index and CRC remainder, that every output
+byte is right, that no byte is written outside an output buffer or a ring,
+that no ring overflows, that each descriptor is read once, and that the block
+is idle with WR_DRAIN at 0 at the end. ``wk_top_checker`` holds the port
+assertions: quiet outputs in reset, ``rready`` and ``bready`` high after it, no
+unknown valid, ready or ``irq``, valid and payload held until ready, burst
+attributes (INCR, 32-byte beats, at most four, no 128-byte crossing), at most
+16 reads and 8 writes outstanding, and OKAY or SLVERR with zero data on the
+register port.
+
+Features
+--------
+
+Each feature below names the tests that exercise it, the invariants and the
+assertion or scoreboard that checks them, and the cover points of
+``dv/coverage/wk_cov_points.sv``, which is bound into ``wk_fec`` for the
+coverage run only. Cover points look at the completion interface and at unit
+signals inside the top level, so they count top-level runs alone.
+
+Registers and rings
+~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-regs`` (register map, ring configuration rules, fetch and
+   in-order completion, completion ring full, weighted round robin, strict
+   queues first, read and write in one cycle, global configuration, queue
+   enable cleared, random traffic on four queues), ``make test-top``
+   (regmap with both builds, ring_full, small_ring, arbitration).
+:Checks: ``wk_regs_queues_checker`` (``a_b_after_write``, ``a_r_after_read``,
+   ``a_b_stable``, ``a_r_stable``, ``a_slverr_data``, ``a_fetch_stable``,
+   ``a_fetch_slot``, ``a_slot_match``, ``a_cpl_ready``, ``a_req_addr``,
+   ``a_reset_quiet``), the proofs of the completion slots and the arbiter and
+   their assertions in ``make test-formal-sva``, the ring checks of the
+   top-level scoreboard.
+:Cover points: ``cp_cq_full_q0`` to ``cp_cq_full_q3`` (a record waits on a
+   full completion ring), ``cp_strict_over_shared``,
+   ``cp_all_contexts_busy``.
+
+Descriptor validation and the table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-sched`` (one descriptor per field code, each failing only
+   that field), ``make test-top`` validation (one case per field code, two
+   that break several fields, a non-bijective entry at K=512, a bijective
+   entry that is not contention-free), ``make test-il`` and ``make test-regs``
+   (table commits).
+:Checks: ``wk_sched_fetch_checker`` (``a_fin_kind``, ``a_lookup_clean``),
+   ``a_commit_busy`` and ``a_commit_idle``, records against the model.
+:Cover points: ``cp_status_desc_invalid``, ``cp_field_opcode``,
+   ``cp_field_k``, ``cp_field_e``, ``cp_field_rv``, ``cp_field_max_iter``,
+   ``cp_field_harq``, ``cp_field_reserved``, ``cp_field_address``,
+   ``cp_status_table_invalid``, ``cp_commit_invalid``, ``cp_commit_not_cf``.
+
+DMA
+~~~
+
+:Tests: ``make test-dma`` (seeds 1 to 3), ``make test-top`` late_response and
+   every decode run.
+:Checks: ``wk_axi_checker`` (valid and payload held, burst shape, outstanding
+   limits, ``rready`` and ``bready`` high), ``wk_dma_client_checker`` (clients
+   quiet in reset, error beat is the last, ``busy`` and ``axi_pending``
+   rules, ``done`` a pulse), the memory image of ``tb_dma`` and the top-level
+   byte checks.
+:Cover points: ``cp_axi_read_error``, ``cp_axi_write_error``,
+   ``cp_desc_abort``, ``cp_llr_abort``, ``cp_output_abort``,
+   ``cp_desc_spare_id``, ``cp_llr_spare_id`` (a request accepted while the
+   client's other ID is retired), ``cp_writes_abandoned``.
+
+Errors and fault timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-top`` errors (SLVERR on a descriptor, DECERR on an LLR
+   burst, SLVERR on an output burst, an LLR error behind a long decode, held
+   LLR responses, DECERR on a record write), random_errors (seeds 23 and 24),
+   ``make test-deccore`` (k512_write_error, k256_after_error), ``make
+   test-sched`` (rate recovery read error on a late beat).
+:Checks: the top-level test measures every fault's record against 4,000
+   cycles, to CQ_PROD when no older job of the queue is pending and to the
+   record in its slot otherwise, and checks that other jobs complete
+   normally. ``a_record_owed`` and ``a_record_key`` check that the scheduler
+   hands over only records it owes.
+:Cover points: ``cp_status_dma_read_error``, ``cp_status_dma_write_error``,
+   ``cp_read_error_descriptor``, ``cp_read_error_llr``,
+   ``cp_write_error_output``, ``cp_cause_error``.
+
+Watchdog
+~~~~~~~~
+
+:Tests: ``make test-top`` watchdog (a K=8192 decode of 16 iterations with
+   jobs queued on every queue, none times out), errors, late_response and
+   write_pending, ``make test-sched`` (the watchdog in each phase with a short
+   window, and a long decode with jobs waiting).
+:Checks: ``a_load_wdog``, ``a_out_wdog`` and ``a_fetch_wdog`` (the count
+   moves only while the job waits on its own responses), WRITES_PENDING and
+   WR_DRAIN in the top-level scoreboard.
+:Cover points: ``cp_status_timeout``, ``cp_timeout_descriptor``,
+   ``cp_timeout_llr``, ``cp_timeout_output``, ``cp_flag_writes_pending``.
+
+Queue reset and global reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-regs`` (queue reset, queue reset with a pending offer,
+   reset handshake), ``make test-sched`` (jobs of queue 2 staged, loading and
+   decoding), ``make test-top`` queue_reset (a reset in the middle of a
+   decode), errors (the reset clears ERROR) and global_reset (reset under
+   traffic, access in the first cycle after it), ``make test-dma`` (reset in
+   traffic), ``make test-deccore`` (k512_abort_decode, k1024_abort_drain).
+:Checks: no record of a reset queue after the reset (top-level scoreboard),
+   the register values after RESET_DONE, ``a_reset_quiet`` of every checker.
+:Cover points: ``cp_qreset_job_in_flight``, ``cp_qreset_aborts_load``,
+   ``cp_qreset_aborts_decode``, ``cp_cause_reset_done``,
+   ``cp_global_reset_busy``.
+
+Interrupts
+~~~~~~~~~~
+
+:Tests: ``make test-regs`` interrupt coalescing, ``make test-top``
+   interrupts (count of three, mask and unmask, a 400-cycle timer, ERROR
+   masked at first, RESET_DONE).
+:Checks: INT_CAUSE, STATUS and ``irq`` read back after each event in both
+   tests, and the timer interrupt's delay from its record at the top level.
+:Cover points: ``cp_cause_count``, ``cp_cause_timer``, ``cp_cause_error``,
+   ``cp_cause_reset_done``.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+:Tests: ``make test-sched`` with ``wk_rr_tb`` (every size with a random rv and
+   E, the largest E at rv 3, the load time of a K=6144 burst, a read error,
+   aborts in mid-walk and while the memory stalls), ``make test-top`` corner
+   (the example K=256, rv=3, E=308 of the code definition, a wrap with rv=2,
+   saturated bytes including -128).
+:Checks: the circular buffer against the model, ``wk_rr_checker``
+   (``a_claim_once``, ``a_done_pulse``, ``a_fill_free_half``,
+   ``a_queue_bound``, ``a_quiet_idle``, ``a_req_hold``, ``a_take_present``).
+:Cover points: ``cp_load_rv0`` to ``cp_load_rv3``, ``cp_load_wrapped``
+   (k0 + E beyond Ncb).
+
+Interleaver and conflict detection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-il`` (contention-free entries with one all-Q-odd entry,
+   a non-contention-free entry with the detector alone and then serialized,
+   a forced lane rotation), ``make test-deccore`` (k256_entry_p45,
+   k1024_entry_p_over_l, k1024_entry_q_odd, k2048_entry_q_odd_et,
+   k8192_mixed_q), ``make test-top`` validation.
+:Checks: ``wk_il_agen_chk`` (``a_read_lane_segment``,
+   ``a_write_lane_segment``, collisions split, routes ready, split stalls),
+   ``wk_llr_mem_chk`` (one access per bank, read latency, no buffer written
+   while read), bit-exact decodes.
+:Cover points: ``cp_serialized_half``, ``cp_serialized_step`` (a
+   ``conflict`` pulse), ``cp_flag_il_conflict``.
+
+SISO array and boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-siso`` (K=256 to 8192 over four to six iterations, an
+   abort, stalls), ``make test-deccore``.
+:Checks: every write against the model, ``wk_siso_array_chk`` (read and write
+   order, read latency, ``hi_done`` a pulse after the last write, busy, ports
+   of the boundary and reversal memories).
+:Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``. The boundary banks
+   are checked through bit-exactness, with no cover point of their own.
+
+Iteration control and stopping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-deccore`` (k512_stop_dec1 and _dec2, k1024_stop_dec1 and
+   _dec2, limits of 1 and 16, early termination on and off, zero bursts),
+   every decode of ``make test-top``.
+:Checks: half-iteration counts, CRC and bytes against the model,
+   ``wk_iter_ctrl_checker`` (``a_limit_kept``, ``a_limit_range``,
+   ``a_writes_per_half``, ``a_hi_start_pulse``, ``a_hi_done_follows``,
+   ``a_prepare_ahead``, ``a_weights_in_time``, handshake holds).
+:Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_limit``,
+   ``cp_stop_odd_abandons`` (an odd-h stop taken during h+1),
+   ``cp_decode_one_iteration``, ``cp_decode_max_iterations``,
+   ``cp_status_ok``, ``cp_status_crc_fail``, ``cp_flag_crc_pass``.
+
+Output
+~~~~~~
+
+:Tests: ``make test-deccore`` (k320_bytes, k1088_bytes), every decode of
+   ``make test-top``, ``make perf``.
+:Checks: every output byte against the model and no stray writes (top-level
+   scoreboard), ``a_dat_full``, ``a_dat_hold`` and ``a_fill_free``.
+:Cover points: ``cp_load_during_decode``, ``cp_output_abort``.
+
+HARQ
+~~~~
+
+The soft-buffer manager is not built, so no record is read or written. The
+protocol models (``make model``) and the HARQ interlock of ``make test-sched``
+run today. ``cp_flag_sb_discarded`` looks for the flag that a COMBINE job
+carries while the manager is missing. Cover points for refused records, the
+CRC-32 walk and write-back come with the manager.
+
+Design review
+-------------
+
+The design review names the test of each finding. The cover points below show
+that the top-level runs reach the case as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - row
+     - tests
+     - cover points
+   * - DR-1
+     - ``make test-deccore`` (k256_entry_p45, k1024_entry_q_odd,
+       k2048_entry_q_odd_et), ``make test-il`` (forced misroute)
+     - none at the top level, because no top-level test commits these
+       entries
+   * - DR-2
+     - ``make test-siso``
+     - ``cp_decode_k_min``, ``cp_decode_k_max``
+   * - DR-3
+     - ``make model``, not run in simulation (HARQ not built)
+     - none
+   * - DR-4
+     - ``make perf``, ``make test-deccore`` (k320_bytes, k1088_bytes)
+     - none
+   * - DR-5
+     - ``make test-top`` watchdog
+     - ``cp_decode_max_iterations``
+   * - DR-6
+     - ``make test-deccore`` (stops on each decoder)
+     - ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_odd_abandons``
+   * - DR-7
+     - model span check, saturated cases of ``make test-siso`` and ``make
+       test-deccore``
+     - none
+   * - DR-8
+     - ``make test-top`` errors and random_errors
+     - ``cp_read_error_llr``, ``cp_timeout_llr``
+   * - R2-1
+     - ``make model``, not run in simulation (HARQ not built)
+     - none
+   * - R2-2
+     - ``make test-top`` late_response, ``make test-dma``
+     - ``cp_llr_spare_id``, ``cp_llr_abort``
+   * - R2-3
+     - ``make test-top`` write_pending
+     - ``cp_flag_writes_pending``, ``cp_writes_abandoned``
+   * - R2-4
+     - ``make test-model``, ``make test-deccore`` (k8192_mixed_q), ``make
+       test-top`` validation
+     - ``cp_serialized_half``, ``cp_flag_il_conflict``
+
+Coverage
+--------
+
+``make coverage`` builds a coverage copy of every Verilator testbench of
+``make test`` (the unit tests at both widths and the top level at eight and two
+decoders) in ``build/cov``, runs the same runs with the same arguments, merges
+the results and reports coverage of ``rtl/`` alone. The C self-test of the
+model holds no RTL, and the second simulator counts no coverage, so neither
+runs here. A line point is a block of statements and a branch point is one arm
+of an ``if``, ``case`` or conditional operator, as the simulator counts them.
+A point counts as hit when any instance in any run reaches it.
+
+The target fails when a run fails, when line or branch coverage is under 90%,
+when an exclusion matches no point, or when a cover point is missed and not
+named in the Makefile's ``KNOWN_FAILURES``. It writes the report, the list of
+uncovered points, the excluded points and annotated sources to
+``build/cov``. Each exclusion is one line of ``dv/coverage/exclusions.txt``
+with its reason. They cover functions that only compute constants at
+elaboration, default arms of state machines whose states are all listed,
+values that no bijective entry produces, and branches that end in a
+``return`` inside a function, which the simulator does not count although the
+function's counts show they run.
+
+Results
+~~~~~~~
+
+One ``make coverage NPROC=2`` run from an empty build folder, with all 38 runs
+passing. It took 1,010 seconds, of which the runs took about 35 and the builds,
+one at a time with two compile jobs, the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - unit
+     - lines
+     - branches
+   * - ``rtl/common``
+     - 100.0% (5/5)
+     - 100.0% (20/20)
+   * - ``rtl/dma``
+     - 100.0% (74/74)
+     - 100.0% (116/116)
+   * - ``rtl/il``
+     - 98.0% (100/102)
+     - 97.2% (105/108)
+   * - ``rtl/iter``
+     - 99.1% (107/108)
+     - 97.8% (133/136)
+   * - ``rtl/mem``
+     - 100.0% (34/34)
+     - 100.0% (58/58)
+   * - ``rtl/regs``
+     - 100.0% (139/139)
+     - 99.3% (147/148)
+   * - ``rtl/rr``
+     - 100.0% (76/76)
+     - 96.7% (118/122)
+   * - ``rtl/sched``
+     - 92.0% (69/75)
+     - 87.5% (119/136)
+   * - ``rtl/siso``
+     - 100.0% (62/62)
+     - 100.0% (88/88)
+   * - total
+     - 98.7% (666/675)
+     - 97.0% (904/932)
+
+Fifteen exclusions remove 39 points. 56 of the 65 cover points are hit, so the
+target fails today on the nine below.
+
+Cover points not hit
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - why
+   * - ``cp_flag_sb_discarded``
+     - No top-level test posts a valid COMBINE job (SB_STRIDE stays below
+       32768 there).
+   * - ``cp_timeout_descriptor``, ``cp_desc_abort``, ``cp_desc_spare_id``
+     - No top-level test holds a descriptor response past the watchdog. The
+       scheduler test covers the descriptor watchdog at unit level.
+   * - ``cp_cq_full_q1``, ``cp_cq_full_q2``, ``cp_cq_full_q3``
+     - The ring_full test fills the completion ring of queue 0 only.
+   * - ``cp_qreset_aborts_load``
+     - The queue_reset test resets during a decode, never during a load.
+   * - ``cp_stop_odd_abandons``
+     - No test in any suite takes an odd-h stop before ``hi_done`` of h+1,
+       see the uncovered logic of iteration control below.
+
+Uncovered logic
+~~~~~~~~~~~~~~~
+
+These points were not reached by any run and are not shown unreachable, so
+they are left in the figure for the test owners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - place
+     - case
+   * - ``wk_sched.sv`` fetch outcome (fin_drop), ``wk_sched_fetch.sv``
+       FRequest, FAbort and FSelect reset arms
+     - a queue reset while a descriptor read is in flight
+   * - ``wk_sched.sv`` queue-reset flush of CtxReady, CtxLoad and CtxRecord
+       jobs
+     - a queue reset with a job loaded and waiting for the decoder, one
+       loading, one whose record waits, and one whose record is offered in
+       the same cycle
+   * - ``wk_sched.sv`` load end and abort done with a record owed
+     - a drain that ends before the stopped job's record is handed over
+   * - ``wk_sched.sv`` load start held, ``wk_sched_fetch.sv`` FRequest held
+       and FLookupWait without ``lk_done``
+     - a neighbour that holds ``start_ready``, ``req_ready`` or ``lk_done``
+       low, which the interface rules allow
+   * - ``wk_sched.sv`` released while not decoding, result with the buffer
+       still held
+     - a release that meets an abort, a result before the release
+   * - ``wk_sched.sv`` SB_DISCARDED from a load
+     - needs the soft-buffer manager
+   * - ``wk_iter_ctrl.sv`` odd stop in SeqRun, SeqQuiesce
+     - an odd-h stop found during h+1 before ``hi_done``. If the CRC lanes
+       finish only after ``hi_done``, this path cannot be reached and the
+       stop is always taken in SeqSettle
+   * - ``wk_iter_drain.sv`` abort of a filled job
+     - an abort of a job that waits in the output store behind another
+       job's drain
+   * - ``wk_il_walk.sv`` WalkWait
+     - an interleaved half-iteration that starts before the set-up is ready
+   * - ``wk_il_table.sv`` gcd with a zero operand
+     - a commit with P=0
+   * - ``wk_rate_recovery.sv`` abort during set-up, request held
+     - an abort in the first four cycles of a load, an LLR request while
+       both IDs of the client are retired
+   * - ``wk_rr_walk.sv`` column cut
+     - a chunk cut by the end of a sub-block column before the segment end
+   * - ``wk_irq_coal.sv`` record while the timer runs
+     - a second record before either COAL_COUNT or COAL_TIMER fires
+
+Not run or not built
+~~~~~~~~~~~~~~~~~~~~
+
+The encoder and the soft-buffer manager are not built (see the known issues),
+so the encode path, the HARQ record phases and their TIMEOUT and error phases
+(2, 4, 6, 7 and 9) have neither tests nor cover points. The scheduler has no
+watchdog on the decode itself, so no run reports TIMEOUT with phase 8. A
+coverage run on eight cores, with four builds side by side, has not been
+timed.
