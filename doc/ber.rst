@@ -26,11 +26,11 @@ and then to [-31, 31] on entry as the code definition requires. The
 floating-point decoder gets 2y/sigma^2 unquantized. Both decoders see the same
 noise samples for a given block.
 
-Both decoders run eight full iterations with early termination off. The
-fixed-point decoder uses eight windows. A block is in error when any payload
+Both decoders run the same number of full iterations, eight unless stated,
+with early termination off. The fixed-point decoder uses eight windows. A block is in error when any payload
 bit differs. Each Eb/N0 point stops after 100 block errors or 10,000 blocks.
-The sweep starts at 0.5 dB and goes up in steps of 0.1 dB until a point falls
-under 1e-2, and the crossing is interpolated linearly in log BLER between the
+The sweep starts at 0.5 dB unless stated and goes up in steps of 0.1 dB until
+a point falls under 1e-2, and the crossing is interpolated linearly in log BLER between the
 last two points.
 
 A run is started with ``make ber`` and these variables:
@@ -54,59 +54,66 @@ sweep the same target repeats the metric span search of the code definition.
 Results
 -------
 
-All runs below used the default table described in the next section, eight
-iterations and LLR scale 4. The two decoders run as two processes in
-parallel, so the wall time is that of the slower floating-point decoder.
+All runs below used eight iterations and LLR scale 4. The two decoders run as
+two processes in parallel, so the wall time is that of the slower
+floating-point decoder.
 
 ======  ======  =====  ==========  ==========  ========  =========  ===========================
 K       E       rate   fixed (dB)  float (dB)  gap (dB)  wall time  command
 ======  ======  =====  ==========  ==========  ========  =========  ===========================
-1024    3084    1/3    1.035       0.884       0.151     9.3 min    ``make ber``
-1024    1366    3/4    3.428       3.213       0.216     17.1 min   ``make ber E=1366``
-6144    18444   1/3    FIXED6144   FLOAT6144   GAP6144   TIME6144   ``make ber K=6144``
+1024    3084    1/3    1.043       0.880       0.163     9.8 min    ``make ber``
+1024    1366    3/4    3.328       3.144       0.185     15.3 min   ``make ber E=1366``
+6144    18444   1/3    0.940       0.857       0.082     61.6 min   ``make ber K=6144``
 ======  ======  =====  ==========  ==========  ========  =========  ===========================
 
-The requirements allow the fixed-point decoder 0.2 dB against the
-floating-point log-MAP decoder. K=1024 at rate 3/4 misses that by 0.016 dB.
-Note that the margin is within the run's own noise: near 1e-2 a point of 100
-errors has a relative spread of about 10 %, and the fixed-point curve is flat
-there (1.04e-2 at 3.4 dB and 0.91e-2 at 3.5 dB), so the interpolated crossing
-can move by several hundredths of a dB with other seeds.
+The K=1024 rows use the default table as it stands. The K=6144 row was
+measured with the same entry before the offset of 2 described below was
+added, that is with every Q 2 lower, and was not repeated. With that older
+entry K=1024 gave 1.035 and 0.884 dB at rate 1/3 (gap 0.151 dB) and 3.428 and
+3.213 dB at rate 3/4 (gap 0.216 dB).
 
-At rate 3/4 the loss does not come from the channel LLR width or the
-a-priori scaling. Decoding the same 4,000 blocks at 3.4 dB with modified copies
-of the model gave these block error counts:
+All three rows are within the 0.2 dB that the requirements allow, and K=6144
+at rate 3/4 is not measured (see below). Note that the margin at
+K=1024 and rate 3/4 is small compared with the noise of the run: near 1e-2 a
+point of 100 errors has a relative spread of about 10 %, which moves the
+interpolated crossing by a few hundredths of a dB.
+
+We looked at where the rate-3/4 loss goes by decoding the same 4,000 blocks
+at K=1024 and 3.4 dB with modified copies of the model. These are the block
+error counts:
 
 =====================================================  ======
 decoder                                                errors
 =====================================================  ======
-fixed point as defined (eight windows, 32-step         39
+fixed point as defined (eight windows, 32-step         24
 sub-windows)
-fixed point, one window and no sub-windows             27
-fixed point, 64-step sub-windows                       32
-fixed point, a-priori scale 7/8 instead of 3/4         34
-fixed point, LLR scale 2 instead of 4                  35
-floating-point max-log-MAP, a-priori scale 3/4         26
-floating-point log-MAP                                 14
+fixed point, one window and no sub-windows             20
+fixed point, log-MAP correction, no a-priori scaling   19
+floating-point max-log-MAP, a-priori scale 3/4         17
+floating-point log-MAP                                 12
 =====================================================  ======
 
-The full-trellis fixed-point decoder is as good as floating-point max-log, so
-the quantization costs nothing measurable. Read against the slope of the
-curves, the split into eight windows and 32-step sub-windows, whose boundary
-metrics come from the previous iteration, costs about 0.1 dB, and the max-log
-approximation itself the rest. Neither the window split nor the 32-step
-sub-window can change under the requirements, so closing the gap needs the
-log-MAP correction term in the decoder. A first try that added a three-entry
-correction only to the state-metric compares gave 42 errors, no better than
-the plain maximum, so that change is not yet found. These comparison runs are
-not a make target.
+The full-trellis fixed-point decoder is close to floating-point max-log (20
+errors against 17), so the quantization costs little. The rest is the split into windows, whose
+boundary metrics come from the previous iteration, and the max-log
+approximation. The log-MAP correction tried adds 3, 2, 1 or 0 to the larger
+of two candidates when they differ by 0, 1 to 3, 4 to 8, or more (in channel
+LLR units at scale 4), at every compare of the state metrics and of the
+step-pair output, and passes the extrinsic on without the 3/4 scaling. Note
+that La can then reach 127, for which the span search gives 567, so it would
+need 11-bit state metrics. The code definition is unchanged, and these
+comparison runs are not a make target.
 
 Not run
 -------
 
-K=6144 at rate 3/4 (``make ber K=6144 E=8192``) was not run, because the
-floating-point decoder takes about 0.15 s a block at K=6144 and a run needs
-over an hour. Iteration counts other than eight were not run.
+K=6144 at rate 3/4 (``make ber K=6144 E=8192 START=2.2``) was started with
+the older entry and stopped after about 15 minutes, short of the crossing. Its
+fixed-point curve falls slowly (3.45e-2 at 3.0 dB, 2.15e-2 at 3.2 dB), which
+the offset was added to improve, and the floating-point decoder takes about
+0.15 s a block at K=6144, so a full run needs more than an hour. K=6144 at
+rate 1/3 was not repeated with the current entry. Iteration counts other than
+eight were not run.
 
 Default table
 -------------
@@ -115,18 +122,29 @@ Entries 3 to 127 of the default table are almost regular permutations with the
 dither of the reference thesis (*Classical turbo codes and interleaver
 design*, section 3.4.2)::
 
-    Q[r] = 4 * (alpha[r] * P + beta[r]) mod K,   alpha[r], beta[r] in 0..8,   Q[0] = 0
+    Q[r] = 4 * (alpha[r] * P + beta[r]) mod K,   alpha[r], beta[r] in 0..8,   alpha[0] = beta[0] = 0
 
-Because every Q is a multiple of 4 and P is odd, every such entry is a
-bijection and meets the stronger contention-free rule (all four Q have one
-parity). The generator (``make model-table``) considers every P that is
+Every Q then gets 2 added, which keeps the spread (see below). Because every
+Q is 2 modulo 4 and P is odd, every entry is a bijection and meets the
+stronger contention-free rule (all four Q have one parity). The generator (``make model-table``) considers every P that is
 coprime with K and every choice of alpha and beta, keeps the entries whose
 four Q are distinct and not an arithmetic progression, since those make the
 permutation regular or close to it, and takes the one with the largest
 minimum spread. At equal spread the smaller P wins, and for one P the first
 (alpha[1], beta[1], alpha[2], beta[2], alpha[3], beta[3]) in lexicographic
 order wins. The search is exhaustive with branch and bound and takes under a
-minute on two cores.
+minute on two cores. A plain enumeration of every candidate at K=256 and
+K=320 picks the same entries.
+
+The offset of 2 is for punctured bursts. Rate matching sends the parity of
+sub-block columns 0, 16, 8, 24, 4 and 20 first, so a burst of rate 3/4 from
+redundancy version 0 carries parity only for steps 0 modulo 4, in both codes.
+With Q = 0 modulo 4 the interleaved code's step 4m carries a block bit that
+is also 0 modulo 4, so both parities protect the same quarter of the block.
+With the offset it carries a bit that is 2 modulo 4. At K=1024, rate 3/4 and
+3.4 dB this lowered the fixed-point block errors from 39 to 24 in 4,000
+blocks, and at K=6144, rate 3/4 and 3.1 dB from 18 to 11 in 1,000, each pair
+decoding the same blocks.
 
 The model test checks every entry again: it is valid, contention-free, has
 four distinct Q of one parity that are not an arithmetic progression, and its
@@ -142,5 +160,6 @@ mean spread / sqrt(2K)                 0.961
 entries under floor(sqrt(2K))          113
 =====================================  =========================
 
-For example the K=1024 entry is P=27, Q=(0, 540, 116, 656), that is alpha =
-(0, 5, 1, 6) and beta = (0, 0, 2, 2), with spread 42 against a bound of 45.3.
+For example the K=1024 entry is P=27, Q=(2, 542, 118, 658), that is alpha =
+(0, 5, 1, 6) and beta = (0, 0, 2, 2) plus the offset, with spread 42 against a
+bound of 45.3.

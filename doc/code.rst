@@ -137,7 +137,7 @@ Entries that are not contention-free
   Q[1] differ in parity.
 
 Spread
-  The minimum spread of an entry is the smallest |i-j| + |pi(i)-pi(j)| over
+  The minimum spread of an entry is the smallest ``|i-j|`` + ``|pi(i)-pi(j)|`` over
   pairs i != j, with both distances taken cyclically modulo K. The reference
   thesis bounds it by sqrt(2K) (chapter on interleaver design). The table
   generator maximizes it and the reference model reports it against the
@@ -202,7 +202,7 @@ step t of decoder 2 carries bit c[pi(t)].
 Inputs of a step
   For decoder 1 at step t: A[t] = Ls[t] + La1[t] and P[t] = Lp1[t]. For
   decoder 2: A[t] = Ls[pi(t)] + La2[t] and P[t] = Lp2[t]. La is 0 in h=0.
-  |A| <= 126 and |P| <= 31.
+  ``|A|`` <= 126 and ``|P|`` <= 31.
 
 Branch metric
   For a transition with input u and parity c:
@@ -225,7 +225,7 @@ State metrics
 Span bound
   The modulo compare is correct when the four candidates of a state differ by
   less than 512. Within one step the branch metrics of the 16 transitions
-  differ by at most |A| + |P| <= 157. Every state is reached from every state
+  differ by at most ``|A|`` + ``|P|`` <= 157. Every state is reached from every state
   in exactly three steps, so the state metrics of one time differ by at most
   3 x 157 = 471. For the four candidates of one radix-4 compare we have no
   closed proof of the same bound. The reference model's breadth-first search
@@ -266,8 +266,9 @@ Output of a step pair
 
 A-priori scaling
   A stored extrinsic e becomes the next a-priori value
-  La = sign(e) * floor((3*|e| + 2)/4), so |La| <= 95. Decoder 1 of h >= 2 reads
-  La1[k] = scale(LeA[k]). Decoder 2 reads La2[t] = scale(LeB[pi(t)]).
+  ``La = sign(e) * floor((3*|e| + 2)/4)``, so ``|La| <= 95``. Decoder 1 of
+  h >= 2 reads La1[k] = scale(LeA[k]). Decoder 2 reads La2[t] =
+  scale(LeB[pi(t)]).
 
 Extrinsic planes
   Decoder 1 writes its extrinsic and decision of step k to copy B at position

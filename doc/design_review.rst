@@ -86,7 +86,7 @@ First review
        can span 567, over the 511 that the 10-bit modulo compare allows.
      - breaks function
      - Extrinsics saturate to 8 bits when written and are scaled by 3/4 when
-       read, so |La| is at most 95 and the span at most 471. The start
+       read, so ``|La|`` is at most 95 and the span at most 471. The start
        penalty is 128, under the 197 limit.
      - model span check at every compare (largest 471) and span search;
        saturated cases in ``make test-siso`` and ``make test-deccore``

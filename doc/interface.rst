@@ -13,20 +13,36 @@ Ports
 
 The block has one clock and one synchronous reset.
 
-===================  =========  ============  ===========================================
-port                 direction  width         description
-===================  =========  ============  ===========================================
-``clk``              in         1             the only clock, 400 MHz
-``rst_n``            in         1             synchronous reset, active low
-``s_axil_*``         slave      16-bit        AXI4-Lite register port (AW, W, B, AR, R
-                                address,      channels with ``awprot`` and ``arprot``)
-                                32-bit data
-``m_axi_*``          master     48-bit        AXI4 memory port (AW, W, B, AR, R with ID,
-                                address,      LEN, SIZE, BURST, LOCK, CACHE, PROT)
-                                256-bit data,
-                                4-bit ID
-``irq``              out        4             one level interrupt per queue
-===================  =========  ============  ===========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 24 48
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axil_*``
+     - slave
+     - 16-bit address, 32-bit data
+     - AXI4-Lite register port (AW, W, B, AR, R channels with ``awprot``
+       and ``arprot``)
+   * - ``m_axi_*``
+     - master
+     - 48-bit address, 256-bit data, 4-bit ID
+     - AXI4 memory port (AW, W, B, AR, R with ID, LEN, SIZE, BURST, LOCK,
+       CACHE, PROT)
+   * - ``irq``
+     - out
+     - 4
+     - one level interrupt per queue
 
 While ``rst_n`` is low, and in the cycle in which it is sampled low, the block
 asserts no ``valid`` or ``ready`` output, so no transfer takes place on either

@@ -1,5 +1,5 @@
 Units and their interfaces
-=========================
+==========================
 
 The block is split into the units below. Each one is a module of its own under
 ``rtl/``, and units meet only through the SystemVerilog interfaces of
@@ -133,6 +133,9 @@ is offered once the job's output bytes have all been written (or a write
 failed), keyed by the job context. ``abort_valid`` stops the job of context
 ``abort_ctx`` wherever it is, and ``abort_done`` pulses once the unit no
 longer holds anything of it.
+
+When several contexts could start a load or a decode, or wait on their output,
+the scheduler serves the one whose descriptor was fetched first.
 
 Decoder core
 ------------
