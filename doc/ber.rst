@@ -27,11 +27,11 @@ floating-point decoder gets 2y/sigma^2 unquantized. Both decoders see the same
 noise samples for a given block.
 
 Both decoders run the same number of full iterations, eight unless stated,
-with early termination off. The fixed-point decoder uses eight windows. A block is in error when any payload
-bit differs. Each Eb/N0 point stops after 100 block errors or 10,000 blocks.
-The sweep starts at 0.5 dB unless stated and goes up in steps of 0.1 dB until
-a point falls under 1e-2, and the crossing is interpolated linearly in log BLER between the
-last two points.
+with early termination off. The fixed-point decoder uses eight windows. A
+block is in error when any payload bit differs. Each Eb/N0 point stops after
+100 block errors or 10,000 blocks. The sweep starts at 0.5 dB unless stated
+and goes up in steps of 0.1 dB until a point falls under 1e-2, and the
+crossing is interpolated linearly in log BLER between the last two points.
 
 A run is started with ``make ber`` and these variables:
 
@@ -94,14 +94,14 @@ floating-point log-MAP                                 12
 =====================================================  ======
 
 The full-trellis fixed-point decoder is close to floating-point max-log (20
-errors against 17), so the quantization costs little. The rest is the split into windows, whose
-boundary metrics come from the previous iteration, and the max-log
-approximation. The log-MAP correction tried adds 3, 2, 1 or 0 to the larger
-of two candidates when they differ by 0, 1 to 3, 4 to 8, or more (in channel
-LLR units at scale 4), at every compare of the state metrics and of the
-step-pair output, and passes the extrinsic on without the 3/4 scaling. Note
-that La can then reach 127, for which the span search gives 567, so it would
-need 11-bit state metrics. The code definition is unchanged, and these
+errors against 17), so the quantization costs little. The rest is the split
+into windows, whose boundary metrics come from the previous iteration, and the
+max-log approximation. The log-MAP correction tried adds 3, 2, 1 or 0 to the
+larger of two candidates when they differ by 0, 1 to 3, 4 to 8, or more (in
+channel LLR units at scale 4), at every compare of the state metrics and of
+the step-pair output, and passes the extrinsic on without the 3/4 scaling.
+Note that La can then reach 127, for which the span search gives 567, so it
+would need 11-bit state metrics. The code definition is unchanged, and these
 comparison runs are not a make target.
 
 Not run
@@ -124,17 +124,17 @@ design*, section 3.4.2)::
 
     Q[r] = 4 * (alpha[r] * P + beta[r]) mod K,   alpha[r], beta[r] in 0..8,   alpha[0] = beta[0] = 0
 
-Every Q then gets 2 added, which keeps the spread (see below). Because every
-Q is 2 modulo 4 and P is odd, every entry is a bijection and meets the
-stronger contention-free rule (all four Q have one parity). The generator (``make model-table``) considers every P that is
-coprime with K and every choice of alpha and beta, keeps the entries whose
-four Q are distinct and not an arithmetic progression, since those make the
-permutation regular or close to it, and takes the one with the largest
-minimum spread. At equal spread the smaller P wins, and for one P the first
-(alpha[1], beta[1], alpha[2], beta[2], alpha[3], beta[3]) in lexicographic
-order wins. The search is exhaustive with branch and bound and takes under a
-minute on two cores. A plain enumeration of every candidate at K=256 and
-K=320 picks the same entries.
+Every Q then gets 2 added, which keeps the spread (see below). Because every Q
+is 2 modulo 4 and P is odd, every entry is a bijection and meets the stronger
+contention-free rule (all four Q have one parity). The generator
+(``make model-table``) considers every P that is coprime with K and every
+choice of alpha and beta, keeps the entries whose four Q are distinct and not
+an arithmetic progression, since those make the permutation regular or close
+to it, and takes the one with the largest minimum spread. At equal spread the
+smaller P wins, and for one P the first (alpha[1], beta[1], alpha[2], beta[2],
+alpha[3], beta[3]) in lexicographic order wins. The search is exhaustive with
+branch and bound and takes under a minute on two cores. A plain enumeration of
+every candidate at K=256 and K=320 picks the same entries.
 
 The offset of 2 is for punctured bursts. Rate matching sends the parity of
 sub-block columns 0, 16, 8, 24, 4 and 20 first, so a burst of rate 3/4 from

@@ -13,12 +13,17 @@
 
 /* Almost regular permutation as in Classical turbo codes and interleaver design, section 3.4.2:
    Q[r] = 4*(alpha[r]*P + beta[r]) mod K with alpha and beta from 0 to 8. Every Q is a multiple
-   of 4, so an odd P coprime with K always gives a contention-free bijection. Q[0] = 0 because a
-   common shift keeps the spread. */
+   of 4, so an odd P coprime with K always gives a contention-free bijection. The search takes
+   Q[0] = 0 because a common shift keeps the spread. */
 #define FIRST_INDEX 3
 #define CYCLE 4
 #define DITHER_MAX 8
 #define SHIFTS ((DITHER_MAX + 1) * (DITHER_MAX + 1))
+
+/* Punctured bursts keep the parity of steps 0 mod 4 first (sub-block columns 0, 16, 8, 24, 4
+   and 20), in both codes. Adding 2 to every Q, which keeps the spread, makes those steps of the
+   interleaved code carry block bits 2 mod 4 instead of the bits already covered by code 1. */
+#define OFFSET 2
 #define WORKERS 2
 
 static const char *program = "dv/model/wk_tablegen_main.c";
@@ -156,6 +161,7 @@ static candidate search(int k) {
     w.order = 0;
     descend(&w, 1);
   }
+  for (int r = 0; r < 4; r++) best.entry.q[r] = (best.entry.q[r] + OFFSET) % k;
   return best;
 }
 
