@@ -37,6 +37,22 @@ Failing checks
        reported count are those of the code definition, but the abandon path
        never runs and the stop costs one half-iteration of time.
 
+Missed or unmeasured targets
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - target
+     - state
+   * - fixed point within 0.2 dB of floating-point log-MAP at BLER 1e-2
+     - Measured with ``make ber`` (doc/ber.rst): 0.163 dB at K=1024 rate 1/3,
+       0.185 dB at K=1024 rate 3/4, 0.082 dB at K=6144 rate 1/3 on the
+       previous default table. K=6144 rate 3/4 was not measured (a run needs
+       well over an hour), and K=6144 rate 1/3 was not repeated on the
+       current table.
+
 Missing features
 ----------------
 

@@ -65,7 +65,8 @@ AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs|   |      |
 | clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
 | worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +483 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,270 / +1,662 ps, +68 / +14 ps | `make pnr PNR_UNIT=siso2` |
-| mutants killed | 30, at most 2 waived | 29, 1 waived as equivalent | `make mutants` |
+| fixed point against floating-point log-MAP at BLER 1e-2, K=1024, rate 1/3 and 3/4 | 0.2 dB | 0.163 and 0.185 dB | `make ber`, `make ber E=1366` |
+| line and branch coverage of rtl/ | 90% | 98.7% and 97.0% | `make coverage` |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
@@ -99,5 +100,8 @@ or 2 for the reduced layout build) and the package's `KMax` (8,192).
 - `doc/units.rst`: units and their interfaces.
 - `doc/harq_protocol.rst`: the soft-buffer record protocol and its models.
 - `doc/design_review.rst`: review findings and what covers them.
+- `doc/verification.rst`: the test plan, cover points and coverage.
+- `doc/ber.rst`: fixed point against floating point.
+- `doc/formal.rst`: the formal proofs.
 - `doc/known_issues.rst`: failing checks, missed targets and missing features.
 - `sw/include/wk_fec_regs.h`: the register header.
