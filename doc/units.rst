@@ -134,8 +134,9 @@ failed), keyed by the job context. ``abort_valid`` stops the job of context
 ``abort_ctx`` wherever it is, and ``abort_done`` pulses once the unit no
 longer holds anything of it.
 
-When several contexts could start a load or a decode, or wait on their output,
-the scheduler serves the one whose descriptor was fetched first.
+When several contexts could start a load or a decode, the scheduler starts the
+one whose descriptor was fetched first, and the output watchdog likewise counts
+for the oldest job that waits on its output.
 
 Decoder core
 ------------

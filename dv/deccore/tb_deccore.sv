@@ -47,6 +47,8 @@ module tb_deccore;
     int abort_at;
     int abort_cycles;
     bit dma_error;
+    bit need_cf;
+    bit hold_drain;
   } case_t;
 
   // Job record
@@ -77,6 +79,9 @@ module tb_deccore;
     int max_hi;
     int num_hi;
     bit interleaved_serial;
+    bit next_decoded;
+    longint hold_release;
+    bit pass_behind_hold;
   } job_rec_t;
 
   case_t cases[$];
@@ -181,6 +186,8 @@ module tb_deccore;
     c.abort_at = AbortNone;
     c.abort_cycles = 0;
     c.dma_error = 1'b0;
+    c.need_cf = 1'b0;
+    c.hold_drain = 1'b0;
     cases.push_back(c);
   endfunction
 
@@ -233,6 +240,13 @@ module tb_deccore;
       add_case("k6144_six_iter_b", 6144, 6, 0, ChanAwgn, -1.0, 41);
       add_case("k512_six_iter_a", 512, 6, 0, ChanAwgn, -1.0, 42);
       add_case("k512_six_iter_b", 512, 6, 0, ChanAwgn, -1.0, 43);
+      // A contention-free entry keeps the descriptor's limit above the conflict budget
+      add_case("k8192_cf_limit8", 8192, 8, 0, ChanAwgn, -1.0, 46);
+      cases[$].need_cf = 1'b1;
+      // The next job's output pass meets a drain held by the sink
+      add_case("k4096_drain_held", 4096, 2, 0, ChanAwgn, -1.0, 47);
+      cases[$].hold_drain = 1'b1;
+      add_case("k6144_pass_after_held", 6144, 2, 0, ChanAwgn, -1.0, 48);
       if (long_run) begin
         add_case("k8192_limit16", 8192, 16, 0, ChanAwgn, -3.0, 44);
         add_case("k8192_stop_dec2", 8192, 8, 1, ChanAwgn, -3.5, 500, WantDecoder2);
@@ -249,6 +263,11 @@ module tb_deccore;
       set_entry(301, 1, 129, 517, 901);
       add_case("n2_k2048_limit1", 2048, 1, 0, ChanAwgn, -1.0, 54);
       add_case("n2_k4032_limit1", 4032, 1, 1, ChanAwgn, -1.0, 55);
+      add_case("n2_k4032_cf_limit16", 4032, 16, 0, ChanAwgn, -1.0, 56);
+      cases[$].need_cf = 1'b1;
+      add_case("n2_k2048_drain_held", 2048, 2, 0, ChanAwgn, -1.0, 57);
+      cases[$].hold_drain = 1'b1;
+      add_case("n2_k2048_pass_after_held", 2048, 2, 0, ChanAwgn, -1.0, 58);
     end
     if (long_run) begin
       add_sweep(48);
@@ -286,8 +305,9 @@ module tb_deccore;
     if (!$value$plusargs("known=%s", list)) return 1'b0;
     n = name.len();
     for (int i = 0; i + n <= list.len(); i++) begin
-      if (list.substr(i, i + n - 1) == name && (i == 0 || list[i-1] == ",") &&
-          (i + n == list.len() || list[i+n] == ",")) begin
+      bit whole;
+      whole = (i == 0 || list[i-1] == ",") && (i + n == list.len() || list[i+n] == ",");
+      if (whole && list.substr(i, i + n - 1) == name) begin
         return 1'b1;
       end
     end
@@ -612,6 +632,9 @@ module tb_deccore;
     if (!tbl.lk_ok) begin
       job_fail(j, "table lookup returned an invalid entry");
     end
+    if (jobs[j].c.need_cf && !tbl.lk_cf) begin
+      job_fail(j, "the case needs a contention-free entry");
+    end
     if (int'(tbl.lk_cf) == jobs[j].exp_conflict) begin
       job_fail(j, $sformatf(
                "table cf bit %0d but model conflict %0d", tbl.lk_cf, jobs[j].exp_conflict));
@@ -714,9 +737,15 @@ module tb_deccore;
         jobs[decode_job].t_last_hi = cycle;
         jobs[decode_job].num_hi = jobs[decode_job].num_hi + 1;
       end
+      if (siso_ctl.hi_done && jobs[decode_job].pass_behind_hold
+          && jobs[decode_job].num_hi == jobs[decode_job].exp_half_iters) begin
+        jobs[decode_job-1].next_decoded = 1'b1;
+      end
       if (mem_ctl.pl_valid && jobs[decode_job].t_pass == 0) begin
         jobs[decode_job].t_pass = cycle;
-        if (int'(cycle - jobs[decode_job].t_last_hi) > jobs[decode_job].max_hi) begin
+        // Behind a held drain the pass waits on the sink, which is not the decoder's time
+        if (!jobs[decode_job].pass_behind_hold
+            && int'(cycle - jobs[decode_job].t_last_hi) > jobs[decode_job].max_hi) begin
           jobs[decode_job].max_hi = int'(cycle - jobs[decode_job].t_last_hi);
         end
       end
@@ -740,6 +769,15 @@ module tb_deccore;
   bit sink_error[MaxJobs];
   int sink_stall;
 
+  // The sink stalls a stream after its first beat in the drain-abort case, and in a hold case
+  // until the next job has decoded and had time for its whole output pass
+  function automatic bit sink_held();
+    if (!sink_active || sink_bytes[sink_job] == 0) return 1'b0;
+    if (jobs[sink_job].c.abort_at == AbortDrain) return 1'b1;
+    return jobs[sink_job].c.hold_drain
+        && (jobs[sink_job].hold_release == 0 || cycle < jobs[sink_job].hold_release);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_wr.req_ready <= 1'b0;
@@ -755,11 +793,19 @@ module tb_deccore;
       out_wr.done <= 1'b0;
       out_wr.done_error <= 1'b0;
       out_wr.req_ready <= !sink_active && ($urandom_range(0, 3) != 0);
-      // The drain-abort case holds the stream after its first beat
-      out_wr.dat_ready <= ($urandom_range(
-          0, 9
-      ) < 7) &&
-          !(sink_active && jobs[sink_job].c.abort_at == AbortDrain && sink_bytes[sink_job] > 0);
+      out_wr.dat_ready <= ($urandom_range(0, 9) < 7) && !sink_held();
+      if (sink_active && jobs[sink_job].c.hold_drain && jobs[sink_job].next_decoded
+          && jobs[sink_job].hold_release == 0) begin
+        if (sink_bytes[sink_job] == 0) begin
+          job_fail(sink_job, "the next job decoded before the held stream began");
+        end
+        // The drain holds up to three beats in flight, so more must be left in the store
+        if (sink_len - sink_bytes[sink_job] <= 3 * BeatBytes) begin
+          job_fail(sink_job, $sformatf(
+                   "only %0d bytes left in the held stream", sink_len - sink_bytes[sink_job]));
+        end
+        jobs[sink_job].hold_release = cycle + jobs[sink_job+1].c.k / (2 * NumSiso) + 100;
+      end
       out_wr.axi_beat <= out_wr.dat_valid && out_wr.dat_ready;
       if (out_wr.req_valid && out_wr.req_ready) begin
         sink_job = int'((longint'(out_wr.req_addr) - OutBase) / OutStride);
@@ -938,6 +984,10 @@ module tb_deccore;
       jobs[j] = '{default: 0, c: cases[j], why: ""};
       jobs[j].slot = j % NumSlots;
       jobs[j].buf_sel = j % 2;
+      if (cases[j].hold_drain && (j + 1 == num_jobs || cases[j+1].early_term)) begin
+        $fatal(1, "a hold case needs a next job without early termination");
+      end
+      jobs[j].pass_behind_hold = (j > 0) && cases[j-1].hold_drain;
       sink_bytes[j] = 0;
     end
     $display("tb_deccore: NumSiso=%0d, %0d cases%s", NumSiso, num_jobs,

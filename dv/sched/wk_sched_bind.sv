@@ -29,7 +29,11 @@ bind wk_sched wk_sched_checker u_checker (
     .load_wdog       (load_wdog),
     .out_wdog        (out_wdog),
     .load_busy       (load_busy),
-    .out_pick_valid  (out_pick_valid)
+    .out_pick_valid  (out_pick_valid),
+    .out_pick        (out_pick),
+    .load_eligible   (load_eligible),
+    .ready_eligible  (ready_eligible),
+    .output_waiting  (output_waiting)
 );
 
 bind wk_sched_fetch wk_sched_fetch_checker u_checker (

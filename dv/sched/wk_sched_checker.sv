@@ -1,4 +1,4 @@
-// Scheduler invariants: buffer ownership, one record per descriptor, watchdog windows
+// Scheduler invariants: buffer ownership, one record per descriptor, watchdog windows, age order
 module wk_sched_checker
   import wk_pkg::*;
 #(
@@ -37,13 +37,61 @@ module wk_sched_checker
     input logic [WdogWidth-1:0]                 load_wdog,
     input logic [WdogWidth-1:0]                 out_wdog,
     input logic                                 load_busy,
-    input logic                                 out_pick_valid
+    input logic                                 out_pick_valid,
+    input logic [ CtxWidth-1:0]                 out_pick,
+
+    // Contexts that could be picked
+    input logic [NumCtx-1:0] load_eligible,
+    input logic [NumCtx-1:0] ready_eligible,
+    input logic [NumCtx-1:0] output_waiting
 );
   localparam logic [2:0] CtxFree = 3'd0;
   localparam logic [1:0] BufFree = 2'd0;
   localparam logic [1:0] BufLoading = 2'd1;
   localparam logic [1:0] BufReady = 2'd2;
   localparam logic [1:0] BufDecoding = 2'd3;
+
+  // Age of every context, as the count of fetches before the one that reserved it
+  logic [31:0] fetch_count;
+  logic [NumCtx-1:0][31:0] fetched_at;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_count <= '0;
+    end else if (fetch_take) begin
+      fetch_count <= fetch_count + 1'b1;
+      fetched_at[free_ctx] <= fetch_count;
+    end
+  end
+
+  typedef struct packed {
+    logic valid;
+    logic [CtxWidth-1:0] ctx;
+  } pick_t;
+
+  function automatic pick_t oldest(input logic [NumCtx-1:0] candidates);
+    pick_t pick;
+    pick = '0;
+    for (int i = 0; i < NumCtx; i++) begin
+      if (candidates[i] && (!pick.valid || fetched_at[i] < fetched_at[pick.ctx])) begin
+        pick.valid = 1'b1;
+        pick.ctx   = CtxWidth'(unsigned'(i));
+      end
+    end
+    return pick;
+  endfunction
+
+  // The oldest candidates of the cycle in which a start is picked
+  pick_t load_oldest_q;
+  pick_t ready_oldest_q;
+  pick_t output_oldest;
+
+  assign output_oldest = oldest(output_waiting);
+
+  always_ff @(posedge clk) begin
+    load_oldest_q  <= oldest(load_eligible);
+    ready_oldest_q <= oldest(ready_eligible);
+  end
 
   // Shadow: a fetched descriptor is owed one record until its record or its queue reset
   logic [NumCtx-1:0] owed;
@@ -149,6 +197,21 @@ module wk_sched_checker
   ) && $stable(
       cpl_index
   ));
+
+  // Loads and decodes start, and output waits are charged, oldest job first in fetch order
+  a_load_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      load_start_valid
+  ) |-> load_oldest_q.valid && load_job.ctx == load_oldest_q.ctx);
+
+  a_decode_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dec_start_valid
+  ) |-> ready_oldest_q.valid && dec_job.ctx == ready_oldest_q.ctx);
+
+  a_output_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_pick_valid |-> output_oldest.valid && output_oldest.ctx == out_pick);
 
   // Watchdogs advance only in a wait on the job's own memory responses
   a_load_wdog :

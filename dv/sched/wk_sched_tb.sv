@@ -82,6 +82,7 @@ module wk_sched_tb;
   expect_t expected[int];
   int completions[int];
   int dropped_queue = -1;
+  bit flushed[int];
   int max_fault_latency = 0;
   int stall_start[int];
   int addr_key[longint];
@@ -236,7 +237,7 @@ module wk_sched_tb;
       int id;
       id = key(int'(cpl.qid), int'(cpl.index));
       completions[id] = completions.exists(id) ? completions[id] + 1 : 1;
-      if (int'(cpl.qid) == dropped_queue) begin
+      if (int'(cpl.qid) == dropped_queue || flushed.exists(id)) begin
         check(1'b0, $sformatf("record of reset queue %0d index %0d", cpl.qid, cpl.index));
       end else if (!expected.exists(id)) begin
         check(1'b0, $sformatf("unexpected record q%0d index %0d", cpl.qid, cpl.index));
@@ -345,6 +346,7 @@ module wk_sched_tb;
   plan_t load_plan;
   int buffer_tag[2] = '{-1, -1};
   int loads_started[int];
+  int load_order[$];
 
   assign load.start_ready = rst_n && !load_active;
   assign load.busy = load_active;
@@ -361,6 +363,7 @@ module wk_sched_tb;
       check(buffer_tag[load.buf_sel] < 0, $sformatf("load of tag %0d into an owned buffer", tag));
       buffer_tag[load.buf_sel] = tag;
       loads_started[tag] = cycle;
+      load_order.push_back(tag);
       load_active <= 1'b1;
       load_aborting <= 1'b0;
       load_plan <= plan[tag];
@@ -396,6 +399,7 @@ module wk_sched_tb;
   job_t out_job;
   int abort_left = -1;
   logic [CtxWidth-1:0] abort_ctx;
+  int dec_order[$];
 
   assign dec.start_ready = rst_n && !dec_active;
   assign dec.busy = dec_active || out_active;
@@ -414,6 +418,7 @@ module wk_sched_tb;
         tag = int'(dec.job.tag);
         check(buffer_tag[dec.buf_sel] == tag, $sformatf(
               "decode of tag %0d from buffer %0d", tag, dec.buf_sel));
+        dec_order.push_back(tag);
         dec_active <= 1'b1;
         dec_job <= dec.job;
         dec_buf <= dec.buf_sel;
@@ -491,6 +496,82 @@ module wk_sched_tb;
     return p;
   endfunction
 
+  // Most contexts eligible at once for a load, seen over the run
+  int max_load_eligible = 0;
+  always @(posedge clk) begin
+    if (rst_n && $countones(dut.load_eligible) > max_load_eligible) begin
+      max_load_eligible = $countones(dut.load_eligible);
+    end
+  end
+
+  // Cycle stamps of decoder aborts and queue resets
+  int abort_cycle[NumCtx];
+  int abort_done_cycle = -1;
+  int qreset_req_cycle[NumQueues];
+  int qreset_done_cycle[NumQueues];
+  logic [NumQueues-1:0] qreset_req_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dec.abort_valid) abort_cycle[dec.abort_ctx] = cycle;
+      if (dec.abort_done) abort_done_cycle = cycle;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (qctl.qreset_req[q] && !qreset_req_q[q]) qreset_req_cycle[q] = cycle;
+        if (qctl.qreset_done[q] && qreset_done_cycle[q] < 0) qreset_done_cycle[q] = cycle;
+      end
+    end
+    qreset_req_q <= qctl.qreset_req;
+  end
+
+  // Queue reset of a job that is in the decoder, decoding or draining its output. The abort
+  // must go out at once and the reset end right after its abort_done, not with the decode.
+  task automatic reset_in_decoder(input int qid, input int tag, input bit draining,
+                                  input int job_cycles);
+    int guard;
+    int ctx;
+    int id;
+    string where;
+    where = draining ? "draining" : "decoding";
+    guard = 0;
+    while (!(draining ? (out_active && int'(out_job.tag) == tag)
+                      : (dec_active && int'(dec_job.tag) == tag)) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 20000, $sformatf("tag %0d reaches the decoder %s", tag, where));
+    ctx = draining ? int'(out_job.ctx) : int'(dec_job.ctx);
+    id = key(int'(draining ? out_job.qid : dec_job.qid),
+             int'(draining ? out_job.index : dec_job.index));
+    flushed[id] = 1'b1;
+    foreach (abort_cycle[c]) abort_cycle[c] = -1;
+    abort_done_cycle = -1;
+    qreset_req_cycle[qid] = -1;
+    qreset_done_cycle[qid] = -1;
+    repeat (20) @(posedge clk);
+    qctl.qreset_req[qid] <= 1'b1;
+    guard = 0;
+    while (qreset_done_cycle[qid] < 0 && guard < 2 * job_cycles) begin
+      @(posedge clk);
+      guard++;
+    end
+    qctl.qreset_req[qid] <= 1'b0;
+    $display(
+        "queue %0d reset, tag %0d %s: abort %0d, abort_done %0d, qreset_done %0d cycles later",
+        qid, tag, where, abort_cycle[ctx] - qreset_req_cycle[qid],
+        abort_done_cycle - qreset_req_cycle[qid], qreset_done_cycle[qid] - qreset_req_cycle[qid]);
+    check(
+        abort_cycle[ctx] >= qreset_req_cycle[qid] && abort_cycle[ctx] <= qreset_req_cycle[qid] + 8,
+        $sformatf("reset of queue %0d aborts context %0d (%s) within 8 cycles", qid, ctx, where));
+    check(abort_done_cycle > abort_cycle[ctx] && qreset_done_cycle[qid] > abort_done_cycle,
+          $sformatf("reset of queue %0d is done after the abort_done of context %0d", qid, ctx));
+    check(
+        qreset_done_cycle[qid] >= 0 && qreset_done_cycle[qid] <= qreset_req_cycle[qid] + 100,
+        $sformatf(
+        "reset of queue %0d is done within 100 cycles, not after the %0d-cycle job", qid, job_cycles
+        ));
+    @(posedge clk);
+  endtask
+
   task automatic wait_all();
     int guard;
     guard = 0;
@@ -505,7 +586,9 @@ module wk_sched_tb;
     int missing;
     missing = 0;
     foreach (expected[id]) begin
-      if (id / 4096 != dropped_queue && (!completions.exists(id) || completions[id] != 1)) begin
+      bit reset_away;
+      reset_away = (id / 4096 == dropped_queue) || flushed.exists(id);
+      if (!reset_away && (!completions.exists(id) || completions[id] != 1)) begin
         missing++;
       end
     end
@@ -668,6 +751,46 @@ module wk_sched_tb;
     check(loads_started.exists(402) && loads_started[402] < loads_started[400] + 800,
           "job of another process is not held");
     check_all_done("interlock");
+
+    // Jobs staged behind a busy loader and full buffers load and decode in fetch order
+    load_order.delete();
+    dec_order.delete();
+    max_load_eligible = 0;
+    p = good(600);
+    p.load_cycles = 400;
+    d = make_decode(600, 1024, 3000, 0);
+    post(0, d, p);
+    for (int n = 1; n < 4; n++) begin
+      d = make_decode(600 + n, 1024, 3000, 0);
+      post(n, d, good(100));
+    end
+    wait_all();
+    check_all_done("oldest first");
+    check(max_load_eligible >= 2, $sformatf(
+          "two contexts were eligible for a load at once (%0d)", max_load_eligible));
+    check(
+        load_order.size() == 4 && load_order[0] == 600 && load_order[1] == 601 &&
+            load_order[2] == 602 && load_order[3] == 603,
+        $sformatf("loads start in fetch order (%p)", load_order));
+    check(
+        dec_order.size() == 4 && dec_order[0] == 600 && dec_order[1] == 601 &&
+            dec_order[2] == 602 && dec_order[3] == 603,
+        $sformatf("decodes start in fetch order (%p)", dec_order));
+
+    // Queue reset that meets a job decoding, then one draining its output
+    p = good(20000);
+    d = make_decode(700, 1024, 3000, 0);
+    post(1, d, p);
+    reset_in_decoder(1, 700, 1'b0, 20000);
+    wait_all();
+    p = good(100);
+    p.out_cycles = 20000;
+    d = make_decode(701, 1024, 3000, 0);
+    post(3, d, p);
+    reset_in_decoder(3, 701, 1'b1, 20000);
+    wait_all();
+    check_all_done("queue reset in the decoder");
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the resets");
 
     // Queue reset with jobs of queue 2 staged, loading and decoding
     for (int n = 0; n < 4; n++) begin
