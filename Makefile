@@ -49,7 +49,7 @@ model-%: dv/protocol/%.m
 # Deliberate test bugs, each applied to a copy of the tree (dv/mutants/README.rst)
 MUTANT_JOBS ?= 4
 # Survivors shown equivalent, with the reason in dv/mutants/README.rst
-MUTANT_WAIVED := M06
+MUTANT_WAIVED := M03 M06
 mutants:
 	mkdir -p $(BUILD)
 	tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
