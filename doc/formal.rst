@@ -102,7 +102,7 @@ proof that passes only because its assumptions exclude those states.
      - pass
      - 2
 
-The k-induction proofs of the completion slots carry helper invariants that
+The k-induction proofs of the completion slots carry auxiliary invariants that
 tie the slot pointers, reserved and full bits, stored indices and stored tags
 to the reference state. They are checked like every other assertion.
 

@@ -402,7 +402,7 @@ module tb_regs;
     wait_cycles(1);
   endtask
 
-  // Ring set-up helpers
+  // Ring set-up
   function automatic logic [AddrWidth-1:0] dq_base(input int q);
     return 48'h1234_0000_0000 + 48'(q) * 48'h10_0000;
   endfunction

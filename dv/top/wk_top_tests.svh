@@ -27,7 +27,7 @@ task run_test(input string name);
   endcase
 endtask
 
-// Helpers
+// Common tasks
 
 function wk_top_fault add_fault(bit is_write, addr_t lo, addr_t hi, int nth, logic [1:0] resp,
                                 int hold = 0);
