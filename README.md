@@ -66,7 +66,8 @@ AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs|   |      |
 | worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +483 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,270 / +1,662 ps, +68 / +14 ps | `make pnr PNR_UNIT=siso2` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024, rate 1/3 and 3/4 | 0.2 dB | 0.163 and 0.185 dB | `make ber`, `make ber E=1366` |
-| line and branch coverage of rtl/ | 90% | 98.7% and 97.0% | `make coverage` |
+| line and branch coverage of rtl/ | 90% | 98.7% and 97.0%, 56 of 65 cover points | `make coverage` |
+| mutants killed | 30, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
@@ -75,11 +76,12 @@ the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
 ## Use
 
 ```
-make ci        # what CI runs: lint, test, elab, formal and mutants
+make ci        # what CI runs: lint, test, elab, formal, coverage and mutants (about 20 minutes)
 make lint      # Verilator -Wall and slang on both builds
 make test      # unit and top-level tests, in two simulators
 make elab      # synthesis read of the whole design: latches, loops, drivers
 make formal    # SymbiYosys proofs
+make coverage  # line, branch and cover-point coverage
 make mutants   # deliberate test bugs on copies of the tree
 make perf      # throughput runs, outside CI
 make synth     # full-size synthesis and timing, outside CI
