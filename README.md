@@ -90,8 +90,9 @@ make ber       # fixed point against floating point, outside CI
 make model     # protocol models, outside CI
 ```
 
-The build needs Verilator 5.052, slang, a C compiler and the synthesis tool
-named in `tools/README.rst`. The two parameters of `wk_fec` are `NumSiso` (8,
+The build needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3, a C
+compiler, and the synthesis tool and second simulator named in
+`tools/README.rst`. `make model` also needs the Debian package rumur. The two parameters of `wk_fec` are `NumSiso` (8,
 or 2 for the reduced layout build) and the package's `KMax` (8,192).
 
 ## Documents
