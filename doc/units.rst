@@ -126,6 +126,34 @@ After ``abort`` the unit stops, lets its DMA stream drain and pulses ``done``
 once idle (the status is then ignored). ``waiting`` is high while the unit
 waits on its DMA stream with bursts outstanding.
 
+The load also reads and combines the HARQ record when the job has COMBINE
+set. ``done_phase`` names the phase of a read error (record read or LLR
+read), and ``waiting_phase`` the stream that the unit waits on while
+``waiting`` is high. ``done_discarded`` is high with ``done`` when the record
+was refused.
+
+``wk_wb_if``: the scheduler starts the write-back of a job whose decode with
+HARQ set failed its CRC, from input buffer ``buf_sel``. ``released`` is a
+pulse once the read-out of the buffer has ended, after which the buffer is
+free for the next load. ``done`` is a pulse once the header write has its
+response, with ``StatusOk`` or ``StatusDmaWriteError``. After ``abort`` the
+unit writes no header, stops its read-out and pulses ``done`` only when every
+record write it issued has its response, so the process interlock stays held
+until then. ``waiting`` is high while the unit waits on its record writes
+with bursts outstanding.
+
+``wk_enc_if``: the scheduler starts an encode job, and the encoder holds up
+to two at once, one per payload buffer. ``result_*`` is offered in start
+order once the job's encoded bytes have all been written (or a transfer
+failed), keyed by the job context, with ``StatusOk``, ``StatusDmaReadError``
+or ``StatusDmaWriteError`` and the phase in ``result_detail``. ``slot_busy``,
+``slot_ctx``, ``slot_waiting`` and ``slot_phase`` show for each payload
+buffer the job it holds, whether that job waits on its own DMA stream or on
+a handshake (payload read, encode or encoded output), for the scheduler's
+watchdog. ``abort_valid`` stops the job of context ``abort_ctx`` wherever it
+is, and ``abort_done`` pulses once the encoder no longer holds anything of
+it.
+
 ``wk_dec_if``: the scheduler starts a decode of a job whose LLRs are in
 buffer ``buf_sel``. ``released`` is a pulse once the decode no longer reads the
 buffer, with the CRC result for the HARQ write-back decision. ``result_*``

@@ -9,6 +9,8 @@ rtl/if/wk_qctl_if.sv
 rtl/if/wk_tbl_if.sv
 rtl/if/wk_load_if.sv
 rtl/if/wk_dec_if.sv
+rtl/if/wk_wb_if.sv
+rtl/if/wk_enc_if.sv
 rtl/if/wk_llr_wr_if.sv
 rtl/if/wk_siso_ctl_if.sv
 rtl/if/wk_siso_mem_if.sv

@@ -6,7 +6,7 @@ TOP_SV := $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_axi_mem.sv \
 	$(TOP_DIR)/wk_top_env_pkg.sv $(TOP_DIR)/tb_top.sv $(shell cat dv/checkers.f)
 TOP_C := $(TOP_DIR)/wk_top_dpi.c $(MODEL_SRC)
 TOP_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2
-TOP_DEPS := $(TOP_SV) $(TOP_DIR)/wk_top_tests.svh $(TOP_C) $(wildcard dv/model/*.h) $(RTL_F) \
+TOP_DEPS := $(TOP_SV) $(wildcard $(TOP_DIR)/*.svh) $(TOP_C) $(wildcard dv/model/*.h) $(RTL_F) \
 	$(shell cat $(wildcard rtl/*.f rtl/*/*.f) 2>/dev/null | grep -v '^-f')
 
 # Runs are NAME:SEED:DECODERS, for the full build (8) and the two-decoder build (2)

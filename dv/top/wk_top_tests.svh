@@ -23,9 +23,17 @@ task run_test(input string name);
     "arbitration": test_arbitration();
     "perf_6144": test_perf(6144, 6, 1.0);
     "perf_512": test_perf(512, 14, 0.45);
-    default: check(0, {"unknown test ", name});
+    default: begin
+      bit found = 1'b0;
+      run_test_harq(name, found);
+      if (!found) run_test_encode(name, found);
+      check(found, {"unknown test ", name});
+    end
   endcase
 endtask
+
+`include "wk_top_tests_harq.svh"
+`include "wk_top_tests_encode.svh"
 
 // Common tasks
 

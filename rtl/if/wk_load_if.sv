@@ -9,11 +9,13 @@ interface wk_load_if;
 
   logic done;
   status_e done_status;
+  phase_e done_phase;
   logic done_discarded;
 
   logic abort;
   logic busy;
   logic waiting;
+  phase_e waiting_phase;
 
   modport sched(
       output start_valid,
@@ -22,10 +24,12 @@ interface wk_load_if;
       output buf_sel,
       input done,
       input done_status,
+      input done_phase,
       input done_discarded,
       output abort,
       input busy,
-      input waiting
+      input waiting,
+      input waiting_phase
   );
 
   modport unit(
@@ -35,9 +39,11 @@ interface wk_load_if;
       input buf_sel,
       output done,
       output done_status,
+      output done_phase,
       output done_discarded,
       input abort,
       output busy,
-      output waiting
+      output waiting,
+      output waiting_phase
   );
 endinterface

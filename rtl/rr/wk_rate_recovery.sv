@@ -464,5 +464,7 @@ module wk_rate_recovery
 
   // No stored record is combined yet, so nothing is ever discarded here
   assign load.done_discarded = 1'b0;
+  assign load.done_phase = PhaseLlrRead;
+  assign load.waiting_phase = PhaseLlrRead;
   assign load.busy = (state != StIdle);
 endmodule

@@ -381,14 +381,14 @@ module wk_sched
           ctx_state[load_ctx] <= CtxRecord;
           ctx_rec_valid[load_ctx] <= 1'b1;
           ctx_result[load_ctx].status <= StatusDmaReadError;
-          ctx_result[load_ctx].detail <= PhaseLlrRead;
+          ctx_result[load_ctx].detail <= load.done_phase;
         end
       end else if (load_wdog_expire) begin
         load.abort <= 1'b1;
         ctx_abort_load[load_ctx] <= 1'b1;
         ctx_rec_valid[load_ctx] <= 1'b1;
         ctx_result[load_ctx].status <= StatusTimeout;
-        ctx_result[load_ctx].detail <= PhaseLlrRead;
+        ctx_result[load_ctx].detail <= load.waiting_phase;
       end
 
       // Decode start
