@@ -1,0 +1,628 @@
+// Unit testbench of wk_encoder with the real DMA and a random AXI memory,
+// checked byte for byte against the reference model's encoder, rate matching
+// and packing
+module tb_enc;
+  import wk_pkg::*;
+  import wk_model_dpi_pkg::*;
+
+  localparam logic [47:0] Base = 48'h5a_0000_0000;
+  localparam int MemBytes = 1 << 22;
+  localparam int Regions = 8;
+  localparam int RegionBytes = 1 << 15;
+  localparam longint InBase = 0;
+  localparam longint OutBase = 1 << 20;
+  localparam int GuardBytes = 40;
+  localparam byte unsigned GuardByte = 8'hA5;
+  localparam int MaxOutBytes = (NcbMax + 7) / 8;
+
+  class enc_job;
+    job_t job;
+    int nbytes;
+    byte unsigned expected[];
+    status_e status;
+    phase_e detail;
+    bit aborted;
+    int serial;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [AbandonWidth-1:0] wr_abandoned;
+
+  always #1 clk = ~clk;
+
+  wk_axi_if axi ();
+  wk_dma_rd_if rd_desc ();
+  wk_dma_rd_if rd_record ();
+  wk_dma_rd_if rd_llr ();
+  wk_dma_rd_if rd_payload ();
+  wk_dma_wr_if wr_cpl ();
+  wk_dma_wr_if wr_output ();
+  wk_dma_wr_if wr_record ();
+  wk_dma_wr_if wr_encoded ();
+  wk_enc_if enc ();
+
+  // Idle clients
+  assign rd_desc.req_valid = 1'b0;
+  assign rd_desc.req_addr = '0;
+  assign rd_desc.req_len = '0;
+  assign rd_desc.dat_ready = 1'b1;
+  assign rd_desc.abort = 1'b0;
+  assign rd_record.req_valid = 1'b0;
+  assign rd_record.req_addr = '0;
+  assign rd_record.req_len = '0;
+  assign rd_record.dat_ready = 1'b1;
+  assign rd_record.abort = 1'b0;
+  assign rd_llr.req_valid = 1'b0;
+  assign rd_llr.req_addr = '0;
+  assign rd_llr.req_len = '0;
+  assign rd_llr.dat_ready = 1'b1;
+  assign rd_llr.abort = 1'b0;
+  assign wr_cpl.req_valid = 1'b0;
+  assign wr_cpl.req_addr = '0;
+  assign wr_cpl.req_len = '0;
+  assign wr_cpl.dat_valid = 1'b0;
+  assign wr_cpl.dat_data = '0;
+  assign wr_cpl.dat_count = '0;
+  assign wr_cpl.dat_last = 1'b0;
+  assign wr_cpl.abort = 1'b0;
+  assign wr_output.req_valid = 1'b0;
+  assign wr_output.req_addr = '0;
+  assign wr_output.req_len = '0;
+  assign wr_output.dat_valid = 1'b0;
+  assign wr_output.dat_data = '0;
+  assign wr_output.dat_count = '0;
+  assign wr_output.dat_last = 1'b0;
+  assign wr_output.abort = 1'b0;
+  assign wr_record.req_valid = 1'b0;
+  assign wr_record.req_addr = '0;
+  assign wr_record.req_len = '0;
+  assign wr_record.dat_valid = 1'b0;
+  assign wr_record.dat_data = '0;
+  assign wr_record.dat_count = '0;
+  assign wr_record.dat_last = 1'b0;
+  assign wr_record.abort = 1'b0;
+
+  wk_dma u_dma (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .axi         (axi.master),
+      .rd_desc     (rd_desc.dma),
+      .rd_record   (rd_record.dma),
+      .rd_llr      (rd_llr.dma),
+      .rd_payload  (rd_payload.dma),
+      .wr_cpl      (wr_cpl.dma),
+      .wr_output   (wr_output.dma),
+      .wr_record   (wr_record.dma),
+      .wr_encoded  (wr_encoded.dma),
+      .wr_abandoned(wr_abandoned)
+  );
+
+  tb_axi_mem #(
+      .MemBytes(MemBytes),
+      .Base    (Base)
+  ) u_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi.slave)
+  );
+
+  wk_encoder dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enc   (enc.unit),
+      .pay_rd(rd_payload.client),
+      .enc_wr(wr_encoded.client)
+  );
+
+  // Bookkeeping
+  int passed = 0;
+  int failed = 0;
+  int serial = 0;
+  longint cycle = 0;
+  enc_job inflight[$];
+  bit take_results = 1'b1;
+  int result_pct = 100;
+  longint result_cycles[$];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // First error response on AXI since the last failed result, and the longest
+  // time from it to that result
+  longint fault_cycle = -1;
+  longint fault_latency_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fault_cycle < 0 && ((axi.rvalid && axi.rready && axi.rresp[1])
+        || (axi.bvalid && axi.bready && axi.bresp[1]))) begin
+      fault_cycle <= cycle;
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  // Model buffers, sized for the largest block as the DPI layer needs
+  byte unsigned payload[KMax/8];
+  byte unsigned cbits[NcbMax];
+  byte unsigned bits[NcbMax];
+  byte unsigned packed_bytes[MaxOutBytes];
+
+  function automatic void entry_for(input int k, input bit use_default, output il_entry_t entry);
+    int p;
+    int q0;
+    int q1;
+    int q2;
+    int q3;
+    int cf;
+    int spread;
+    if (use_default) begin
+      void'(wk_dpi_tbl_default(k / 64 - 1, p, q0, q1, q2, q3));
+    end else begin
+      do begin
+        p  = 2 * $urandom_range(k / 2 - 1) + 1;
+        q0 = $urandom_range(k - 1);
+        q1 = $urandom_range(k - 1);
+        q2 = $urandom_range(k - 1);
+        q3 = $urandom_range(k - 1);
+      end while (wk_dpi_tbl_check(
+          k, p, q0, q1, q2, q3, cf, spread
+      ) != 1);
+    end
+    entry.p = IlWidth'(p);
+    entry.q[0] = IlWidth'(q0);
+    entry.q[1] = IlWidth'(q1);
+    entry.q[2] = IlWidth'(q2);
+    entry.q[3] = IlWidth'(q3);
+  endfunction
+
+  // Builds a job with its payload in memory and its expected output
+  function automatic enc_job make_job(input int k, input int e, input int rv, input bit use_default,
+                                      input int in_skew, input int out_skew);
+    enc_job item = new();
+    longint in_offset;
+    longint out_offset;
+    int region;
+    item.serial = serial;
+    region = serial % Regions;
+    serial++;
+    in_offset = InBase + longint'(region) * RegionBytes + longint'(in_skew);
+    out_offset = OutBase + longint'(region) * RegionBytes + GuardBytes + longint'(out_skew);
+    item.job = '0;
+    item.job.ctx = CtxWidth'(item.serial);
+    item.job.opcode = OpEncode;
+    item.job.k = KWidth'(k);
+    item.job.e = EWidth'(e);
+    item.job.rv = 2'(rv);
+    item.job.in_addr = Base + AddrWidth'(in_offset);
+    item.job.out_addr = Base + AddrWidth'(out_offset);
+    entry_for(k, use_default, item.job.entry);
+    item.status = StatusOk;
+    item.detail = PhaseNone;
+    item.nbytes = (e + 7) / 8;
+
+    for (int n = 0; n < (k - 24) / 8; n++) begin
+      payload[n] = 8'($urandom);
+      u_mem.mem[in_offset+n] = payload[n];
+    end
+    for (int n = -GuardBytes; n < item.nbytes + GuardBytes; n++) begin
+      u_mem.mem[out_offset+n] = GuardByte;
+    end
+    wk_dpi_encode(k, int'(item.job.entry.p), int'(item.job.entry.q[0]), int'(item.job.entry.q[1]),
+                  int'(item.job.entry.q[2]), int'(item.job.entry.q[3]), payload, cbits);
+    wk_dpi_rate_match(k, rv, e, cbits, bits);
+    wk_dpi_pack_bits(e, bits, packed_bytes);
+    item.expected = new[item.nbytes];
+    for (int n = 0; n < item.nbytes; n++) begin
+      item.expected[n] = packed_bytes[n];
+    end
+    return item;
+  endfunction
+
+  function automatic int e_min(input int k);
+    return (6 * k + 4) / 5;
+  endfunction
+
+  function automatic enc_job random_job();
+    int k;
+    int e;
+    k = 64 * $urandom_range(128, 4);
+    case ($urandom_range(
+        3
+    ))
+      0: e = e_min(k);
+      1: e = 3 * k + 12;
+      default: e = $urandom_range(3 * k + 12, e_min(k));
+    endcase
+    return make_job(
+        k, e, $urandom_range(3), $urandom_range(1), $urandom_range(63), $urandom_range(63)
+    );
+  endfunction
+
+  // Output bytes and the guard bytes around them
+  task automatic check_output(input enc_job item);
+    longint offset;
+    int wrong;
+    int first_wrong;
+    offset = longint'(item.job.out_addr - Base);
+    wrong = 0;
+    first_wrong = -1;
+    for (int n = 0; n < item.nbytes; n++) begin
+      if (u_mem.mem[offset+n] != item.expected[n]) begin
+        if (first_wrong < 0) first_wrong = n;
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "job %0d K=%0d E=%0d rv=%0d: %0d of %0d bytes wrong, first %0d (got %02x, expected %02x)",
+          item.serial,
+          item.job.k,
+          item.job.e,
+          item.job.rv,
+          wrong,
+          item.nbytes,
+          first_wrong,
+          (first_wrong >= 0) ? u_mem.mem[offset+first_wrong] : 8'h00,
+          (first_wrong >= 0) ? item.expected[first_wrong] : 8'h00
+          ));
+    wrong = 0;
+    for (int n = 1; n <= GuardBytes; n++) begin
+      if (u_mem.mem[offset-n] != GuardByte) wrong++;
+      if (u_mem.mem[offset+item.nbytes-1+n] != GuardByte) wrong++;
+    end
+    check(wrong == 0, $sformatf("job %0d: %0d guard bytes overwritten", item.serial, wrong));
+  endtask
+
+  task automatic start_random();
+    enc_job item;
+    item = random_job();
+    start_job(item);
+  endtask
+
+  // Start port, driven and judged between edges where everything is settled
+  task automatic start_job(input enc_job item);
+    @(negedge clk);
+    inflight.push_back(item);
+    enc.start_valid = 1'b1;
+    enc.job = item.job;
+    while (!enc.start_ready) @(negedge clk);
+    @(negedge clk);
+    enc.start_valid = 1'b0;
+  endtask
+
+  // Result port: in start order, skipping aborted jobs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc.result_ready <= 1'b0;
+    end else begin
+      if (enc.result_valid && enc.result_ready) begin
+        enc_job item;
+        while (inflight.size() > 0 && inflight[0].aborted) void'(inflight.pop_front());
+        if (inflight.size() == 0) begin
+          check(1'b0, $sformatf("result for context %0d with no job in flight", enc.result_ctx));
+        end else begin
+          item = inflight.pop_front();
+          result_cycles.push_back(cycle);
+          check(
+              enc.result_ctx == item.job.ctx, $sformatf(
+              "job %0d: result context %0d, expected %0d", item.serial, enc.result_ctx, item.job.ctx
+              ));
+          check(enc.result_status == item.status && enc.result_detail == 8'(item.detail), $sformatf(
+                "job %0d: status %0d detail %0d, expected %0d detail %0d",
+                item.serial,
+                enc.result_status,
+                enc.result_detail,
+                item.status,
+                item.detail
+                ));
+          if (item.status == StatusOk) begin
+            check_output(item);
+          end else if (fault_cycle >= 0) begin
+            if (cycle - fault_cycle > fault_latency_max) fault_latency_max = cycle - fault_cycle;
+            fault_cycle <= -1;
+          end
+        end
+      end
+      enc.result_ready <= take_results && ($urandom_range(99) < result_pct);
+    end
+  end
+
+  task automatic wait_idle(input longint limit);
+    longint stop_at;
+    stop_at = cycle + limit;
+    while (cycle < stop_at) begin
+      int live;
+      live = 0;
+      foreach (inflight[i]) if (!inflight[i].aborted) live++;
+      if (live == 0 && !enc.result_valid) break;
+      @(posedge clk);
+    end
+    check(cycle < stop_at, $sformatf(
+          "encoder idle within %0d cycles (%0d jobs left)", limit, inflight.size()));
+    repeat (4) @(posedge clk);
+    inflight.delete();
+  endtask
+
+  int aborts_by_phase[phase_e];
+
+  task automatic abort_job(input enc_job item);
+    longint began;
+    @(negedge clk);
+    for (int s = 0; s < 2; s++) begin
+      if (enc.slot_busy[s] && enc.slot_ctx[s] == item.job.ctx) begin
+        aborts_by_phase[enc.slot_phase[s]]++;
+      end
+    end
+    item.aborted = 1'b1;
+    enc.abort_valid = 1'b1;
+    enc.abort_ctx = item.job.ctx;
+    @(negedge clk);
+    enc.abort_valid = 1'b0;
+    began = cycle;
+    while (!enc.abort_done && cycle < began + 1000) @(negedge clk);
+    check(enc.abort_done, $sformatf("job %0d: abort done", item.serial));
+    @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      check(!(enc.slot_busy[s] && enc.slot_ctx[s] == item.job.ctx), $sformatf(
+            "job %0d: slot %0d still holds it after the abort", item.serial, s));
+    end
+  endtask
+
+  task automatic bus_setup(input int lat_min, input int lat_max, input int ready_pct);
+    u_mem.lat_min = lat_min;
+    u_mem.lat_max = lat_max;
+    u_mem.ar_ready_pct = ready_pct;
+    u_mem.aw_ready_pct = ready_pct;
+    u_mem.w_ready_pct = ready_pct;
+    u_mem.r_valid_pct = ready_pct;
+    u_mem.b_valid_pct = ready_pct;
+  endtask
+
+  task automatic mark_errors(input longint offset, input int nbytes, input logic [1:0] resp);
+    for (longint g = offset / 32; g <= (offset + nbytes - 1) / 32; g++) begin
+      u_mem.granule_err[g] = resp;
+    end
+  endtask
+
+  task automatic clear_errors();
+    foreach (u_mem.granule_err[g]) u_mem.granule_err[g] = AxiRespOkay;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    enc.start_valid = 1'b0;
+    enc.abort_valid = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Tests
+  task automatic test_directed();
+    int sizes[3] = '{256, 320, 8192};
+    foreach (sizes[i]) begin
+      int k;
+      k = sizes[i];
+      for (int rv = 0; rv < 4; rv++) begin
+        enc_job item;
+        item = make_job(k, e_min(k), rv, 1'b1, rv * 7 + 1, rv * 5 + 3);
+        start_job(item);
+        item = make_job(k, 3 * k + 12, rv, 1'b0, rv, 31 - rv);
+        start_job(item);
+        item = make_job(k, $urandom_range(3 * k + 12, e_min(k)), rv, 1'b0, 17, 9);
+        start_job(item);
+      end
+      wait_idle(200_000);
+    end
+  endtask
+
+  task automatic test_random(input int count);
+    for (int n = 0; n < count; n++) begin
+      start_random();
+      repeat ($urandom_range(3) == 0 ? $urandom_range(400) : 0) @(posedge clk);
+    end
+    wait_idle(count * 10_000 + 50_000);
+  endtask
+
+  task automatic test_errors(input int count);
+    for (int n = 0; n < count; n++) begin
+      enc_job item;
+      item = random_job();
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          mark_errors(longint'(item.job.in_addr - Base) + $urandom_range((item.job.k - 24) / 8 - 1),
+                      1, AxiRespSlvErr);
+          item.status = StatusDmaReadError;
+          item.detail = PhasePayloadRead;
+        end
+        1: begin
+          mark_errors(longint'(item.job.out_addr - Base) + $urandom_range(item.nbytes - 1), 1,
+                      AxiRespDecErr);
+          item.status = StatusDmaWriteError;
+          item.detail = PhaseEncodedWrite;
+        end
+        default: begin
+        end
+      endcase
+      start_job(item);
+      wait_idle(100_000);
+      clear_errors();
+    end
+  endtask
+
+  // A failed job behind a long one: its result waits for the older result
+  task automatic test_fault_order();
+    enc_job older;
+    enc_job younger;
+    for (int n = 0; n < 2; n++) begin
+      older   = make_job(8192, 3 * 8192 + 12, 0, 1'b1, 3, 5);
+      younger = make_job(256, e_min(256), 0, 1'b1, 0, 0);
+      if (n == 0) begin
+        mark_errors(longint'(younger.job.in_addr - Base), 1, AxiRespSlvErr);
+        younger.status = StatusDmaReadError;
+        younger.detail = PhasePayloadRead;
+      end else begin
+        mark_errors(longint'(older.job.out_addr - Base), 1, AxiRespSlvErr);
+        older.status = StatusDmaWriteError;
+        older.detail = PhaseEncodedWrite;
+      end
+      fault_latency_max = 0;
+      fault_cycle = -1;
+      start_job(older);
+      start_job(younger);
+      wait_idle(100_000);
+      clear_errors();
+      $display("%s error: %0d cycles from the error response to the result",
+               string'((n == 0) ? "payload read" : "encoded write"), fault_latency_max);
+      check(fault_latency_max > 0 && fault_latency_max < FaultBoundCycles, $sformatf(
+            "error to result within the fault bound (%0d cycles)", fault_latency_max));
+    end
+  endtask
+
+  task automatic test_abort(input int count);
+    for (int n = 0; n < count; n++) begin
+      enc_job first;
+      enc_job second;
+      first  = random_job();
+      second = random_job();
+      start_job(first);
+      start_job(second);
+      repeat ($urandom_range(4000)) @(posedge clk);
+      take_results = 1'b0;
+      repeat (2) @(posedge clk);
+      if ($urandom_range(1) == 0) begin
+        if (inflight.size() > 0 && inflight[0] == first) abort_job(first);
+      end else begin
+        if (inflight.size() > 0 && inflight[inflight.size()-1] == second) abort_job(second);
+      end
+      take_results = 1'b1;
+      start_random();
+      wait_idle(200_000);
+    end
+    foreach (aborts_by_phase[phase]) begin
+      $display("aborts in phase %s: %0d", phase.name(), aborts_by_phase[phase]);
+    end
+  endtask
+
+  // A payload read held by the memory shows as waiting in its slot, then is aborted
+  task automatic test_stall();
+    enc_job item;
+    bit seen;
+    item = random_job();
+    u_mem.hold_lo = longint'(item.job.in_addr - Base);
+    u_mem.hold_hi = u_mem.hold_lo + 64;
+    u_mem.hold_cycles = 3000;
+    start_job(item);
+    seen = 1'b0;
+    repeat (1500) begin
+      @(posedge clk);
+      for (int s = 0; s < 2; s++) begin
+        if (enc.slot_busy[s] && enc.slot_ctx[s] == item.job.ctx && enc.slot_waiting[s]
+            && enc.slot_phase[s] == PhasePayloadRead) begin
+          seen = 1'b1;
+        end
+      end
+    end
+    check(seen, "held payload read shows as waiting");
+    abort_job(item);
+    u_mem.hold_lo = -1;
+    u_mem.hold_hi = -1;
+    repeat (3000) @(posedge clk);
+    start_random();
+    wait_idle(100_000);
+  endtask
+
+  task automatic test_reset();
+    start_random();
+    start_random();
+    repeat ($urandom_range(3000, 200)) @(posedge clk);
+    inflight.delete();
+    do_reset();
+    // Late write beats of the cut jobs land in their own regions, which are not reused here
+    serial += 2;
+    check(enc.slot_busy == '0 && !enc.result_valid, "encoder idle after reset");
+    start_random();
+    start_random();
+    wait_idle(100_000);
+  endtask
+
+  task automatic test_perf(input int k, input int count);
+    real rate;
+    bus_setup(80, 80, 100);
+    result_pct = 100;
+    result_cycles.delete();
+    for (int n = 0; n < count; n++) begin
+      enc_job item;
+      item = make_job(k, 3 * k + 12, 0, 1'b1, 0, 0);
+      start_job(item);
+    end
+    wait_idle(longint'(count) * 20_000);
+    if (result_cycles.size() == count) begin
+      rate = real'(k) * real'(count - 2) / real'(result_cycles[count-1] - result_cycles[1]);
+      $display("perf K=%0d rate 1/3: %0.3f encoded information bits per clock over %0d jobs", k,
+               rate, count - 2);
+    end
+    check(result_cycles.size() == count, $sformatf("perf K=%0d: all results seen", k));
+  endtask
+
+  initial begin
+    string test;
+    int seed;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    enc.start_valid = 1'b0;
+    enc.abort_valid = 1'b0;
+    enc.abort_ctx = '0;
+    enc.job = '0;
+    clear_errors();
+    bus_setup(1, 100, 80);
+    result_pct = 70;
+    do_reset();
+
+    case (test)
+      "all": begin
+        test_directed();
+        test_random(40);
+        test_errors(12);
+        test_abort(12);
+        test_stall();
+        test_reset();
+        test_fault_order();
+      end
+      "directed": test_directed();
+      "random": test_random(60);
+      "errors": test_errors(20);
+      "abort": test_abort(20);
+      "stall": test_stall();
+      "reset": test_reset();
+      "fault_order": test_fault_order();
+      "perf": begin
+        test_perf(6144, 8);
+        test_perf(512, 24);
+      end
+      default: check(1'b0, {"unknown test ", test});
+    endcase
+
+    repeat (100) @(posedge clk);
+    check(u_mem.protocol_errors == 0, "memory model saw no protocol error");
+    $display("%s: %0d passed, %0d failed", test, passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #(64'd400_000_000);
+    $display("ERROR: time-out");
+    $display("time-out: %0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,121 @@
+// Handshake, FIFO and ownership rules of the encoder, read only
+module wk_enc_checker
+  import wk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                 start_valid,
+    input logic                                 start_ready,
+    input logic                                 result_valid,
+    input logic                                 result_ready,
+    input logic    [CtxWidth-1:0]               result_ctx,
+    input status_e                              result_status,
+    input logic                                 abort_pending,
+    input logic    [CtxWidth-1:0]               abort_ctx,
+    input logic                                 abort_done,
+    input logic    [         1:0]               slot_busy,
+    input logic    [         1:0][CtxWidth-1:0] slot_ctx,
+
+    input logic load_busy,
+    input logic load_slot,
+    input logic perm_busy,
+    input logic perm_slot,
+    input logic match_busy,
+    input logic match_slot,
+
+    input logic piece_push,
+    input logic piece_push_ready,
+    input logic [8:0] pack_fill,
+
+    input logic pay_req_valid,
+    input logic pay_req_ready,
+    input logic enc_req_valid,
+    input logic enc_req_ready,
+    input logic enc_dat_valid,
+    input logic enc_dat_ready
+);
+  int failures = 0;
+
+  // Offers hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_ready && !abort_pending |=> result_valid && $stable(
+      result_ctx
+  ) && $stable(
+      result_status
+  ))
+  else begin
+    failures++;
+    $error("encoder result withdrawn or changed without an abort");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pay_req_valid && !pay_req_ready |=> pay_req_valid)
+  else begin
+    failures++;
+    $error("payload read request withdrawn");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_req_valid && !enc_req_ready |=> enc_req_valid)
+  else begin
+    failures++;
+    $error("encoded write request withdrawn");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_dat_valid && !enc_dat_ready && !abort_pending |=> enc_dat_valid)
+  else begin
+    failures++;
+    $error("encoded write beat withdrawn");
+  end
+
+  // Start, abort and the slots
+  assert property (@(posedge clk) disable iff (!rst_n) start_ready |-> !(&slot_busy))
+  else begin
+    failures++;
+    $error("encoder takes a job with both payload buffers held");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) &slot_busy |-> slot_ctx[0] != slot_ctx[1])
+  else begin
+    failures++;
+    $error("one context in both payload buffers");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) abort_done |=> !abort_done)
+  else begin
+    failures++;
+    $error("abort done longer than a pulse");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) abort_done |-> !(slot_busy[0]
+      && slot_ctx[0] == abort_ctx) && !(slot_busy[1] && slot_ctx[1] == abort_ctx))
+  else begin
+    failures++;
+    $error("abort done while a payload buffer holds the job");
+  end
+
+  // Every engine works for a held buffer, and no two engines for one buffer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!load_busy || slot_busy[load_slot]) && (!perm_busy || slot_busy[perm_slot])
+      && (!match_busy || slot_busy[match_slot]))
+  else begin
+    failures++;
+    $error("encoder engine works for an empty payload buffer");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_busy && perm_busy && load_slot == perm_slot)
+      && !(load_busy && match_busy && load_slot == match_slot)
+      && !(perm_busy && match_busy && perm_slot == match_slot))
+  else begin
+    failures++;
+    $error("two encoder engines on one payload buffer");
+  end
+
+  // Piece FIFO and packer
+  assert property (@(posedge clk) disable iff (!rst_n) piece_push |-> piece_push_ready)
+  else begin
+    failures++;
+    $error("rate matching piece pushed into a full FIFO");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) pack_fill < 9'd256)
+  else begin
+    failures++;
+    $error("packer holds a whole beat of bits");
+  end
+endmodule
