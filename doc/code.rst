@@ -326,9 +326,9 @@ HD(h-1). Otherwise it stops after h = 2N-1.
 The delivered bits are the decisions of the last half-iteration that counts,
 and the completion reports h+1 half-iterations and the CRC check of the
 delivered bits. For an even h the delivered plane is copy B, and for an odd h
-copy A. The CRC of an odd h is known only while h+1 reads copy A, so the
-decoder takes that stop during or at the end of h+1, discards what h+1
-wrote and still reports h+1 half-iterations. For example a decode that stops on decoder 2 at h=3 reports
+copy A. The CRC of an odd h is known only once h+1 has read all of copy A,
+so the decoder takes that stop at the end of h+1, discards what h+1 wrote and
+still reports h+1 half-iterations. For example a decode that stops on decoder 2 at h=3 reports
 4 half-iterations and delivers copy A, and one that stops on decoder 1 at
 h=4 reports 5 and delivers copy B.
 

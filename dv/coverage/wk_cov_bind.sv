@@ -43,7 +43,6 @@ bind wk_fec wk_cov_points u_cov_points (
     .dec_abort_valid(dec.abort_valid),
     .dec_busy(dec.busy),
     .pass_start(u_iter_ctrl.pass_start),
-    .stop_odd(u_iter_ctrl.stop_odd),
     .odd_stop(u_iter_ctrl.odd_stop),
     .even_stop(u_iter_ctrl.even_stop),
     .hi_start(mem_ctl.hi_start),

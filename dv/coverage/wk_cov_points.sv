@@ -40,7 +40,6 @@ module wk_cov_points
 
     // Iteration control
     input logic pass_start,
-    input logic stop_odd,
     input logic odd_stop,
     input logic even_stop,
 
@@ -68,7 +67,6 @@ module wk_cov_points
   logic cpl_fire;
   logic load_fire;
   logic dec_fire;
-  logic odd_taken;
   logic [KWidth+1:0] load_ncb;
   logic [KWidth+1:0] load_k0;
   logic load_wraps;
@@ -77,8 +75,6 @@ module wk_cov_points
   assign cpl_fire = cpl_valid && cpl_ready;
   assign load_fire = load_start_valid && load_start_ready;
   assign dec_fire = dec_start_valid && dec_start_ready;
-  assign odd_taken = stop_odd || odd_stop;
-
   // Circular-buffer start of the loaded burst
   assign load_ncb = 3 * (KWidth + 2)'(load_job.k) + 12;
   assign load_k0 = (KWidth + 2)'(load_job.rv) * (load_ncb >> 2);
@@ -238,13 +234,11 @@ module wk_cov_points
 
   // Stopping
   cp_stop_odd_h :
-  cover property (@(posedge clk) disable iff (!rst_n) pass_start && odd_taken);
+  cover property (@(posedge clk) disable iff (!rst_n) pass_start && odd_stop);
   cp_stop_even_h :
-  cover property (@(posedge clk) disable iff (!rst_n) pass_start && !odd_taken && even_stop);
+  cover property (@(posedge clk) disable iff (!rst_n) pass_start && !odd_stop && even_stop);
   cp_stop_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) pass_start && !odd_taken && !even_stop);
-  cp_stop_odd_abandons :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(stop_odd));
+  cover property (@(posedge clk) disable iff (!rst_n) pass_start && !odd_stop && !even_stop);
 
   // Interleaver
   cp_serialized_half :

@@ -37,7 +37,7 @@ bind wk_iter_ctrl wk_iter_ctrl_checker #(
     .dma_abort         (out_wr.abort),
     .abort_pending     (abort_pending),
     .decide            ((state == SeqSettle) && writes_landed && weights_ready),
-    .complete          (!stop_odd),
+    .in_run            (state == SeqRun),
     .write_count       (12'(write_count)),
     .seg_pairs         (12'(seg_pairs)),
     .weights_ready     (weights_ready),

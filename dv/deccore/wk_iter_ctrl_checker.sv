@@ -47,7 +47,7 @@ module wk_iter_ctrl_checker
     // Internals
     input logic                     abort_pending,
     input logic                     decide,
-    input logic                     complete,
+    input logic                     in_run,
     input logic [             11:0] write_count,
     input logic [             11:0] seg_pairs,
     input logic                     weights_ready,
@@ -154,7 +154,7 @@ module wk_iter_ctrl_checker
 
   // Half-iterations
   a_writes_per_half :
-  assert property (decide && complete |-> write_count == seg_pairs);
+  assert property (decide |-> write_count == seg_pairs);
   a_weights_in_time :
   assert property ((launch && (launch_half != '0)) || pass_start |-> weights_ready);
   a_limit_kept :
@@ -166,6 +166,10 @@ module wk_iter_ctrl_checker
   assert property (mctl_pl_valid |-> ##2 mctl_pl_data_valid);
   a_fill_free :
   assert property (issue |-> !fill_block);
+
+  // The last write is counted only after hi_done, so no stop check is decided while running
+  a_no_stop_in_run :
+  assert property (in_run |-> write_count != seg_pairs);
 
   // Liveness: an accepted job reaches the output pass or an abort
   a_hi_done_follows :

@@ -3,9 +3,11 @@
 // A job runs half-iterations on the SISO array until the stopping rule or the
 // iteration limit ends it. Natural half-iterations feed two weighted CRC lanes
 // from the write stream, one with decoder 1's new decisions and one with the
-// decoder 2 decisions read beside them, so both stop checks are known one
-// cycle after the last write. The output pass then copies the delivered plane
-// into the reorder store, and the drain sends it while the next job decodes.
+// decoder 2 decisions read beside them, so both stop checks are decided once
+// the half-iteration's last write is counted. A stop on decoder 2 is taken at
+// the end of the natural half-iteration after it. The output pass then copies
+// the delivered plane into the reorder store, and the drain sends it while the
+// next job decodes.
 module wk_iter_ctrl
   import wk_pkg::*;
   import wk_iter_pkg::*;
@@ -33,7 +35,6 @@ module wk_iter_ctrl
   localparam int WordShift = $clog2(AxiDataWidth / 2);
   localparam int WaitWidth = $clog2(SisoWrLatency + 1);
   localparam int JobStartGap = 2;
-  localparam int AbortSettle = 2;
   localparam int LimitWidth = 5;
   localparam logic [WaitWidth-1:0] LandedAge = WaitWidth'(SisoWrLatency - 2);
   localparam logic [HalfIterWidth-1:0] FirstEvenStop = HalfIterWidth'(2);
@@ -56,7 +57,6 @@ module wk_iter_ctrl
     SeqJob,
     SeqRun,
     SeqSettle,
-    SeqQuiesce,
     SeqPass,
     SeqAbort
   } seq_e;
@@ -81,7 +81,6 @@ module wk_iter_ctrl
   // Half-iteration progress
   logic [HalfIterWidth-1:0] half;
   logic [WaitWidth-1:0] wait_count;
-  logic stop_odd;
   logic natural;
   logic [PairCountWidth-1:0] write_count;
   logic lanes_final;
@@ -170,8 +169,7 @@ module wk_iter_ctrl
 
   assign seq_hit = abort_pending && (state != SeqIdle) && (job_ctx == abort_ctx);
   assign handoff_hit = abort_pending && handoff_valid && (handoff_job.ctx == abort_ctx);
-  assign siso_involved = (state == SeqJob) || (state == SeqRun) || (state == SeqSettle)
-      || (state == SeqQuiesce);
+  assign siso_involved = (state == SeqJob) || (state == SeqRun) || (state == SeqSettle);
 
   // Next state and events
   always_comb begin
@@ -199,15 +197,11 @@ module wk_iter_ctrl
       SeqRun: begin
         if (sctl.hi_done) begin
           state_next = SeqSettle;
-        end else if (odd_stop) begin
-          // Decoder 2 passed: the rest of this half-iteration is not needed
-          siso_abort = 1'b1;
-          state_next = SeqQuiesce;
         end
       end
       SeqSettle: begin
         if (writes_landed && weights_ready) begin
-          if (stop_odd || odd_stop) begin
+          if (odd_stop) begin
             pass_start = 1'b1;
             pass_half_iters = half;
           end else if (even_stop) begin
@@ -219,11 +213,6 @@ module wk_iter_ctrl
             launch = 1'b1;
           end
           state_next = pass_start ? SeqPass : SeqRun;
-        end
-      end
-      SeqQuiesce: begin
-        if ((wait_count == '0) && !sctl.busy) begin
-          state_next = SeqSettle;
         end
       end
       SeqPass: begin
@@ -254,7 +243,6 @@ module wk_iter_ctrl
       state <= SeqIdle;
       alive <= 1'b0;
       wait_count <= '0;
-      stop_odd <= 1'b0;
       half <= '0;
       agree_prev <= 1'b0;
     end else begin
@@ -266,15 +254,11 @@ module wk_iter_ctrl
       end
       if (accept) begin
         wait_count <= WaitWidth'(JobStartGap);
-        stop_odd   <= 1'b0;
       end else if (state_next == SeqAbort) begin
         // Restart the count while the SISO array is still busy
         if ((state != SeqAbort) || sctl.busy) begin
           wait_count <= WaitWidth'(SisoWrLatency);
         end
-      end else if ((state_next == SeqQuiesce) && (state == SeqRun)) begin
-        wait_count <= WaitWidth'(AbortSettle);
-        stop_odd   <= 1'b1;
       end
 
       if (accept) begin
