@@ -1,5 +1,5 @@
-# Formal proofs of the FIFO, completion slots and fetch arbiter, and the
-# simulation harness of their SVA checkers
+# Formal proofs of the FIFO, completion slots, fetch arbiter and DMA reads, and
+# the simulation harness of their SVA checkers
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_DIR := $(abspath $(FORMAL_BUILD))
 SBY ?= sby
@@ -9,7 +9,25 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_TASKS := \
 	fifo:prove_d2 fifo:prove_d4 fifo:cover_d2 fifo:cover_d4 \
 	cpl_slots:prove_s2 cpl_slots:prove_s4 cpl_slots:prove_ring_s4 cpl_slots:cover_s4 \
-	queue_arb:prove_w3 queue_arb:cover_w3
+	queue_arb:prove_w3 queue_arb:cover_w3 \
+	dma:bmc_one dma:bmc_two dma:cover_two
+
+# The DMA takes its sizes from the package, so its proofs read a copy with
+# smaller buses and bursts. Each substitution must match exactly one line.
+FORMAL_DMA_SIZES := AddrWidth:48:16 AxiDataWidth:256:32 XferLenWidth:24:8 MaxBurstBeats:4:2 \
+	MaxReadsOutstanding:16:4 MaxWritesOutstanding:8:4
+export FORMAL_DMA_PKG := $(FORMAL_DIR)/dma_pkg/wk_pkg.sv
+
+$(FORMAL_BUILD)/dma_pkg/wk_pkg.sv: rtl/pkg/wk_pkg.sv dv/formal/rules.mk
+	mkdir -p $(@D)
+	cp $< $@.tmp
+	for size in $(FORMAL_DMA_SIZES); do \
+	  name=$${size%%:*}; rest=$${size#*:}; full=$${rest%%:*}; small=$${rest#*:}; \
+	  line="  localparam int $$name = $$full;"; \
+	  test $$(grep -cxF "$$line" $@.tmp) -eq 1 || { echo "$<: no single line '$$line'"; exit 1; }; \
+	  sed -i "s/^  localparam int $$name = $$full;\$$/  localparam int $$name = $$small;/" $@.tmp; \
+	done
+	mv $@.tmp $@
 
 FORMAL_SVA_SRC := $(shell cat dv/formal/sva.f)
 FORMAL_SVA_JOBS ?= 2
@@ -20,7 +38,7 @@ UNIT_TESTS += test-formal-sva
 
 # Every task runs even when an earlier one fails, and the summary lists them
 # all. TMPDIR is kept short because ABC can hang on a long one.
-formal:
+formal: $(FORMAL_BUILD)/dma_pkg/wk_pkg.sv
 	mkdir -p $(FORMAL_BUILD)
 	@status=0; passed=0; failed=0; \
 	printf '%-24s %-8s %s\n' task result seconds > $(FORMAL_BUILD)/summary.txt; \

@@ -9,7 +9,7 @@ module tb_formal_sva;
   always #5 clk = ~clk;
 
   longint cycle = 0;
-  logic [3:0] goals_met;
+  logic [4:0] goals_met;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -43,6 +43,11 @@ module tb_formal_sva;
       .goal_met(goals_met[3])
   );
 
+  tb_formal_dma u_dma (
+      .clk     (clk),
+      .goal_met(goals_met[4])
+  );
+
   initial begin
     int passed;
     int failed;
@@ -50,7 +55,7 @@ module tb_formal_sva;
     passed = 0;
     failed = 0;
     // Every checker must have been exercised
-    for (int unit = 0; unit < 4; unit++) begin
+    for (int unit = 0; unit < 5; unit++) begin
       if (goals_met[unit]) begin
         passed++;
       end else begin
@@ -396,4 +401,254 @@ module tb_formal_queue_arb (
 
   assign goal_met = (offers[0] > 1000) && (offers[1] > 1000) && (offers[2] > 1000)
       && (offers[3] > 1000) && (strict_over_shared > 100);
+endmodule
+
+// wk_dma reads: requests of up to 256 bytes on random clients, aborts, and a
+// responder that interleaves IDs, holds bursts back and fails some beats
+module tb_formal_dma (
+    input  logic clk,
+    output logic goal_met
+);
+  import wk_pkg::*;
+
+  localparam int Entries = 4;
+  localparam int EntryWidth = $clog2(Entries);
+  localparam int TagWidth = 3;
+  localparam int LaneWidth = $clog2(BeatBytes);
+  localparam int FillWidth = $clog2(Entries + 1);
+  localparam int MaxLen = 256;
+  localparam int Window = 4096;
+
+  wk_axi_if axi ();
+  wk_dma_rd_if rd_port[NumRdClients] ();
+  wk_dma_wr_if wr_port[NumWrClients] ();
+
+  logic rst_n = 1'b0;
+  logic [AbandonWidth-1:0] wr_abandoned;
+
+  wk_dma u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .axi         (axi),
+      .rd_desc     (rd_port[RdDesc]),
+      .rd_record   (rd_port[RdRecord]),
+      .rd_llr      (rd_port[RdLlr]),
+      .rd_payload  (rd_port[RdPayload]),
+      .wr_cpl      (wr_port[WrCpl]),
+      .wr_output   (wr_port[WrOutput]),
+      .wr_record   (wr_port[WrRecord]),
+      .wr_encoded  (wr_port[WrEncoded]),
+      .wr_abandoned(wr_abandoned)
+  );
+
+  logic [NumRdClients-1:0] req_valid = '0;
+  logic [NumRdClients-1:0] req_ready;
+  logic [NumRdClients-1:0][AddrWidth-1:0] req_addr = '0;
+  logic [NumRdClients-1:0][XferLenWidth-1:0] req_len = '0;
+  logic [NumRdClients-1:0] abort = '0;
+  logic [NumRdClients-1:0] dat_valid;
+  logic [NumRdClients-1:0] dat_ready = '0;
+  logic [NumRdClients-1:0][AxiDataWidth-1:0] dat_data;
+  logic [NumRdClients-1:0][BeatCountWidth-1:0] dat_count;
+  logic [NumRdClients-1:0] dat_last;
+  logic [NumRdClients-1:0] dat_error;
+
+  for (genvar client = 0; client < NumRdClients; client++) begin : g_client
+    assign rd_port[client].req_valid = req_valid[client];
+    assign rd_port[client].req_addr = req_addr[client];
+    assign rd_port[client].req_len = req_len[client];
+    assign rd_port[client].abort = abort[client];
+    assign rd_port[client].dat_ready = dat_ready[client];
+    assign req_ready[client] = rd_port[client].req_ready;
+    assign dat_valid[client] = rd_port[client].dat_valid;
+    assign dat_data[client] = rd_port[client].dat_data;
+    assign dat_count[client] = rd_port[client].dat_count;
+    assign dat_last[client] = rd_port[client].dat_last;
+    assign dat_error[client] = rd_port[client].dat_error;
+  end
+
+  for (genvar client = 0; client < NumWrClients; client++) begin : g_writer
+    assign wr_port[client].req_valid = 1'b0;
+    assign wr_port[client].req_addr = '0;
+    assign wr_port[client].req_len = '0;
+    assign wr_port[client].dat_valid = 1'b0;
+    assign wr_port[client].dat_data = '0;
+    assign wr_port[client].dat_count = '0;
+    assign wr_port[client].dat_last = 1'b0;
+    assign wr_port[client].abort = 1'b0;
+  end
+
+  assign axi.awready = 1'b1;
+  assign axi.wready = 1'b1;
+  assign axi.bvalid = 1'b0;
+  assign axi.bid = '0;
+  assign axi.bresp = AxiRespOkay;
+
+  // Model and responder
+  logic ar_take = 1'b0;
+  logic r_take = 1'b0;
+  logic [EntryWidth-1:0] r_pick = '0;
+  logic r_fail = 1'b0;
+
+  logic [Entries-1:0] entry_valid;
+  logic [Entries-1:0][AxiIdWidth-1:0] entry_id;
+  logic [Entries-1:0][AddrWidth-LaneWidth-1:0] entry_beat;
+  logic [Entries-1:0][7:0] entry_left;
+  logic [Entries-1:0][TagWidth-1:0] entry_tag;
+  logic [FillWidth-1:0] fill;
+  logic [NumRdClients-1:0] live;
+  logic [NumRdClients-1:0][TagWidth-1:0] tag;
+  logic [TagWidth-1:0] next_tag;
+  logic tag_free;
+  logic ar_new;
+  logic ar_fresh;
+  logic ar_beside_stale;
+  logic r_fire;
+  logic r_known;
+  logic r_last_ok;
+  logic r_stale;
+  logic [NumRdClients-1:0] dat_fire;
+  logic [NumRdClients-1:0] dat_in_request;
+  logic [NumRdClients-1:0] dat_bytes_ok;
+  logic [NumRdClients-1:0] dat_count_ok;
+  logic [NumRdClients-1:0] dat_error_ok;
+  logic [NumRdClients-1:0] two_burst_done;
+
+  wk_dma_rd_track #(
+      .Entries(Entries)
+  ) u_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req_addr       (req_addr),
+      .req_len        (req_len),
+      .abort          (abort),
+      .dat_valid      (dat_valid),
+      .dat_ready      (dat_ready),
+      .dat_data       (dat_data),
+      .dat_count      (dat_count),
+      .dat_last       (dat_last),
+      .dat_error      (dat_error),
+      .arvalid        (axi.arvalid),
+      .arready        (axi.arready),
+      .arid           (axi.arid),
+      .araddr         (axi.araddr),
+      .arlen          (axi.arlen),
+      .rvalid         (axi.rvalid),
+      .rready         (axi.rready),
+      .rid            (axi.rid),
+      .rresp          (axi.rresp),
+      .rlast          (axi.rlast),
+      .entry_valid    (entry_valid),
+      .entry_id       (entry_id),
+      .entry_beat     (entry_beat),
+      .entry_left     (entry_left),
+      .entry_tag      (entry_tag),
+      .fill           (fill),
+      .live           (live),
+      .tag            (tag),
+      .next_tag       (next_tag),
+      .tag_free       (tag_free),
+      .ar_new         (ar_new),
+      .ar_fresh       (ar_fresh),
+      .ar_beside_stale(ar_beside_stale),
+      .r_fire         (r_fire),
+      .r_known        (r_known),
+      .r_last_ok      (r_last_ok),
+      .r_stale        (r_stale),
+      .dat_fire       (dat_fire),
+      .dat_in_request (dat_in_request),
+      .dat_bytes_ok   (dat_bytes_ok),
+      .dat_count_ok   (dat_count_ok),
+      .dat_error_ok   (dat_error_ok),
+      .two_burst_done (two_burst_done)
+  );
+
+  wk_dma_rd_responder #(
+      .Entries(Entries)
+  ) u_responder (
+      .ar_take    (ar_take),
+      .r_take     (r_take),
+      .r_pick     (r_pick),
+      .r_fail     (r_fail),
+      .rready     (axi.rready),
+      .entry_valid(entry_valid),
+      .entry_id   (entry_id),
+      .entry_beat (entry_beat),
+      .entry_left (entry_left),
+      .entry_tag  (entry_tag),
+      .fill       (fill),
+      .arready    (axi.arready),
+      .rvalid     (axi.rvalid),
+      .rid        (axi.rid),
+      .rdata      (axi.rdata),
+      .rresp      (axi.rresp),
+      .rlast      (axi.rlast)
+  );
+
+  int stale_dropped = 0;
+  int beside_stale = 0;
+  int two_bursts = 0;
+  int errors_out = 0;
+  int beats_out = 0;
+
+  initial begin
+    int abort_percent;
+    int hold_percent;
+    abort_percent = 2;
+    hold_percent  = 30;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    forever begin
+      @(posedge clk);
+
+      // What the edge did
+      if (rst_n) begin
+        if (r_fire && r_stale) stale_dropped++;
+        if (ar_new && ar_beside_stale) beside_stale++;
+        for (int client = 0; client < NumRdClients; client++) begin
+          if (two_burst_done[client]) two_bursts++;
+          if (dat_fire[client] && dat_error[client]) errors_out++;
+          if (dat_fire[client]) beats_out++;
+        end
+      end
+
+      // Next cycle
+      #1;
+      if ($urandom_range(1023) == 0) begin
+        abort_percent = $urandom_range(3);
+        hold_percent  = $urandom_range(60);
+      end
+      rst_n = ($urandom_range(19999) != 0);
+
+      // One new request a cycle, on a tag that nothing holds
+      req_valid = '0;
+      if (tag_free && $urandom_range(1) == 0) begin
+        int client;
+        client = $urandom_range(NumRdClients - 1);
+        req_valid[client] = 1'b1;
+        req_addr[client] = AddrWidth'($urandom_range(Window - 1));
+        req_len[client] = XferLenWidth'($urandom_range(MaxLen, 1));
+      end
+      for (int client = 0; client < NumRdClients; client++) begin
+        abort[client] = ($urandom_range(99) < abort_percent);
+        dat_ready[client] = ($urandom_range(99) >= hold_percent);
+      end
+
+      ar_take = ($urandom_range(99) >= hold_percent);
+      r_take  = ($urandom_range(99) >= hold_percent);
+      r_pick  = EntryWidth'($urandom);
+      r_fail  = ($urandom_range(49) == 0);
+    end
+  end
+
+  final begin
+    $display("dma: %0d beats out, %0d stale beats dropped, %0d bursts beside a draining ID",
+             beats_out, stale_dropped, beside_stale);
+    $display("dma: %0d requests of two bursts done, %0d error beats out", two_bursts, errors_out);
+  end
+
+  assign goal_met = (beats_out > 10000) && (stale_dropped > 100) && (beside_stale > 100)
+      && (two_bursts > 100) && (errors_out > 100);
 endmodule

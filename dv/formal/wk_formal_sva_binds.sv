@@ -54,3 +54,31 @@ bind wk_queue_arb wk_queue_arb_sva #(
     .pop          (pop),
     .offer_pending(offer_pending)
 );
+
+bind wk_dma wk_dma_rd_sva #(
+    .Entries(4)
+) u_dma_rd_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid({rd_payload.req_valid, rd_llr.req_valid, rd_record.req_valid, rd_desc.req_valid}),
+    .req_ready({rd_payload.req_ready, rd_llr.req_ready, rd_record.req_ready, rd_desc.req_ready}),
+    .req_addr ({rd_payload.req_addr, rd_llr.req_addr, rd_record.req_addr, rd_desc.req_addr}),
+    .req_len  ({rd_payload.req_len, rd_llr.req_len, rd_record.req_len, rd_desc.req_len}),
+    .abort    ({rd_payload.abort, rd_llr.abort, rd_record.abort, rd_desc.abort}),
+    .dat_valid({rd_payload.dat_valid, rd_llr.dat_valid, rd_record.dat_valid, rd_desc.dat_valid}),
+    .dat_ready({rd_payload.dat_ready, rd_llr.dat_ready, rd_record.dat_ready, rd_desc.dat_ready}),
+    .dat_data ({rd_payload.dat_data, rd_llr.dat_data, rd_record.dat_data, rd_desc.dat_data}),
+    .dat_count({rd_payload.dat_count, rd_llr.dat_count, rd_record.dat_count, rd_desc.dat_count}),
+    .dat_last ({rd_payload.dat_last, rd_llr.dat_last, rd_record.dat_last, rd_desc.dat_last}),
+    .dat_error({rd_payload.dat_error, rd_llr.dat_error, rd_record.dat_error, rd_desc.dat_error}),
+    .arvalid  (axi.arvalid),
+    .arready  (axi.arready),
+    .arid     (axi.arid),
+    .araddr   (axi.araddr),
+    .arlen    (axi.arlen),
+    .rvalid   (axi.rvalid),
+    .rready   (axi.rready),
+    .rid      (axi.rid),
+    .rresp    (axi.rresp),
+    .rlast    (axi.rlast)
+);
