@@ -276,6 +276,7 @@ module wk_dma_wr_client
   end
 
   assign client.axi_pending = active && (slot_count[slot_cur] != '0);
+  assign client.abandoned = |slot_retired;
   assign client.axi_beat = active && resp_valid && (resp_slot == slot_cur)
       && !slot_retired[slot_cur];
 endmodule

@@ -20,6 +20,7 @@ interface wk_dma_wr_if;
   logic busy;
   logic axi_pending;
   logic axi_beat;
+  logic abandoned;
 
   modport client(
       output req_valid,
@@ -36,7 +37,8 @@ interface wk_dma_wr_if;
       output abort,
       input busy,
       input axi_pending,
-      input axi_beat
+      input axi_beat,
+      input abandoned
   );
 
   modport dma(
@@ -54,7 +56,8 @@ interface wk_dma_wr_if;
       input abort,
       output busy,
       output axi_pending,
-      output axi_beat
+      output axi_beat,
+      output abandoned
   );
 
   modport monitor(
