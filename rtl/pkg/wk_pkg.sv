@@ -81,8 +81,8 @@ package wk_pkg;
   localparam int SisoWrLatency = 4;
 
   // Job contexts held by the scheduler
-  localparam int NumCtx = 4;
-  localparam int CtxWidth = 2;
+  localparam int NumCtx = 8;
+  localparam int CtxWidth = 3;
 
   // DMA clients
   localparam int NumRdClients = 4;
