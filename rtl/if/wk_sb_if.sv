@@ -1,0 +1,132 @@
+// Rate recovery to soft-buffer manager: the record stream of a combining load and the
+// read-out stream of a write-back
+interface wk_sb_if;
+  import wk_pkg::*;
+
+  localparam int WordBytes = 8;
+  localparam int WordCountWidth = 4;
+
+  // Record read
+  logic rd_start;
+  logic [PidWidth-1:0] rd_pid;
+  logic [KWidth-1:0] rd_k;
+  logic rd_ndi;
+  logic [SeqWidth-1:0] rd_seq;
+  logic rd_abort;
+
+  logic hdr_valid;
+  logic hdr_ok;
+
+  logic rd_valid;
+  logic rd_ready;
+  logic [AxiDataWidth-1:0] rd_data;
+  logic [BeatCountWidth-1:0] rd_count;
+
+  logic rd_done;
+  logic rd_error;
+  logic rd_crc_ok;
+  logic rd_busy;
+  logic rd_pending;
+  logic rd_beat;
+
+  // Write-back read-out
+  logic ro_valid;
+  logic ro_ready;
+  logic ro_buf;
+  logic [KWidth-1:0] ro_k;
+  logic ro_abort;
+
+  logic wb_valid;
+  logic wb_ready;
+  logic [WordBytes*8-1:0] wb_data;
+  logic [WordCountWidth-1:0] wb_count;
+  logic wb_last;
+
+  logic ro_done;
+
+  modport rr(
+      output rd_start,
+      output rd_pid,
+      output rd_k,
+      output rd_ndi,
+      output rd_seq,
+      output rd_abort,
+      input hdr_valid,
+      input hdr_ok,
+      input rd_valid,
+      output rd_ready,
+      input rd_data,
+      input rd_count,
+      input rd_done,
+      input rd_error,
+      input rd_crc_ok,
+      input rd_busy,
+      input rd_pending,
+      input rd_beat,
+      input ro_valid,
+      output ro_ready,
+      input ro_buf,
+      input ro_k,
+      input ro_abort,
+      output wb_valid,
+      input wb_ready,
+      output wb_data,
+      output wb_count,
+      output wb_last,
+      output ro_done
+  );
+
+  modport sb(
+      input rd_start,
+      input rd_pid,
+      input rd_k,
+      input rd_ndi,
+      input rd_seq,
+      input rd_abort,
+      output hdr_valid,
+      output hdr_ok,
+      output rd_valid,
+      input rd_ready,
+      output rd_data,
+      output rd_count,
+      output rd_done,
+      output rd_error,
+      output rd_crc_ok,
+      output rd_busy,
+      output rd_pending,
+      output rd_beat,
+      output ro_valid,
+      input ro_ready,
+      output ro_buf,
+      output ro_k,
+      output ro_abort,
+      input wb_valid,
+      output wb_ready,
+      input wb_data,
+      input wb_count,
+      input wb_last,
+      input ro_done
+  );
+
+  modport monitor(
+      input rd_start,
+      input rd_abort,
+      input hdr_valid,
+      input hdr_ok,
+      input rd_valid,
+      input rd_ready,
+      input rd_count,
+      input rd_done,
+      input rd_error,
+      input rd_busy,
+      input ro_valid,
+      input ro_ready,
+      input ro_buf,
+      input ro_abort,
+      input wb_valid,
+      input wb_ready,
+      input wb_count,
+      input wb_last,
+      input ro_done
+  );
+endinterface

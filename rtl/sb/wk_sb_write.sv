@@ -1,0 +1,368 @@
+// Write-back of one HARQ record. Rate recovery reads the input buffer back in
+// circular-buffer order and hands us eight bytes per word; we pack them into beats of
+// the payload write at record + 32 and run the CRC-32 beside it. The header goes out
+// last, once the payload write has all of its responses, so a write-back cut short
+// leaves a header that no longer matches the payload.
+module wk_sb_write
+  import wk_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [AddrWidth-1:0] base,
+    input logic [         31:0] stride,
+
+    wk_wb_if.unit       wb,
+    wk_sb_if.sb         sb,
+    wk_dma_wr_if.client rec_wr
+);
+  localparam int CrcWidth = 32;
+  localparam int WordWidth = 64;
+  localparam int CarryWidth = 32;
+  localparam int HeaderWords = 3;
+  localparam int BeatWords = AxiDataWidth / WordWidth;
+  localparam int SlotWidth = $clog2(BeatWords + 1);
+
+  typedef enum logic [3:0] {
+    WbIdle,
+    WbAddr,
+    WbPayload,
+    WbPayloadWait,
+    WbHdrReq,
+    WbHdrData,
+    WbHdrWait,
+    WbAbort,
+    WbDone
+  } wb_state_e;
+
+  wb_state_e state;
+
+  // Job fields
+  logic [PidWidth-1:0] job_pid;
+  logic [KWidth-1:0] job_k;
+  logic job_ndi;
+  logic [SeqWidth-1:0] job_seq;
+  logic job_buf;
+
+  logic addr_valid;
+  logic [AddrWidth-1:0] rec_addr;
+  logic [AddrWidth-1:0] hdr_addr;
+  logic [AxiDataWidth-1:0] header;
+  logic [1:0][WordWidth-1:0] header_words;
+
+  // Progress flags
+  logic ro_accepted;
+  logic ro_ended;
+  logic released_sent;
+  logic words_done;
+  logic abort_seen;
+  logic drain_wait;
+  logic abort_now;
+  logic stopping;
+  status_e status;
+
+  // Beat assembly
+  logic word_take;
+  logic [BeatWords-1:0][WordWidth-1:0] acc_words;
+  logic [SlotWidth-1:0] acc_count;
+  logic [BeatCountWidth-1:0] acc_bytes;
+  logic acc_last;
+  logic acc_complete;
+  logic out_free;
+  logic move;
+  logic [SlotWidth-1:0] slot;
+
+  // CRC
+  logic [CrcWidth-1:0] crc_state;
+  logic [CrcWidth-1:0] crc_next;
+  logic [WordWidth-1:0] crc_data;
+  logic [CarryWidth-1:0] carry;
+  logic [1:0] hdr_word;
+  logic hdr_hashing;
+
+  wk_sb_addr u_addr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (wb.start_valid && wb.start_ready),
+      .pid   (wb.job.pid),
+      .base  (base),
+      .stride(stride),
+      .valid (addr_valid),
+      .addr  (rec_addr)
+  );
+
+  assign wb.start_ready = (state == WbIdle);
+
+  always_ff @(posedge clk) begin
+    if (wb.start_valid && wb.start_ready) begin
+      job_pid <= wb.job.pid;
+      job_k   <= wb.job.k;
+      job_ndi <= wb.job.ndi;
+      job_seq <= wb.job.seq;
+      job_buf <= wb.buf_sel;
+    end
+    if (addr_valid) begin
+      hdr_addr <= rec_addr;
+    end
+  end
+
+  // Header bytes 0 to 27, CRC-32 in bytes 28 to 31
+  assign header_words[0] = {16'(job_k), 7'd0, job_ndi, job_pid, SbMagic};
+  assign header_words[1] = WordWidth'(job_seq);
+  assign header = {~crc_state, 96'd0, header_words[1], header_words[0]};
+
+  // Read-out start, taken by rate recovery ahead of any load
+  assign sb.ro_buf = job_buf;
+  assign sb.ro_k = job_k;
+
+  // Words from the read-out, four to a beat
+  assign sb.wb_ready = (state == WbPayload) && !hdr_hashing && (!acc_complete || move);
+  assign word_take = sb.wb_valid && sb.wb_ready;
+  assign acc_complete = (acc_count == SlotWidth'(BeatWords)) || acc_last;
+  assign out_free = !rec_wr.dat_valid || rec_wr.dat_ready;
+  assign move = acc_complete && out_free && (state == WbPayload);
+  assign slot = move ? '0 : acc_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == WbIdle) begin
+      acc_count <= '0;
+      acc_bytes <= '0;
+      acc_last  <= 1'b0;
+    end else if (word_take) begin
+      acc_count <= slot + 1'b1;
+      acc_bytes <= (move ? '0 : acc_bytes) + BeatCountWidth'(sb.wb_count);
+      acc_last  <= sb.wb_last;
+    end else if (move) begin
+      acc_count <= '0;
+      acc_bytes <= '0;
+      acc_last  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_take) begin
+      acc_words[slot[1:0]] <= sb.wb_data;
+    end
+  end
+
+  // Beat offered to the record write client, the header beat last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_wr.dat_valid <= 1'b0;
+    end else if (stopping) begin
+      rec_wr.dat_valid <= 1'b0;
+    end else if (move) begin
+      rec_wr.dat_valid <= 1'b1;
+    end else if (state == WbHdrData && !rec_wr.dat_valid) begin
+      rec_wr.dat_valid <= 1'b1;
+    end else if (rec_wr.dat_ready) begin
+      rec_wr.dat_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      rec_wr.dat_data  <= acc_words;
+      rec_wr.dat_count <= acc_bytes;
+      rec_wr.dat_last  <= acc_last;
+    end else if (state == WbHdrData && !rec_wr.dat_valid) begin
+      rec_wr.dat_data  <= header;
+      rec_wr.dat_count <= BeatCountWidth'(SbHeaderBytes);
+      rec_wr.dat_last  <= 1'b1;
+    end
+  end
+
+  // CRC over the header words first, then every payload word four bytes behind
+  assign crc_data = hdr_hashing ? ((hdr_word == 2'd2) ? '0 : header_words[hdr_word[0]]) :
+      {sb.wb_data[CarryWidth-1:0], carry};
+
+  wk_sb_crc u_crc (
+      .state(crc_state),
+      .data (crc_data),
+      .next (crc_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == WbIdle) begin
+      crc_state <= '1;
+      hdr_word <= '0;
+      hdr_hashing <= 1'b0;
+      carry <= '0;
+    end else begin
+      if (state == WbAddr && !hdr_hashing && hdr_word == '0) begin
+        hdr_hashing <= 1'b1;
+      end
+      if (hdr_hashing) begin
+        crc_state <= crc_next;
+        hdr_word  <= hdr_word + 1'b1;
+        if (hdr_word == 2'(HeaderWords - 1)) begin
+          hdr_hashing <= 1'b0;
+        end
+      end else if (word_take) begin
+        crc_state <= crc_next;
+        carry <= sb.wb_data[WordWidth-1-:CarryWidth];
+      end
+    end
+  end
+
+  // Sequencing
+  assign abort_now = wb.abort && state != WbIdle && state != WbDone && !abort_seen;
+  assign stopping  = abort_seen || abort_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= WbIdle;
+      rec_wr.req_valid <= 1'b0;
+      rec_wr.abort <= 1'b0;
+      sb.ro_valid <= 1'b0;
+      sb.ro_abort <= 1'b0;
+      wb.released <= 1'b0;
+      wb.done <= 1'b0;
+      wb.done_status <= StatusOk;
+      ro_accepted <= 1'b0;
+      ro_ended <= 1'b0;
+      released_sent <= 1'b0;
+      words_done <= 1'b0;
+      abort_seen <= 1'b0;
+      drain_wait <= 1'b0;
+      status <= StatusOk;
+    end else begin
+      rec_wr.abort <= 1'b0;
+      sb.ro_abort <= 1'b0;
+      wb.released <= 1'b0;
+      wb.done <= 1'b0;
+
+      // Read-out handshake and its end
+      if (sb.ro_valid && sb.ro_ready) begin
+        sb.ro_valid <= 1'b0;
+        ro_accepted <= 1'b1;
+        if (stopping) begin
+          sb.ro_abort <= 1'b1;
+        end
+      end else if (sb.ro_valid && stopping) begin
+        // Withdrawn rather than held, because a load may hold the unit for a whole walk
+        sb.ro_valid <= 1'b0;
+      end
+      if (sb.ro_done) begin
+        ro_ended <= 1'b1;
+      end
+      if ((sb.ro_done || ro_ended) && !released_sent) begin
+        wb.released   <= 1'b1;
+        released_sent <= 1'b1;
+      end
+      if (word_take && sb.wb_last) begin
+        words_done <= 1'b1;
+      end
+
+      // Request handshake, the open request is aborted as soon as it is taken
+      if (rec_wr.req_valid && rec_wr.req_ready) begin
+        rec_wr.req_valid <= 1'b0;
+        if (stopping) begin
+          rec_wr.abort <= 1'b1;
+        end
+      end
+
+      case (state)
+        WbIdle: begin
+          ro_accepted <= 1'b0;
+          ro_ended <= 1'b0;
+          released_sent <= 1'b0;
+          words_done <= 1'b0;
+          abort_seen <= 1'b0;
+          drain_wait <= 1'b0;
+          status <= StatusOk;
+          if (wb.start_valid) begin
+            state <= WbAddr;
+          end
+        end
+        WbAddr: begin
+          if (addr_valid) begin
+            rec_wr.req_valid <= 1'b1;
+            sb.ro_valid <= 1'b1;
+            state <= WbPayload;
+          end
+        end
+        WbPayload: begin
+          if (words_done && !acc_complete && !rec_wr.dat_valid) begin
+            state <= WbPayloadWait;
+          end
+        end
+        WbPayloadWait: begin
+          if (rec_wr.done) begin
+            if (rec_wr.done_error) begin
+              status <= StatusDmaWriteError;
+              state  <= WbDone;
+            end else begin
+              rec_wr.req_valid <= 1'b1;
+              state <= WbHdrReq;
+            end
+          end
+        end
+        WbHdrReq: begin
+          if (rec_wr.req_ready) begin
+            state <= WbHdrData;
+          end
+        end
+        WbHdrData: begin
+          if (rec_wr.dat_valid && rec_wr.dat_ready) begin
+            state <= WbHdrWait;
+          end
+        end
+        WbHdrWait: begin
+          if (rec_wr.done) begin
+            status <= rec_wr.done_error ? StatusDmaWriteError : StatusOk;
+            state  <= WbDone;
+          end
+        end
+        WbAbort: begin
+          // Everything issued must have its response before the interlock is let go
+          drain_wait <= 1'b0;
+          if (!ro_accepted && !sb.ro_valid) begin
+            ro_ended <= 1'b1;
+          end
+          if (!drain_wait && !sb.ro_valid && !rec_wr.req_valid && (!ro_accepted || ro_ended)
+              && !rec_wr.busy && !rec_wr.abandoned && !rec_wr.abort) begin
+            state <= WbDone;
+          end
+        end
+        WbDone: begin
+          if (released_sent) begin
+            wb.done <= 1'b1;
+            wb.done_status <= status;
+            state <= WbIdle;
+          end
+        end
+        default: state <= WbIdle;
+      endcase
+
+      // Abort: stop the read-out, drop the open request and wait for its responses
+      if (abort_now) begin
+        abort_seen <= 1'b1;
+        drain_wait <= 1'b1;
+        state <= WbAbort;
+        if (ro_accepted && !ro_ended && !sb.ro_done) begin
+          sb.ro_abort <= 1'b1;
+        end
+        if (rec_wr.busy) begin
+          rec_wr.abort <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == WbAddr && addr_valid) begin
+      rec_wr.req_addr <= rec_addr + AddrWidth'(SbHeaderBytes);
+      rec_wr.req_len <= XferLenWidth'(job_k) + XferLenWidth'({job_k, 1'b0})
+          + XferLenWidth'(NumTail);
+    end else if (state == WbPayloadWait && rec_wr.done && !rec_wr.done_error) begin
+      rec_wr.req_addr <= hdr_addr;
+      rec_wr.req_len  <= XferLenWidth'(SbHeaderBytes);
+    end
+  end
+
+  // Status towards the scheduler
+  assign wb.busy = (state != WbIdle);
+  assign wb.waiting = (state == WbPayloadWait || state == WbHdrWait
+      || ((state == WbPayload || state == WbHdrData) && rec_wr.busy))
+      && rec_wr.axi_pending && !rec_wr.axi_beat;
+endmodule
