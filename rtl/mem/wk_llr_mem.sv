@@ -13,7 +13,8 @@ module wk_llr_mem
           wk_llr_wr_if.mem   llr_wr,
           wk_siso_mem_if.mem smem,
           wk_mem_ctl_if.mem  mctl,
-          wk_route_if.mem    route
+          wk_route_if.mem    route,
+          wk_llr_rb_if.mem   llr_rb
 );
   localparam int Depth = KMax / NumSiso / 2;
   localparam int PairWidth = $clog2(Depth);
@@ -187,6 +188,7 @@ module wk_llr_mem
   chan_word_t [NumBuffers-1:0][NumStreams-1:0][1:0] chan_rdata;
   logic [NumBuffers-1:0][NumStreams-1:0][1:0] chan_wr_req;
   logic [NumBuffers-1:0][NumStreams-1:0][1:0] chan_rd_req;
+  logic [NumBuffers-1:0][NumStreams-1:0][1:0] chan_rb_req;
 
   for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : g_buf
     for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream
@@ -195,7 +197,13 @@ module wk_llr_mem
         localparam logic [1:0] StreamCode = 2'(stream);
         localparam logic ParityBit = parity[0];
         logic [PairWidth-1:0] addr;
+        logic [PairWidth-1:0] core_addr;
+        logic ram_en;
         chan_bits_t rdata;
+
+        assign chan_rb_req[buffer][stream][parity] = llr_rb.valid &&
+            llr_rb.buf_sel == BufferBit && llr_rb.stream == StreamCode &&
+            llr_rb.odd == ParityBit;
 
         assign chan_wr_req[buffer][stream][parity] = llr_wr.valid &&
             llr_wr.buf_sel == BufferBit && llr_wr.stream == StreamCode &&
@@ -203,19 +211,25 @@ module wk_llr_mem
 
         if (stream == StreamSys) begin : g_routed
           assign chan_rd_req[buffer][stream][parity] = rd_en[parity] && rd_buf == BufferBit;
-          assign addr = chan_wr_req[buffer][stream][parity] ? llr_wr.pair : rd_addr[parity];
+          assign core_addr = chan_wr_req[buffer][stream][parity] ? llr_wr.pair : rd_addr[parity];
         end else begin : g_natural
           assign chan_rd_req[buffer][stream][parity] = rd_xfer &&
               mctl.buf_sel == BufferBit && par_stream == StreamCode;
-          assign addr = chan_wr_req[buffer][stream][parity] ? llr_wr.pair : smem.rd_pair;
+          assign core_addr = chan_wr_req[buffer][stream][parity] ? llr_wr.pair : smem.rd_pair;
         end
+
+        // The read-back only ever reads a buffer that no decode or load uses
+        assign addr = (chan_rb_req[buffer][stream][parity] && !chan_wr_req[buffer][stream][parity]
+            && !chan_rd_req[buffer][stream][parity]) ? llr_rb.pair : core_addr;
+        assign ram_en = chan_wr_req[buffer][stream][parity] || chan_rd_req[buffer][stream][parity]
+            || chan_rb_req[buffer][stream][parity];
 
         wk_ram_1p #(
             .Width(ChanWordWidth),
             .Depth(Depth)
         ) u_ram (
             .clk  (clk),
-            .en   (chan_wr_req[buffer][stream][parity] || chan_rd_req[buffer][stream][parity]),
+            .en   (ram_en),
             .we   (chan_wr_req[buffer][stream][parity]),
             .addr (addr),
             .wdata(chan_bits_t'(llr_wr.data)),
@@ -435,4 +449,36 @@ module wk_llr_mem
   end
 
   assign smem.tail_llr = tail[mctl.buf_sel];
+
+  // Read-back port, two cycles from request to data
+  logic rb_read;
+  logic rb_buf;
+  logic [1:0] rb_stream;
+  logic rb_odd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rb_read <= 1'b0;
+      llr_rb.data_valid <= 1'b0;
+    end else begin
+      rb_read <= llr_rb.valid;
+      llr_rb.data_valid <= rb_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llr_rb.valid) begin
+      rb_buf <= llr_rb.buf_sel;
+      rb_stream <= llr_rb.stream;
+      rb_odd <= llr_rb.odd;
+    end
+    if (rb_read) begin
+      llr_rb.data <= chan_rdata[rb_buf][StreamSys][rb_odd];
+      for (int stream = 1; stream < NumStreams; stream++) begin
+        if (rb_stream == 2'(stream)) llr_rb.data <= chan_rdata[rb_buf][stream][rb_odd];
+      end
+    end
+  end
+
+  assign llr_rb.tail = tail[llr_rb.buf_sel];
 endmodule

@@ -1,8 +1,10 @@
 // Rate recovery: loads one job's burst into a channel LLR buffer. We walk the whole
-// circular buffer from position 0 in column order and fetch the burst as its wrapped
-// piece and then its unwrapped piece, so the byte stream arrives in walk order and
-// positions outside the burst get LLR 0. The walk cuts chunks of up to eight positions,
-// a byte queue supplies their LLRs, and the column store turns them into whole words.
+// circular buffer from position 0 in column order and fetch the burst as its wrapped piece
+// and then its unwrapped piece, so the bytes arrive in walk order, positions outside the
+// burst get LLR 0, and a combining load adds the stored record, which streams in beside the
+// burst in the same order. The walk cuts chunks of up to eight positions, byte queues
+// supply their LLRs, and the column store turns them into whole words. A write-back
+// read-out runs the store backwards and takes the unit ahead of a load not yet started.
 module wk_rate_recovery
   import wk_pkg::*;
 #(
@@ -13,7 +15,9 @@ module wk_rate_recovery
 
     wk_load_if.unit     load,
     wk_dma_rd_if.client llr_rd,
-    wk_llr_wr_if.unit   llr_wr
+    wk_llr_wr_if.unit   llr_wr,
+    wk_llr_rb_if.unit   llr_rb,
+    wk_sb_if.rr         sb
 );
   localparam int SegWidth = (NumSiso > 1) ? $clog2(NumSiso) : 1;
   localparam int SegLog = $clog2(NumSiso);
@@ -24,17 +28,17 @@ module wk_rate_recovery
   localparam int ChunkWidth = 8;
   localparam int CountWidth = $clog2(ChunkWidth + 1);
   localparam int QueueBytes = 2 * BeatBytes;
-  localparam int QueuePtrWidth = $clog2(QueueBytes);
   localparam int QueueCountWidth = $clog2(QueueBytes + 1);
   localparam int SegSizeWidth = KWidth - SegLog;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StSizes,
     StOffset,
     StPieces,
     StLaunch,
     StRun,
+    StCheck,
     StDrainDma,
     StDone
   } state_e;
@@ -57,6 +61,9 @@ module wk_rate_recovery
   logic [1:0] job_rv;
   logic [AddrWidth-1:0] job_in_addr;
   logic job_buf;
+  logic [PidWidth-1:0] job_pid;
+  logic job_ndi;
+  logic [SeqWidth-1:0] job_seq;
 
   // Derived sizes
   logic [RowWidth-1:0] rows;
@@ -66,6 +73,7 @@ module wk_rate_recovery
   logic [PosWidth-1:0] quarter;
   logic [PosWidth-1:0] k0;
   logic [PosWidth:0] burst_end;
+  logic [PosWidth-1:0] head_len;
   logic wraps;
   logic signed [DistWidth-1:0] wrap_end;
   logic signed [DistWidth-1:0] unwrap_end;
@@ -73,6 +81,37 @@ module wk_rate_recovery
   logic [XferLenWidth-1:0] wrapped_len;
   logic [XferLenWidth-1:0] unwrapped_len;
   logic [SegSizeWidth-1:0] seg_len;
+
+  // Mode of the current run
+  logic readout;
+  logic combine;
+  logic discarded;
+  logic restart;
+  logic rec_done_seen;
+  logic rec_crc_ok;
+  logic rec_abort_sent;
+  phase_e fail_phase;
+
+  // Record byte queue
+  logic [ChunkWidth-1:0][7:0] rec_bytes;
+  logic [ChunkWidth-1:0][CountWidth-1:0] rec_index;
+  logic [QueueCountWidth-1:0] rec_count;
+  logic [QueueCountWidth-1:0] rec_avail;
+  logic [XferLenWidth-1:0] rec_beat_bytes;
+  logic [XferLenWidth-1:0] rec_left;
+  logic rec_all_in;
+  logic rec_take;
+  logic [CountWidth-1:0] chunk_npos;
+
+  // Read-out
+  logic ro_out_valid;
+  logic [ChunkWidth-1:0][LlrWidth-1:0] ro_out_llr;
+  logic [CountWidth-1:0] ro_out_count;
+  logic ro_flush;
+  logic ro_room;
+  logic ro_empty;
+  logic [1:0] half_full;
+  logic abort_req;
 
   // Control
   logic walk_start;
@@ -84,13 +123,11 @@ module wk_rate_recovery
   logic all_in;
 
   // Byte queue
-  logic [7:0] queue[QueueBytes];
-  logic [QueuePtrWidth-1:0] queue_wr;
-  logic [QueuePtrWidth-1:0] queue_rd;
+  logic [ChunkWidth-1:0][7:0] queue_bytes;
   logic [QueueCountWidth-1:0] queue_count;
   logic beat_take;
   logic beat_data;
-  logic [QueueCountWidth-1:0] beat_bytes;
+  logic [XferLenWidth-1:0] beat_bytes;
 
   // Walk and chunk
   logic walk_hold;
@@ -125,6 +162,32 @@ module wk_rate_recovery
   logic [4:0] llr_col_base;
   logic [3:0] llr_tail_index;
   logic [ChunkWidth-1:0][LlrWidth-1:0] llr_data;
+  logic [ChunkWidth-1:0][LlrWidth-1:0] llr_stored;
+
+  // Combining stage
+  logic mix_valid;
+  logic [1:0] mix_region;
+  logic [CountWidth-1:0] mix_rows;
+  logic [SegWidth-1:0] mix_seg;
+  logic [FirstWidth-1:0] mix_first;
+  logic [1:0] mix_mod;
+  logic mix_buf;
+  logic mix_group_last;
+  logic [4:0] mix_col_base;
+  logic [3:0] mix_tail_index;
+  logic [ChunkWidth-1:0][LlrWidth-1:0] mix_data;
+
+  // Store inputs, straight from the walk in a read-out
+  logic st_valid;
+  logic [1:0] st_region;
+  logic [CountWidth-1:0] st_rows;
+  logic [SegWidth-1:0] st_seg;
+  logic [FirstWidth-1:0] st_first;
+  logic [1:0] st_mod;
+  logic st_buf;
+  logic st_group_last;
+  logic [4:0] st_col_base;
+  logic [3:0] st_tail_index;
 
   logic [1:0] buf_claimed;
   logic drain_done;
@@ -137,9 +200,22 @@ module wk_rate_recovery
     return value[LlrWidth-1:0];
   endfunction
 
+  function automatic logic [LlrWidth-1:0] add_saturate(input logic [LlrWidth-1:0] a,
+                                                       input logic [LlrWidth-1:0] b);
+    logic signed [LlrWidth:0] sum;
+    sum = (LlrWidth + 1)'(signed'(a)) + (LlrWidth + 1)'(signed'(b));
+    if (sum > signed'((LlrWidth + 1)'(LlrMax))) return LlrWidth'(LlrMax);
+    if (sum < -signed'((LlrWidth + 1)'(LlrMax))) return LlrWidth'(-LlrMax);
+    return sum[LlrWidth-1:0];
+  endfunction
+
   // Job set-up, one step per cycle
   assign seg_len = SegSizeWidth'(job_k >> SegLog);
-  assign load.start_ready = (state == StIdle);
+  assign load.start_ready = (state == StIdle) && !sb.ro_valid;
+  assign sb.ro_ready = (state == StIdle);
+
+  // A CRC-32 mismatch found at the end of the walk repeats it with the burst alone
+  assign restart = (state == StCheck) && rec_done_seen && !rec_crc_ok && !abort_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,14 +223,30 @@ module wk_rate_recovery
       job_buf <= 1'b0;
       failed <= 1'b0;
       abort_seen <= 1'b0;
+      readout <= 1'b0;
+      combine <= 1'b0;
+      discarded <= 1'b0;
+      fail_phase <= PhaseLlrRead;
+      rec_done_seen <= 1'b0;
+      rec_crc_ok <= 1'b0;
     end else begin
       case (state)
         StIdle: begin
           failed <= 1'b0;
           abort_seen <= 1'b0;
-          if (load.start_valid) begin
+          discarded <= 1'b0;
+          rec_done_seen <= 1'b0;
+          rec_crc_ok <= 1'b0;
+          if (sb.ro_valid) begin
+            state   <= StSizes;
+            job_buf <= sb.ro_buf;
+            readout <= 1'b1;
+            combine <= 1'b0;
+          end else if (load.start_valid) begin
             state   <= StSizes;
             job_buf <= load.buf_sel;
+            readout <= 1'b0;
+            combine <= load.job.combine;
           end
         end
         StSizes:  state <= StOffset;
@@ -164,34 +256,84 @@ module wk_rate_recovery
         StRun: begin
           if (stop) begin
             state <= StDrainDma;
-          end else if (!walk_active && !chunk_valid && !llr_valid && store_idle && all_in
-                       && req_state == ReqComplete) begin
-            state <= StDone;
+          end else if (!walk_active && !chunk_valid && !llr_valid && !mix_valid && store_idle
+                       && all_in && req_state == ReqComplete) begin
+            if (readout) begin
+              if (ro_empty && !ro_out_valid) begin
+                state <= StDone;
+              end
+            end else if (combine) begin
+              state <= StCheck;
+            end else if (!sb.rd_busy) begin
+              state <= StDone;
+            end
+          end
+        end
+        StCheck: begin
+          if (abort_seen) begin
+            state <= StDrainDma;
+          end else if (rec_done_seen) begin
+            state <= rec_crc_ok ? StDone : StLaunch;
           end
         end
         StDrainDma: begin
-          if (!abort_pending && req_state == ReqComplete && !llr_rd.busy) begin
+          if (!abort_pending && req_state == ReqComplete && !llr_rd.busy && !sb.rd_busy) begin
             state <= StDone;
           end
         end
         StDone:   state <= StIdle;
         default:  state <= StIdle;
       endcase
-      if (state != StIdle && state != StDone && load.abort) begin
+      if (state != StIdle && state != StDone && (readout ? sb.ro_abort : load.abort)) begin
         abort_seen <= 1'b1;
       end
       if (llr_rd.dat_valid && llr_rd.dat_ready && llr_rd.dat_error && !abort_seen) begin
         failed <= 1'b1;
+        if (!failed) begin
+          fail_phase <= PhaseLlrRead;
+        end
+      end
+
+      // Record verdicts
+      if (sb.hdr_valid && !sb.hdr_ok && combine) begin
+        combine   <= 1'b0;
+        discarded <= 1'b1;
+      end
+      if (sb.rd_done && combine) begin
+        if (sb.rd_error) begin
+          if (!abort_seen) begin
+            failed <= 1'b1;
+          end
+          if (!failed && !abort_seen) begin
+            fail_phase <= PhaseRecordRead;
+          end
+        end else begin
+          rec_done_seen <= 1'b1;
+          rec_crc_ok <= sb.rd_crc_ok;
+        end
+      end
+      if (restart) begin
+        combine <= 1'b0;
+        discarded <= 1'b1;
+        rec_done_seen <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == StIdle && load.start_valid) begin
+    if (state == StIdle && sb.ro_valid) begin
+      job_k <= sb.ro_k;
+      job_e <= '0;
+      job_rv <= '0;
+      job_in_addr <= '0;
+    end else if (state == StIdle && load.start_valid) begin
       job_k <= load.job.k;
       job_e <= load.job.e;
       job_rv <= load.job.rv;
       job_in_addr <= load.job.in_addr;
+      job_pid <= load.job.pid;
+      job_ndi <= load.job.ndi;
+      job_seq <= load.job.seq;
     end
     if (state == StSizes) begin
       rows <= RowWidth'(job_k >> 5);
@@ -213,22 +355,48 @@ module wk_rate_recovery
     end
     if (state == StPieces) begin
       burst_end <= (PosWidth + 1)'(k0) + (PosWidth + 1)'(job_e);
+      head_len <= ncb - k0;
+      wraps <= ((PosWidth + 1)'(k0) + (PosWidth + 1)'(job_e)) > (PosWidth + 1)'(ncb);
     end
   end
 
   // Pieces of the burst, valid from StLaunch on
-  assign wraps = (burst_end > (PosWidth + 1)'(ncb));
   assign wrap_end = signed'(wraps ? burst_end - (PosWidth + 1)'(ncb) : '0);
   assign unwrap_end = wraps ? signed'(DistWidth'(ncb)) : signed'(burst_end);
   assign wrapped_len = XferLenWidth'(burst_end - (PosWidth + 1)'(ncb));
-  assign wrapped_addr = job_in_addr + AddrWidth'(ncb - k0);
-  assign unwrapped_len = wraps ? XferLenWidth'(ncb - k0) : XferLenWidth'(job_e);
+  assign wrapped_addr = job_in_addr + AddrWidth'(head_len);
+  assign unwrapped_len = wraps ? XferLenWidth'(head_len) : XferLenWidth'(job_e);
   assign walk_start = (state == StLaunch) && !abort_seen;
 
   // Abort and error stop the walk at once
   assign stop = (state == StRun) && (failed || abort_seen);
 
+  // Record read of a combining load, started early so the header is in before the walk
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sb.rd_start <= 1'b0;
+      sb.rd_abort <= 1'b0;
+      rec_abort_sent <= 1'b0;
+    end else begin
+      sb.rd_start <= (state == StSizes) && combine && !readout;
+      sb.rd_abort <= 1'b0;
+      if (state == StIdle) begin
+        rec_abort_sent <= 1'b0;
+      end else if ((abort_seen || failed) && sb.rd_busy && !rec_abort_sent && !sb.rd_start) begin
+        sb.rd_abort <= 1'b1;
+        rec_abort_sent <= 1'b1;
+      end
+    end
+  end
+
+  assign sb.rd_pid = job_pid;
+  assign sb.rd_k   = job_k;
+  assign sb.rd_ndi = job_ndi;
+  assign sb.rd_seq = job_seq;
+
   // Burst requests: the wrapped piece first because it holds the lowest positions
+  assign abort_req = (readout ? 1'b0 : load.abort) || (sb.rd_done && sb.rd_error && combine);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_state <= ReqNone;
@@ -239,7 +407,7 @@ module wk_rate_recovery
       llr_rd.abort <= 1'b0;
       case (req_state)
         ReqNone: begin
-          if (walk_start) begin
+          if (walk_start && !readout) begin
             llr_rd.req_valid <= 1'b1;
             req_state <= wraps ? ReqWrapped : ReqUnwrapped;
           end else if (state == StLaunch) begin
@@ -267,13 +435,13 @@ module wk_rate_recovery
           end
         end
         ReqComplete: begin
-          if (state == StDone) begin
+          if (state == StDone || restart) begin
             req_state <= ReqNone;
           end
         end
         default: req_state <= ReqNone;
       endcase
-      if (load.abort && state != StIdle && state != StDone
+      if (abort_req && state != StIdle && state != StDone
           && req_state != ReqNone && req_state != ReqComplete) begin
         abort_pending <= 1'b1;
       end
@@ -297,7 +465,7 @@ module wk_rate_recovery
   assign llr_rd.dat_ready = (state != StRun) || (queue_count <= QueueRoom);
   assign beat_take = llr_rd.dat_valid && llr_rd.dat_ready;
   assign beat_data = beat_take && (state == StRun) && !llr_rd.dat_error;
-  assign beat_bytes = beat_data ? QueueCountWidth'(llr_rd.dat_count) : '0;
+  assign beat_bytes = beat_data ? XferLenWidth'(llr_rd.dat_count) : '0;
   assign all_in = (bytes_left == '0);
 
   always_comb begin
@@ -309,46 +477,79 @@ module wk_rate_recovery
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state == StIdle) begin
-      queue_wr <= '0;
-      queue_rd <= '0;
-      queue_count <= '0;
+    if (!rst_n || state == StIdle || restart) begin
       bytes_left <= '0;
+    end else if (walk_start) begin
+      bytes_left <= XferLenWidth'(job_e);
     end else begin
-      if (walk_start) begin
-        bytes_left <= XferLenWidth'(job_e);
-      end else begin
-        bytes_left <= bytes_left - XferLenWidth'(beat_bytes);
-      end
-      queue_wr <= queue_wr + QueuePtrWidth'(beat_bytes);
-      if (chunk_valid) begin
-        queue_rd <= queue_rd + QueuePtrWidth'(chunk_take);
-      end
-      queue_count <= queue_count + beat_bytes - (chunk_valid ? QueueCountWidth'(chunk_take) : '0);
+      bytes_left <= bytes_left - beat_bytes;
     end
   end
 
-  // Each queue byte takes the beat byte at its distance from the write pointer
-  logic [QueueBytes-1:0][QueuePtrWidth-1:0] queue_offset;
-  always_comb begin
-    for (int i = 0; i < QueueBytes; i++) begin
-      queue_offset[i] = QueuePtrWidth'(unsigned'(i)) - queue_wr;
-    end
-  end
+  wk_rr_bytes #(
+      .QueueBytes(QueueBytes)
+  ) u_burst_bytes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (state == StIdle || restart),
+      .push      (beat_data),
+      .push_data (llr_rd.dat_data),
+      .push_count(llr_rd.dat_count),
+      .pop       (chunk_valid),
+      .pop_count (chunk_take),
+      .index     (chunk_prefix),
+      .bytes     (queue_bytes),
+      .count     (queue_count)
+  );
+
+  // Record byte queue, every position of a chunk takes one record byte
+  logic rec_beat;
+
+  assign sb.rd_ready = (state != StRun) || (rec_count <= QueueRoom);
+  assign rec_beat = sb.rd_valid && sb.rd_ready && (state == StRun) && combine;
+  assign rec_beat_bytes = rec_beat ? XferLenWidth'(sb.rd_count) : '0;
+  assign rec_all_in = (rec_left == '0);
+  assign chunk_npos = (chunk_region == 2'd1) ? CountWidth'({chunk_rows, 1'b0}) : chunk_rows;
+  assign rec_take = chunk_valid && combine;
+  assign rec_avail = rec_count - (rec_take ? QueueCountWidth'(chunk_npos) : '0);
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < QueueBytes; i++) begin
-      if (beat_data && QueueCountWidth'(queue_offset[i]) < QueueCountWidth'(llr_rd.dat_count)) begin
-        queue[i] <= llr_rd.dat_data[8*queue_offset[i][QueuePtrWidth-2:0]+:8];
-      end
+    if (!rst_n || state == StIdle || restart) begin
+      rec_left <= '0;
+    end else if (walk_start) begin
+      rec_left <= combine ? XferLenWidth'(ncb) : '0;
+    end else begin
+      rec_left <= rec_left - rec_beat_bytes;
     end
   end
+
+  always_comb begin
+    for (int j = 0; j < ChunkWidth; j++) begin
+      rec_index[j] = CountWidth'(unsigned'(j));
+    end
+  end
+
+  wk_rr_bytes #(
+      .QueueBytes(QueueBytes)
+  ) u_record_bytes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (state == StIdle || restart),
+      .push      (rec_beat),
+      .push_data (sb.rd_data),
+      .push_count(sb.rd_count),
+      .pop       (rec_take),
+      .pop_count (chunk_npos),
+      .index     (rec_index),
+      .bytes     (rec_bytes),
+      .count     (rec_count)
+  );
 
   // A store half is claimed from the last chunk of its group until it is drained. The
   // claim is taken at the walk, not when the banks are written, because a group can be
   // as short as one chunk and the walk would otherwise run into a half still in flight.
   always_ff @(posedge clk) begin
-    if (!rst_n || state == StIdle || stop) begin
+    if (!rst_n || state == StIdle || stop || readout) begin
       buf_claimed <= '0;
     end else begin
       for (int f = 0; f < 2; f++) begin
@@ -361,11 +562,14 @@ module wk_rate_recovery
     end
   end
 
-  // Walk stalls for bytes of the burst and for a free store half
+  // Walk stalls for bytes of the burst and of the record, and for a free store half. A
+  // read-out stalls for a filled half and for room in the packer.
   assign queue_avail = queue_count - (chunk_valid ? QueueCountWidth'(chunk_take) : '0);
-  assign walk_hold = (state != StRun) ||
-      (walk_need_bytes && !all_in && queue_avail < QueueCountWidth'(unsigned'(ChunkWidth))) ||
-      (!walk_in_tail && buf_claimed[walk_fill_buf]);
+  assign walk_hold = (state != StRun) || (readout ?
+      ((!walk_in_tail && !half_full[walk_fill_buf]) || !ro_room) :
+      ((walk_need_bytes && !all_in && queue_avail < QueueCountWidth'(unsigned'(ChunkWidth))) ||
+       (combine && !rec_all_in && rec_avail < QueueCountWidth'(unsigned'(ChunkWidth))) ||
+       (!walk_in_tail && buf_claimed[walk_fill_buf])));
 
   wk_rr_walk #(
       .NumSiso(NumSiso)
@@ -398,12 +602,14 @@ module wk_rate_recovery
       .chunk_tail_index(chunk_tail_index)
   );
 
-  // Channel LLRs of the chunk. The combining path with the stored record joins here.
+  // Burst and record LLRs of the chunk
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       llr_valid <= 1'b0;
+      mix_valid <= 1'b0;
     end else begin
-      llr_valid <= chunk_valid;
+      llr_valid <= chunk_valid && !readout;
+      mix_valid <= llr_valid;
     end
   end
 
@@ -418,10 +624,39 @@ module wk_rate_recovery
     llr_col_base <= chunk_col_base;
     llr_tail_index <= chunk_tail_index;
     for (int j = 0; j < ChunkWidth; j++) begin
-      llr_data[j] <= chunk_flags[j] ? saturate(queue[queue_rd+QueuePtrWidth'(chunk_prefix[j])]) :
-          '0;
+      llr_data[j] <= chunk_flags[j] ? saturate(queue_bytes[j]) : '0;
+      llr_stored[j] <= (rec_take && CountWidth'(unsigned'(j)) < chunk_npos) ? saturate(
+          rec_bytes[j]
+      ) : '0;
     end
   end
+
+  // Saturating sum, a position in only one of the two takes that one
+  always_ff @(posedge clk) begin
+    mix_region <= llr_region;
+    mix_rows <= llr_rows;
+    mix_seg <= llr_seg;
+    mix_first <= llr_first;
+    mix_mod <= llr_mod;
+    mix_buf <= llr_buf;
+    mix_group_last <= llr_group_last;
+    mix_col_base <= llr_col_base;
+    mix_tail_index <= llr_tail_index;
+    for (int j = 0; j < ChunkWidth; j++) begin
+      mix_data[j] <= add_saturate(llr_data[j], llr_stored[j]);
+    end
+  end
+
+  assign st_valid = readout ? chunk_valid : mix_valid;
+  assign st_region = readout ? chunk_region : mix_region;
+  assign st_rows = readout ? chunk_rows : mix_rows;
+  assign st_seg = readout ? chunk_seg : mix_seg;
+  assign st_first = readout ? chunk_first : mix_first;
+  assign st_mod = readout ? chunk_mod : mix_mod;
+  assign st_buf = readout ? chunk_buf : mix_buf;
+  assign st_group_last = readout ? chunk_group_last : mix_group_last;
+  assign st_col_base = readout ? chunk_col_base : mix_col_base;
+  assign st_tail_index = readout ? chunk_tail_index : mix_tail_index;
 
   wk_rr_store #(
       .NumSiso(NumSiso)
@@ -432,39 +667,84 @@ module wk_rate_recovery
       .seg_elems       (seg_elems),
       .group_log       (group_log),
       .buf_sel         (job_buf),
-      .chunk_valid     (llr_valid),
-      .chunk_region    (llr_region),
-      .chunk_rows      (llr_rows),
-      .chunk_seg       (llr_seg),
-      .chunk_first     (llr_first),
-      .chunk_mod       (llr_mod),
-      .chunk_buf       (llr_buf),
-      .chunk_group_last(llr_group_last),
-      .chunk_col_base  (llr_col_base),
-      .chunk_tail_index(llr_tail_index),
-      .chunk_llr       (llr_data),
+      .readout         (readout),
+      .fill_start      (walk_start && readout),
+      .chunk_valid     (st_valid),
+      .chunk_region    (st_region),
+      .chunk_rows      (st_rows),
+      .chunk_seg       (st_seg),
+      .chunk_first     (st_first),
+      .chunk_mod       (st_mod),
+      .chunk_buf       (st_buf),
+      .chunk_group_last(st_group_last),
+      .chunk_col_base  (st_col_base),
+      .chunk_tail_index(st_tail_index),
+      .chunk_llr       (mix_data),
       .drain_done      (drain_done),
       .drain_done_buf  (drain_done_buf),
       .idle            (store_idle),
-      .llr_wr          (llr_wr)
+      .half_full       (half_full),
+      .out_valid       (ro_out_valid),
+      .out_llr         (ro_out_llr),
+      .llr_wr          (llr_wr),
+      .llr_rb          (llr_rb)
   );
 
-  // Status towards the scheduler
+  // Read-out bytes to the soft-buffer manager
+  always_ff @(posedge clk) begin
+    ro_out_count <= chunk_npos;
+  end
+
+  assign ro_flush = readout && (state == StRun) && !walk_active && !chunk_valid && !ro_out_valid;
+
+  wk_rr_pack u_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (state == StIdle || stop),
+      .in_valid (ro_out_valid),
+      .in_count (ro_out_count),
+      .in_llr   (ro_out_llr),
+      .flush    (ro_flush),
+      .in_flight(2'(chunk_valid) + 2'(ro_out_valid)),
+      .room     (ro_room),
+      .empty    (ro_empty),
+      .out_valid(sb.wb_valid),
+      .out_ready(sb.wb_ready),
+      .out_data (sb.wb_data),
+      .out_count(sb.wb_count),
+      .out_last (sb.wb_last)
+  );
+
+  // Status towards the scheduler and the soft-buffer manager
+  logic llr_pending;
+  logic rec_pending;
+  logic rec_hold;
+
+  assign llr_pending = llr_rd.axi_pending;
+  assign rec_pending = sb.rd_pending && combine;
+  assign rec_hold = combine && !rec_all_in && rec_avail < QueueCountWidth'(unsigned'(ChunkWidth));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load.done <= 1'b0;
       load.done_status <= StatusOk;
+      load.done_phase <= PhaseLlrRead;
+      load.done_discarded <= 1'b0;
       load.waiting <= 1'b0;
+      load.waiting_phase <= PhaseLlrRead;
+      sb.ro_done <= 1'b0;
     end else begin
-      load.done <= (state == StDone);
+      load.done <= (state == StDone) && !readout;
       load.done_status <= failed ? StatusDmaReadError : StatusOk;
-      load.waiting <= (state == StRun) && llr_rd.axi_pending && !llr_rd.axi_beat;
+      load.done_phase <= failed ? fail_phase : PhaseNone;
+      load.done_discarded <= discarded;
+      load.waiting <= !readout && (state == StRun || state == StCheck)
+          && (llr_pending || rec_pending) && !llr_rd.axi_beat && !(combine && sb.rd_beat);
+      load.waiting_phase <= (rec_pending && (rec_hold || !llr_pending)) ? PhaseRecordRead :
+          PhaseLlrRead;
+      sb.ro_done <= (state == StDone) && readout;
     end
   end
 
-  // No stored record is combined yet, so nothing is ever discarded here
-  assign load.done_discarded = 1'b0;
-  assign load.done_phase = PhaseLlrRead;
-  assign load.waiting_phase = PhaseLlrRead;
-  assign load.busy = (state != StIdle);
+  assign load.busy = (state != StIdle) && !readout;
 endmodule

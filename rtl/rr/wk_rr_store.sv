@@ -2,7 +2,9 @@
 // segment is spread over eight banks, rotated by its segment number, so that a whole
 // word (one element of every segment at a shared offset) can later be read from
 // different banks in one cycle. A group is drained into the LLR buffer once its last
-// chunk is written, while the walk fills the other half.
+// chunk is written, while the walk fills the other half. For a write-back read-out the
+// store runs the other way: the sequencer reads the buffer's words into a half, and the
+// walk reads its chunks back out in circular-buffer order.
 module wk_rr_store
   import wk_pkg::*;
 #(
@@ -23,6 +25,8 @@ module wk_rr_store
     input logic [RowWidth-1:0] seg_elems,
     input logic [         1:0] group_log,
     input logic                buf_sel,
+    input logic                readout,
+    input logic                fill_start,
 
     // Chunk with its LLRs
     input logic                                chunk_valid,
@@ -41,11 +45,18 @@ module wk_rr_store
     output logic drain_done,
     output logic drain_done_buf,
     output logic idle,
+    output logic [1:0] half_full,
 
-    wk_llr_wr_if.unit llr_wr
+    // Read-out chunk, one cycle after the chunk
+    output logic                                out_valid,
+    output logic [ChunkWidth-1:0][LlrWidth-1:0] out_llr,
+
+    wk_llr_wr_if.unit llr_wr,
+    wk_llr_rb_if.unit llr_rb
 );
   localparam logic [1:0] RegionPar = 2'd1;
   localparam logic [1:0] RegionTail = 2'd2;
+  localparam int RbLatency = 2;
 
   // Deepest segment slice of one bank over every block size
   function automatic int slice_depth();
@@ -125,21 +136,46 @@ module wk_rr_store
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || stop) begin
-      wr_en <= '0;
-      wr_group_last <= 1'b0;
-      llr_wr.tail_valid <= 1'b0;
-    end else begin
-      wr_group_last <= chunk_valid && chunk_group_last;
-      llr_wr.tail_valid <= chunk_valid && (chunk_region == RegionTail);
-      wr_en <= bank_en;
+  // Read-out fill: words return from the LLR buffer and go to the banks of their lanes
+  logic [RbLatency:0] fill_valid;
+  logic [RbLatency:0] fill_last;
+  logic [RbLatency:0] fill_half;
+  logic [RbLatency:0][2:0] fill_rot;
+  logic [RbLatency:0][SliceWidth-1:0] fill_slice;
+  logic [NumBanks-1:0] fill_en;
+  logic [NumBanks-1:0][BankAddrWidth-1:0] fill_addr;
+  logic [NumBanks-1:0][LlrWidth-1:0] fill_data;
+  logic wr_fill_last;
+  logic wr_fill_half;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      logic [2:0] lane;
+      lane = 3'(unsigned'(b)) - fill_rot[RbLatency];
+      fill_en[b] = fill_valid[RbLatency] && llr_rb.data_valid && (int'(lane) < NumSiso);
+      fill_addr[b] = {fill_half[RbLatency], lane[SegWidth-1:0], fill_slice[RbLatency]};
+      fill_data[b] = llr_rb.data[lane[SegWidth-1:0]];
     end
   end
 
   always_ff @(posedge clk) begin
-    wr_addr <= bank_addr;
-    wr_data <= bank_data;
+    if (!rst_n || stop) begin
+      wr_en <= '0;
+      wr_group_last <= 1'b0;
+      wr_fill_last <= 1'b0;
+      llr_wr.tail_valid <= 1'b0;
+    end else begin
+      wr_group_last <= chunk_valid && chunk_group_last && !readout;
+      wr_fill_last <= fill_valid[RbLatency] && fill_last[RbLatency];
+      llr_wr.tail_valid <= chunk_valid && (chunk_region == RegionTail) && !readout;
+      wr_en <= readout ? fill_en : bank_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_addr <= readout ? fill_addr : bank_addr;
+    wr_data <= readout ? fill_data : bank_data;
+    wr_fill_half <= fill_half[RbLatency];
   end
 
   always_ff @(posedge clk) begin
@@ -166,17 +202,62 @@ module wk_rr_store
     );
   end
 
-  // Group hand-over: the group is full once its last chunk is in the banks
+  // Group hand-over: the group is full once its last chunk is in the banks. In a
+  // read-out a half is full once its last word is in, and free again once the walk
+  // has read the last chunk of its group.
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       buf_full <= '0;
     end else begin
       for (int f = 0; f < 2; f++) begin
-        if (wr_group_last && wr_buf == 1'(unsigned'(f))) begin
+        if (readout) begin
+          if (wr_fill_last && wr_fill_half == 1'(unsigned'(f))) begin
+            buf_full[f] <= 1'b1;
+          end else if (chunk_valid && chunk_group_last && chunk_buf == 1'(unsigned'(f))) begin
+            buf_full[f] <= 1'b0;
+          end
+        end else if (wr_group_last && wr_buf == 1'(unsigned'(f))) begin
           buf_full[f] <= 1'b1;
         end else if (drain_active && drain_last && drain_buf == 1'(unsigned'(f))) begin
           buf_full[f] <= 1'b0;
         end
+      end
+    end
+  end
+
+  assign half_full = buf_full;
+
+  // Groups of a read-out in walk order: systematic columns, then parity columns
+  logic fill_run;
+  logic [1:0] fill_busy;
+  logic fill_par;
+  logic [4:0] fill_col;
+  logic [4:0] fill_col_next;
+  logic [4:0] fill_col_base;
+  logic [4:0] base_mask;
+
+  function automatic logic [4:0] bit_reverse(input logic [4:0] value);
+    return {value[0], value[1], value[2], value[3], value[4]};
+  endfunction
+
+  assign base_mask = 5'h1f >> group_log;
+  assign fill_col_next = fill_col + (5'd1 << group_log);
+  assign fill_col_base = bit_reverse(fill_col) & base_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      fill_run <= 1'b0;
+      fill_par <= 1'b0;
+      fill_col <= '0;
+    end else if (fill_start) begin
+      fill_run <= 1'b1;
+      fill_par <= 1'b0;
+      fill_col <= '0;
+    end else if (readout && drain_active && drain_last) begin
+      fill_col <= fill_col_next;
+      if (fill_col_next == '0) begin
+        fill_par <= 1'b1;
+        fill_run <= !fill_par;
       end
     end
   end
@@ -195,7 +276,7 @@ module wk_rr_store
   assign drain_last = (drain_word == seg_elems - 1'b1) && (!drain_par || drain_stream);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || stop) begin
+    if (!rst_n || stop || fill_start) begin
       drain_active <= 1'b0;
       drain_buf <= 1'b0;
       drain_par <= 1'b0;
@@ -203,10 +284,11 @@ module wk_rr_store
       drain_word <= '0;
       drain_stream <= 1'b0;
     end else if (!drain_active) begin
-      if (buf_full[drain_buf]) begin
+      if (readout ? (fill_run && !buf_full[drain_buf] && !fill_busy[drain_buf])
+                  : buf_full[drain_buf]) begin
         drain_active <= 1'b1;
-        drain_par <= group_par[drain_buf];
-        drain_col_base <= group_col_base[drain_buf];
+        drain_par <= readout ? fill_par : group_par[drain_buf];
+        drain_col_base <= readout ? fill_col_base : group_col_base[drain_buf];
         drain_word <= '0;
         drain_stream <= 1'b0;
       end
@@ -221,17 +303,30 @@ module wk_rr_store
     end
   end
 
+  logic [SliceWidth-1:0] drain_slice;
+  assign drain_slice = (SliceWidth'(drain_q >> 3) << group_log) | SliceWidth'(drain_mod);
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       logic [2:0] lane;
       lane = 3'(unsigned'(b)) - drain_q[2:0];
-      rd_en[b] = drain_active && (int'(lane) < NumSiso);
-      rd_addr[b] = {
-        drain_buf,
-        lane[SegWidth-1:0],
-        (SliceWidth'(drain_q >> 3) << group_log) | SliceWidth'(drain_mod)
-      };
+      if (readout) begin
+        rd_en[b]   = bank_en[b];
+        rd_addr[b] = bank_addr[b];
+      end else begin
+        rd_en[b]   = drain_active && (int'(lane) < NumSiso);
+        rd_addr[b] = {drain_buf, lane[SegWidth-1:0], drain_slice};
+      end
     end
+  end
+
+  // A half whose words are still on their way is not refilled
+  always_comb begin
+    fill_busy = '0;
+    for (int stage = 0; stage <= RbLatency; stage++) begin
+      if (fill_valid[stage]) fill_busy[fill_half[stage]] = 1'b1;
+    end
+    if (wr_fill_last) fill_busy[wr_fill_half] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -241,6 +336,28 @@ module wk_rr_store
       ret_valid <= drain_active;
     end
   end
+
+  // Read-out requests leave at the return stage, their bank addresses follow the data
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      fill_valid <= '0;
+    end else begin
+      fill_valid <= {fill_valid[RbLatency-1:0], drain_active && readout};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_last  <= {fill_last[RbLatency-1:0], drain_last};
+    fill_half  <= {fill_half[RbLatency-1:0], drain_buf};
+    fill_rot   <= {fill_rot[RbLatency-1:0], drain_q[2:0]};
+    fill_slice <= {fill_slice[RbLatency-1:0], drain_slice};
+  end
+
+  assign llr_rb.valid = fill_valid[0];
+  assign llr_rb.buf_sel = buf_sel;
+  assign llr_rb.stream = ret_stream;
+  assign llr_rb.pair = PairWidth'(ret_offset >> 1);
+  assign llr_rb.odd = ret_offset[0];
 
   always_ff @(posedge clk) begin
     ret_rot <= drain_q[2:0];
@@ -254,7 +371,7 @@ module wk_rr_store
     if (!rst_n || stop) begin
       llr_wr.valid <= 1'b0;
     end else begin
-      llr_wr.valid <= ret_valid;
+      llr_wr.valid <= ret_valid && !readout;
     end
   end
 
@@ -268,8 +385,41 @@ module wk_rr_store
     end
   end
 
+  // Read-out chunks leave one cycle after their bank read, lanes back in position order
+  logic out_tail;
+  logic [2:0] out_rot;
+  logic [LlrWidth-1:0] out_tail_llr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= chunk_valid && readout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_tail <= (chunk_region == RegionTail);
+    out_rot <= 3'(32'(chunk_seg) + 32'(base_q[2:0]));
+    out_tail_llr <= '0;
+    for (int m = 0; m < NumTail; m++) begin
+      if (chunk_tail_index == 4'(m)) out_tail_llr <= llr_rb.tail[m];
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ChunkWidth; e++) begin
+      if (out_tail) begin
+        out_llr[e] = (e == 0) ? out_tail_llr : '0;
+      end else begin
+        out_llr[e] = rd_data[out_rot+3'(unsigned'(e))];
+      end
+    end
+  end
+
   assign drain_done = drain_active && drain_last;
   assign drain_done_buf = drain_buf;
   assign idle = !drain_active && !ret_valid && !llr_wr.valid && (buf_full == '0) && (wr_en == '0)
-      && !wr_group_last && !llr_wr.tail_valid;
+      && !wr_group_last && !llr_wr.tail_valid && (fill_valid == '0) && !wr_fill_last
+      && !fill_run && !out_valid;
 endmodule
