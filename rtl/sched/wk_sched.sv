@@ -1,8 +1,9 @@
 // Job scheduler. Each fetched descriptor holds a job context until its record is handed
-// to the register block, and a decode job holds one of the two input buffers from its load
-// until iteration control releases it, so the next job loads while the current one
-// decodes. Watchdogs count only while a job waits on its own memory responses, and a
-// queue reset flushes that queue's jobs through their units without a record.
+// to the register block. A decode job owns one of the two input buffers from its load until
+// the decode releases it, or, when a HARQ write-back follows, until the buffer has been read
+// out, so the next job loads while the current one decodes. Encode jobs go to the encoder
+// straight from staging, and a job that uses a HARQ record waits in staging for the older
+// jobs of its process.
 module wk_sched
   import wk_pkg::*;
 (
@@ -15,11 +16,15 @@ module wk_sched
     wk_qctl_if.sched    qctl,
     wk_cpl_if.sched     cpl,
     wk_load_if.sched    load,
-    wk_dec_if.sched     dec
+    wk_dec_if.sched     dec,
+    wk_wb_if.sched      wb,
+    wk_enc_if.sched     enc
 );
   localparam int NumBufs = 2;
+  localparam int NumSlots = 2;
+  localparam logic [7:0] SbDiscardedMask = 8'(unsigned'(1 << FlagSbDiscarded));
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CtxFree,
     CtxFetch,
     CtxStaged,
@@ -27,14 +32,17 @@ module wk_sched
     CtxReady,
     CtxDecode,
     CtxOutput,
+    CtxWriteback,
+    CtxEncode,
     CtxRecord
   } ctx_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BufFree,
     BufLoading,
     BufReady,
-    BufDecoding
+    BufDecoding,
+    BufWriteback
   } buf_state_e;
 
   typedef struct packed {
@@ -54,9 +62,14 @@ module wk_sched
   logic [NumCtx-1:0] ctx_abort_load;
   logic [NumCtx-1:0] ctx_abort_dec;
   logic [NumCtx-1:0] ctx_abort_sent;
+  logic [NumCtx-1:0] ctx_abort_enc;
   logic [NumCtx-1:0] ctx_has_buf;
   logic [NumCtx-1:0] ctx_buf;
   logic [NumCtx-1:0] ctx_crc_pass;
+  logic [NumCtx-1:0] ctx_wb_need;
+  logic [NumCtx-1:0] ctx_wb_busy;
+  logic [NumCtx-1:0] ctx_wb_error;
+  logic [NumCtx-1:0] ctx_stopped;
   logic [NumCtx-1:0][NumCtx-1:0] older;
 
   // Buffers
@@ -84,9 +97,8 @@ module wk_sched
   logic load_buf_free;
   logic load_buf;
   logic load_take;
-  logic [WdogWidth-1:0] load_wdog;
-  logic load_wdog_count;
   logic load_wdog_expire;
+  logic load_wdog_hit;
 
   // Decoder
   logic dec_pick_valid;
@@ -98,9 +110,36 @@ module wk_sched
   logic [CtxWidth-1:0] dec_abort_pick;
   logic out_pick_valid;
   logic [CtxWidth-1:0] out_pick;
-  logic [WdogWidth-1:0] out_wdog;
-  logic out_wdog_count;
   logic out_wdog_expire;
+  logic out_wdog_hit;
+
+  // Write-back
+  logic wb_pick_valid;
+  logic [CtxWidth-1:0] wb_pick;
+  logic wb_take;
+  logic wb_active;
+  logic [CtxWidth-1:0] wb_ctx;
+  logic wb_abort_sent;
+  logic wb_abort_now;
+  logic wb_dec_result;
+  logic wb_wdog_expire;
+  logic wb_wdog_hit;
+
+  // Encoder
+  logic enc_pick_valid;
+  logic [CtxWidth-1:0] enc_pick;
+  logic enc_start_take;
+  logic [CtxWidth-1:0] enc_start_ctx;
+  logic [NumCtx-1:0] enc_start_pending;
+  logic enc_result_valid;
+  logic [CtxWidth-1:0] enc_result_ctx;
+  status_e enc_result_status;
+  logic [7:0] enc_result_detail;
+  logic enc_abort_done;
+  logic [CtxWidth-1:0] enc_abort_done_ctx;
+  logic [NumSlots-1:0] enc_timeout;
+  logic [NumSlots-1:0][CtxWidth-1:0] enc_timeout_ctx;
+  phase_e [NumSlots-1:0] enc_timeout_phase;
 
   // Completion
   logic cpl_pick_valid;
@@ -112,11 +151,30 @@ module wk_sched
   logic [NumCtx-1:0] ctx_flush;
   logic [NumQueues-1:0] queue_busy;
 
+  // Candidates
+  logic [NumCtx-1:0][PidWidth-1:0] ctx_pid;
+  logic [NumCtx-1:0] ctx_uses_record;
+  logic [NumCtx-1:0] ctx_live;
+  logic [NumCtx-1:0] ctx_held;
+  logic [NumCtx-1:0] ctx_units;
+  logic [NumCtx-1:0] load_eligible;
+  logic [NumCtx-1:0] ready_eligible;
+  logic [NumCtx-1:0] output_waiting;
+  logic [NumCtx-1:0] record_waiting;
+  logic [NumCtx-1:0] cpl_offered;
+  logic [NumCtx-1:0] wb_eligible;
+  logic [NumCtx-1:0] wb_cancel;
+  logic [NumCtx-1:0] enc_eligible;
+
   function automatic logic in_flight(input ctx_state_e state);
-    return state inside {CtxStaged, CtxLoad, CtxReady, CtxDecode, CtxOutput};
+    return state inside {CtxStaged, CtxLoad, CtxReady, CtxDecode, CtxOutput, CtxWriteback};
   endfunction
 
-  // Picks
+  function automatic logic is_ctx(input logic [CtxWidth-1:0] ctx, input int i);
+    return int'(ctx) == i;
+  endfunction
+
+  // First free context
   always_comb begin
     any_free = 1'b0;
     free_ctx = '0;
@@ -128,73 +186,84 @@ module wk_sched
     end
   end
 
-  // Oldest staged decode job whose process is not held by an older job
-  logic [NumCtx-1:0] load_eligible;
-  logic [NumCtx-1:0] ready_eligible;
-  logic [NumCtx-1:0] output_waiting;
-  logic [NumCtx-1:0] record_waiting;
-
-  logic [NumCtx-1:0] ctx_live;
-
+  // Process interlock. Only jobs that read or write their record take part: a job with
+  // COMBINE or HARQ stays staged while an older one of its process is in flight, and a
+  // stopped job keeps its process held until its last record write has a response.
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
-      ctx_live[i] = in_flight(ctx_state[i]) || ctx_abort_load[i] || ctx_abort_dec[i];
+      ctx_pid[i] = ctx_job[i].pid;
+      ctx_uses_record[i] = (ctx_job[i].opcode == OpDecode) &&
+          (ctx_job[i].combine || ctx_job[i].harq);
+      ctx_live[i] = in_flight(ctx_state[i]) || ctx_abort_load[i] || ctx_abort_dec[i] ||
+          ctx_wb_need[i] || ctx_wb_busy[i];
+      ctx_units[i] = ctx_abort_load[i] || ctx_abort_dec[i] || ctx_abort_enc[i] ||
+          ctx_wb_need[i] || ctx_wb_busy[i];
     end
   end
 
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
-      logic held;
-      held = 1'b0;
-      for (int j = 0; j < NumCtx; j++) begin
-        if (j != i && older[j][i] && ctx_live[j] && ctx_job[j].opcode == OpDecode &&
-            ctx_job[j].pid == ctx_job[i].pid) begin
-          held = 1'b1;
-        end
-      end
-      load_eligible[i] = (ctx_state[i] == CtxStaged) && !ctx_flush[i] &&
-          !((ctx_job[i].combine || ctx_job[i].harq) && held);
-      ready_eligible[i] = (ctx_state[i] == CtxReady) && !ctx_flush[i];
-      output_waiting[i] = (ctx_state[i] == CtxOutput) && !ctx_abort_dec[i];
-      record_waiting[i] = ctx_rec_valid[i] && !(cpl.valid && cpl_ctx == CtxWidth'(unsigned'(i)));
-    end
-  end
-
-  always_comb begin
-    load_pick_valid = 1'b0;
-    load_pick = '0;
-    dec_pick_valid = 1'b0;
-    dec_pick = '0;
-    out_pick_valid = 1'b0;
-    out_pick = '0;
-    for (int i = 0; i < NumCtx; i++) begin
-      logic load_oldest;
-      logic ready_oldest;
-      logic output_oldest;
-      load_oldest   = load_eligible[i];
-      ready_oldest  = ready_eligible[i];
-      output_oldest = output_waiting[i];
+      ctx_held[i] = 1'b0;
       for (int j = 0; j < NumCtx; j++) begin
         if (j != i && older[j][i]) begin
-          if (load_eligible[j]) load_oldest = 1'b0;
-          if (ready_eligible[j]) ready_oldest = 1'b0;
-          if (output_waiting[j]) output_oldest = 1'b0;
+          if (ctx_live[j] && ctx_uses_record[j] && ctx_pid[j] == ctx_pid[i]) begin
+            ctx_held[i] = 1'b1;
+          end
         end
-      end
-      if (load_oldest) begin
-        load_pick_valid = 1'b1;
-        load_pick = CtxWidth'(unsigned'(i));
-      end
-      if (ready_oldest) begin
-        dec_pick_valid = 1'b1;
-        dec_pick = CtxWidth'(unsigned'(i));
-      end
-      if (output_oldest) begin
-        out_pick_valid = 1'b1;
-        out_pick = CtxWidth'(unsigned'(i));
       end
     end
   end
+
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      load_eligible[i] = (ctx_state[i] == CtxStaged) && !ctx_flush[i] &&
+          (ctx_job[i].opcode == OpDecode) && !(ctx_uses_record[i] && ctx_held[i]);
+      enc_eligible[i] = (ctx_state[i] == CtxStaged) && !ctx_flush[i] &&
+          (ctx_job[i].opcode == OpEncode) && !enc_start_pending[i];
+      ready_eligible[i] = (ctx_state[i] == CtxReady) && !ctx_flush[i];
+      output_waiting[i] = (ctx_state[i] == CtxOutput) && !ctx_abort_dec[i];
+      cpl_offered[i] = cpl.valid && is_ctx(cpl_ctx, i);
+      record_waiting[i] = ctx_rec_valid[i] && !cpl_offered[i];
+      wb_eligible[i] = ctx_wb_need[i] && !ctx_flush[i] && !ctx_stopped[i] && !ctx_abort_dec[i];
+      wb_cancel[i] = ctx_wb_need[i] && (ctx_flush[i] || ctx_stopped[i] || ctx_abort_dec[i]);
+    end
+  end
+
+  // Oldest first in fetch order
+  wk_sched_pick u_load_pick (
+      .candidates(load_eligible),
+      .older     (older),
+      .valid     (load_pick_valid),
+      .pick      (load_pick)
+  );
+
+  wk_sched_pick u_dec_pick (
+      .candidates(ready_eligible),
+      .older     (older),
+      .valid     (dec_pick_valid),
+      .pick      (dec_pick)
+  );
+
+  wk_sched_pick u_out_pick (
+      .candidates(output_waiting),
+      .older     (older),
+      .valid     (out_pick_valid),
+      .pick      (out_pick)
+  );
+
+  wk_sched_pick u_wb_pick (
+      .candidates(wb_eligible),
+      .older     (older),
+      .valid     (wb_pick_valid),
+      .pick      (wb_pick)
+  );
+
+  wk_sched_pick u_enc_pick (
+      .candidates(enc_eligible),
+      .older     (older),
+      .valid     (enc_pick_valid),
+      .pick      (enc_pick)
+  );
 
   always_comb begin
     cpl_pick_valid = 1'b0;
@@ -222,6 +291,7 @@ module wk_sched
   assign fetch_take = fetch.valid && fetch.ready;
   assign load_take = load.start_valid && load.start_ready;
   assign dec_take = dec.start_valid && dec.start_ready;
+  assign wb_take = wb.start_valid && wb.start_ready;
   assign cpl_take = cpl.valid && cpl.ready;
   assign dec.result_ready = 1'b1;
 
@@ -258,32 +328,62 @@ module wk_sched
       .fin_detail (fin_detail)
   );
 
-  // Watchdog of the load: the loader waits on its channel LLR bursts
-  assign load_wdog_count = load_busy && load.waiting && !ctx_abort_load[load_ctx] &&
-      (qctl.cfg.wdog_limit != '0);
-  assign load_wdog_expire = load_wdog_count && (load_wdog == qctl.cfg.wdog_limit - 1'b1) &&
-      !load.done;
+  wk_sched_enc u_enc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wdog_limit    (qctl.cfg.wdog_limit),
+      .pick_valid    (enc_pick_valid),
+      .pick_job      (ctx_job[enc_pick]),
+      .start_take    (enc_start_take),
+      .start_ctx     (enc_start_ctx),
+      .start_pending (enc_start_pending),
+      .result_valid  (enc_result_valid),
+      .result_ctx    (enc_result_ctx),
+      .result_status (enc_result_status),
+      .result_detail (enc_result_detail),
+      .abort_req     (ctx_abort_enc),
+      .abort_done    (enc_abort_done),
+      .abort_done_ctx(enc_abort_done_ctx),
+      .timeout       (enc_timeout),
+      .timeout_ctx   (enc_timeout_ctx),
+      .timeout_phase (enc_timeout_phase),
+      .enc           (enc)
+  );
 
-  // Watchdog of the output drain, charged to the oldest job whose buffer was released
-  assign out_wdog_count = out_pick_valid && dec.waiting && (qctl.cfg.wdog_limit != '0);
-  assign out_wdog_expire = out_wdog_count && (out_wdog == qctl.cfg.wdog_limit - 1'b1) &&
-      !(dec.result_valid && dec.result_ctx == out_pick);
+  // Watchdogs: the loader on its record and LLR bursts, the output drain of the oldest
+  // released job, and the record writes of the write-back
+  wk_sched_wdog u_load_wdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(load_busy && load.waiting && !ctx_abort_load[load_ctx]),
+      .limit  (qctl.cfg.wdog_limit),
+      .expire (load_wdog_expire)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !load_wdog_count) begin
-      load_wdog <= '0;
-    end else begin
-      load_wdog <= load_wdog + 1'b1;
-    end
-  end
+  wk_sched_wdog u_out_wdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(out_pick_valid && dec.waiting),
+      .limit  (qctl.cfg.wdog_limit),
+      .expire (out_wdog_expire)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !out_wdog_count) begin
-      out_wdog <= '0;
-    end else begin
-      out_wdog <= out_wdog + 1'b1;
-    end
-  end
+  wk_sched_wdog u_wb_wdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(wb_active && !wb.start_valid && wb.waiting && !wb_abort_sent),
+      .limit  (qctl.cfg.wdog_limit),
+      .expire (wb_wdog_expire)
+  );
+
+  assign load_wdog_hit = load_wdog_expire && !load.done;
+  assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_pick);
+  assign wb_wdog_hit = wb_wdog_expire && !wb.done;
+  assign wb_dec_result = dec.result_valid && dec.result_ctx == wb_ctx;
+
+  // A write-back stops with its job, or on a reset of its queue
+  assign wb_abort_now = wb_active && !wb.start_valid && !wb_abort_sent && !wb.done &&
+      (ctx_flush[wb_ctx] || ctx_stopped[wb_ctx] || ctx_abort_dec[wb_ctx]);
 
   // Context and buffer state
   always_ff @(posedge clk) begin
@@ -295,9 +395,14 @@ module wk_sched
       ctx_abort_load <= '0;
       ctx_abort_dec <= '0;
       ctx_abort_sent <= '0;
+      ctx_abort_enc <= '0;
       ctx_has_buf <= '0;
       ctx_buf <= '0;
       ctx_crc_pass <= '0;
+      ctx_wb_need <= '0;
+      ctx_wb_busy <= '0;
+      ctx_wb_error <= '0;
+      ctx_stopped <= '0;
       older <= '0;
       ctx_qid <= '0;
       for (int b = 0; b < NumBufs; b++) begin
@@ -311,16 +416,24 @@ module wk_sched
       dec.abort_valid <= 1'b0;
       dec_abort_busy <= 1'b0;
       dec_abort_ctx <= '0;
+      wb.start_valid <= 1'b0;
+      wb.abort <= 1'b0;
+      wb_active <= 1'b0;
+      wb_ctx <= '0;
+      wb_abort_sent <= 1'b0;
       cpl.valid <= 1'b0;
       cpl_ctx <= '0;
     end else begin
       load.abort <= 1'b0;
       dec.abort_valid <= 1'b0;
+      wb.abort <= 1'b0;
 
       // Fetch transfer reserves a context, the youngest of all
       if (fetch_take) begin
         ctx_state[free_ctx] <= CtxFetch;
-        ctx_qid[free_ctx]   <= fetch.qid;
+        ctx_qid[free_ctx] <= fetch.qid;
+        ctx_wb_error[free_ctx] <= 1'b0;
+        ctx_stopped[free_ctx] <= 1'b0;
         for (int j = 0; j < NumCtx; j++) begin
           older[free_ctx][j] <= 1'b0;
           older[j][free_ctx] <= (j != int'(free_ctx));
@@ -341,9 +454,7 @@ module wk_sched
         ctx_result[fin_ctx].detail <= fin_detail;
         ctx_result[fin_ctx].half_iters <= '0;
         ctx_result[fin_ctx].crc_rem <= '0;
-        // The record store is not built yet: a combining job decodes from the burst alone
-        ctx_result[fin_ctx].flags <= (fin_job.combine && !fin_record) ?
-            8'(unsigned'(1 << FlagSbDiscarded)) : 8'd0;
+        ctx_result[fin_ctx].flags <= '0;
       end
 
       // Load start
@@ -368,7 +479,7 @@ module wk_sched
           ctx_abort_load[load_ctx] <= 1'b0;
           ctx_has_buf[load_ctx] <= 1'b0;
           buf_state[ctx_buf[load_ctx]] <= BufFree;
-          ctx_state[load_ctx] <= ctx_rec_valid[load_ctx] ? CtxRecord : CtxFree;
+          ctx_state[load_ctx] <= CtxRecord;
         end else if (load.done_status == StatusOk) begin
           ctx_state[load_ctx] <= CtxReady;
           buf_state[ctx_buf[load_ctx]] <= BufReady;
@@ -383,7 +494,7 @@ module wk_sched
           ctx_result[load_ctx].status <= StatusDmaReadError;
           ctx_result[load_ctx].detail <= load.done_phase;
         end
-      end else if (load_wdog_expire) begin
+      end else if (load_wdog_hit) begin
         load.abort <= 1'b1;
         ctx_abort_load[load_ctx] <= 1'b1;
         ctx_rec_valid[load_ctx] <= 1'b1;
@@ -402,30 +513,39 @@ module wk_sched
         dec.start_valid <= 1'b1;
       end
 
-      // Buffer released by the decoder
+      // Buffer released by the decoder, or kept for the write-back of a failed HARQ decode
       if (dec.released && ctx_has_buf[dec.released_ctx]) begin
-        ctx_has_buf[dec.released_ctx] <= 1'b0;
-        buf_state[ctx_buf[dec.released_ctx]] <= BufFree;
         ctx_crc_pass[dec.released_ctx] <= dec.released_crc_pass;
         ctx_result[dec.released_ctx].half_iters <= dec.released_half_iters;
         ctx_result[dec.released_ctx].crc_rem <= dec.released_crc_rem;
+        if (ctx_job[dec.released_ctx].harq && !dec.released_crc_pass &&
+            !ctx_abort_dec[dec.released_ctx] && !ctx_flush[dec.released_ctx]) begin
+          ctx_wb_need[dec.released_ctx] <= 1'b1;
+          buf_state[ctx_buf[dec.released_ctx]] <= BufWriteback;
+        end else begin
+          ctx_has_buf[dec.released_ctx] <= 1'b0;
+          buf_state[ctx_buf[dec.released_ctx]] <= BufFree;
+        end
         if (ctx_state[dec.released_ctx] == CtxDecode && !ctx_abort_dec[dec.released_ctx]) begin
           ctx_state[dec.released_ctx] <= CtxOutput;
         end
       end
 
-      // Decode result
+      // Decode result. The record waits for a write-back that is pending or running.
       if (dec.result_valid && !ctx_abort_dec[dec.result_ctx] &&
           (ctx_state[dec.result_ctx] inside {CtxDecode, CtxOutput})) begin
-        ctx_state[dec.result_ctx] <= CtxRecord;
-        ctx_rec_valid[dec.result_ctx] <= 1'b1;
+        ctx_state[dec.result_ctx] <= CtxWriteback;
         ctx_result[dec.result_ctx].status <= dec.result_status;
         ctx_result[dec.result_ctx].flags <= dec.result_flags |
-            (ctx_result[dec.result_ctx].flags & 8'(unsigned'(1 << FlagSbDiscarded)));
+            (ctx_result[dec.result_ctx].flags & SbDiscardedMask);
         ctx_result[dec.result_ctx].detail <= dec.result_detail;
         ctx_result[dec.result_ctx].half_iters <= dec.result_half_iters;
         ctx_result[dec.result_ctx].crc_rem <= dec.result_crc_rem;
-        if (ctx_has_buf[dec.result_ctx]) begin
+        if (!(dec.result_status inside {StatusOk, StatusCrcFail})) begin
+          ctx_stopped[dec.result_ctx] <= 1'b1;
+        end
+        if (ctx_has_buf[dec.result_ctx] && buf_state[ctx_buf[dec.result_ctx]] != BufWriteback &&
+            !(dec.released && dec.released_ctx == dec.result_ctx)) begin
           ctx_has_buf[dec.result_ctx] <= 1'b0;
           buf_state[ctx_buf[dec.result_ctx]] <= BufFree;
         end
@@ -433,8 +553,9 @@ module wk_sched
 
       // Output drain timeout. The record keeps HALF_ITERS and CRC_REM from the release, and
       // sets WRITES_PENDING whenever output was cut, since the job's own count is not kept.
-      if (out_wdog_expire) begin
+      if (out_wdog_hit) begin
         ctx_abort_dec[out_pick] <= 1'b1;
+        ctx_stopped[out_pick] <= 1'b1;
         ctx_rec_valid[out_pick] <= 1'b1;
         ctx_result[out_pick].status <= StatusTimeout;
         ctx_result[out_pick].detail <= PhaseOutputWrite;
@@ -454,31 +575,143 @@ module wk_sched
         dec_abort_busy <= 1'b0;
         ctx_abort_dec[dec_abort_ctx] <= 1'b0;
         ctx_abort_sent[dec_abort_ctx] <= 1'b0;
-        if (ctx_has_buf[dec_abort_ctx]) begin
+        if (ctx_has_buf[dec_abort_ctx] && buf_state[ctx_buf[dec_abort_ctx]] != BufWriteback) begin
           ctx_has_buf[dec_abort_ctx] <= 1'b0;
           buf_state[ctx_buf[dec_abort_ctx]] <= BufFree;
         end
-        ctx_state[dec_abort_ctx] <= ctx_rec_valid[dec_abort_ctx] ? CtxRecord : CtxFree;
+        ctx_state[dec_abort_ctx] <= CtxRecord;
+      end
+
+      // Write-back start, one at a time, from the buffer the job decoded
+      if (wb.start_valid) begin
+        if (wb_take) begin
+          wb.start_valid <= 1'b0;
+        end
+      end else if (wb_pick_valid && !wb_active) begin
+        wb.start_valid <= 1'b1;
+        wb_active <= 1'b1;
+        wb_ctx <= wb_pick;
+        wb_abort_sent <= 1'b0;
+        ctx_wb_need[wb_pick] <= 1'b0;
+        ctx_wb_busy[wb_pick] <= 1'b1;
+      end
+
+      // A stopped or reset job skips a write-back that has not started
+      for (int i = 0; i < NumCtx; i++) begin
+        if (wb_cancel[i]) begin
+          ctx_wb_need[i] <= 1'b0;
+          ctx_has_buf[i] <= 1'b0;
+          buf_state[ctx_buf[i]] <= BufFree;
+        end
+      end
+
+      if (wb_abort_now) begin
+        wb.abort <= 1'b1;
+        wb_abort_sent <= 1'b1;
+      end
+
+      // Read-out ended
+      if (wb_active && wb.released && ctx_has_buf[wb_ctx]) begin
+        ctx_has_buf[wb_ctx] <= 1'b0;
+        buf_state[ctx_buf[wb_ctx]] <= BufFree;
+      end
+
+      // Last record write answered, which opens the process interlock
+      if (wb_active && wb.done) begin
+        wb_active <= 1'b0;
+        ctx_wb_busy[wb_ctx] <= 1'b0;
+        if (ctx_has_buf[wb_ctx]) begin
+          ctx_has_buf[wb_ctx] <= 1'b0;
+          buf_state[ctx_buf[wb_ctx]] <= BufFree;
+        end
+        if (!wb_abort_sent && wb.done_status != StatusOk) begin
+          ctx_wb_error[wb_ctx] <= 1'b1;
+        end
+      end
+
+      // Record write timeout. The job ends at once and the interlock stays held until the
+      // aborted write-back has its responses. A decode still draining output is cut too.
+      if (wb_wdog_hit) begin
+        wb.abort <= 1'b1;
+        wb_abort_sent <= 1'b1;
+        ctx_stopped[wb_ctx] <= 1'b1;
+        ctx_rec_valid[wb_ctx] <= 1'b1;
+        ctx_result[wb_ctx].status <= StatusTimeout;
+        ctx_result[wb_ctx].detail <= PhaseRecordWrite;
+        if (ctx_state[wb_ctx] == CtxOutput && !ctx_abort_dec[wb_ctx] && !wb_dec_result) begin
+          ctx_abort_dec[wb_ctx] <= 1'b1;
+          ctx_result[wb_ctx].flags[FlagWritesPending] <= 1'b1;
+          ctx_result[wb_ctx].flags[FlagCrcPass] <= ctx_crc_pass[wb_ctx];
+          ctx_result[wb_ctx].flags[FlagIlConflict] <= !ctx_job[wb_ctx].entry_cf;
+        end else if (!ctx_abort_dec[wb_ctx]) begin
+          ctx_state[wb_ctx] <= CtxRecord;
+        end
+      end
+
+      // Record of a decode once its write-back is over or skipped
+      for (int i = 0; i < NumCtx; i++) begin
+        if (ctx_state[i] == CtxWriteback && !ctx_wb_need[i] && !ctx_wb_busy[i]) begin
+          ctx_state[i] <= CtxRecord;
+          ctx_rec_valid[i] <= 1'b1;
+          if (ctx_wb_error[i] && !ctx_stopped[i]) begin
+            ctx_result[i].status <= StatusDmaWriteError;
+            ctx_result[i].detail <= PhaseRecordWrite;
+          end
+        end
+      end
+
+      // Encode start and result
+      if (enc_start_take) begin
+        ctx_state[enc_start_ctx] <= CtxEncode;
+      end
+
+      if (enc_result_valid && ctx_state[enc_result_ctx] == CtxEncode &&
+          !ctx_abort_enc[enc_result_ctx]) begin
+        ctx_state[enc_result_ctx] <= CtxRecord;
+        ctx_rec_valid[enc_result_ctx] <= 1'b1;
+        ctx_result[enc_result_ctx].status <= enc_result_status;
+        ctx_result[enc_result_ctx].detail <= enc_result_detail;
+      end
+
+      // Encode timeout. Output writes may be outstanding once the encoded output has begun.
+      for (int s = 0; s < NumSlots; s++) begin
+        if (enc_timeout[s] && ctx_state[enc_timeout_ctx[s]] == CtxEncode &&
+            !ctx_abort_enc[enc_timeout_ctx[s]]) begin
+          ctx_abort_enc[enc_timeout_ctx[s]] <= 1'b1;
+          ctx_rec_valid[enc_timeout_ctx[s]] <= 1'b1;
+          ctx_result[enc_timeout_ctx[s]].status <= StatusTimeout;
+          ctx_result[enc_timeout_ctx[s]].detail <= enc_timeout_phase[s];
+          ctx_result[enc_timeout_ctx[s]].flags[FlagWritesPending] <=
+              (enc_timeout_phase[s] == PhaseEncodedWrite);
+        end
+      end
+
+      if (enc_abort_done) begin
+        ctx_abort_enc[enc_abort_done_ctx] <= 1'b0;
+        ctx_state[enc_abort_done_ctx] <= CtxRecord;
       end
 
       // Queue reset of staged, loaded and running jobs
       for (int i = 0; i < NumCtx; i++) begin
         if (ctx_flush[i]) begin
-          if (!(cpl.valid && cpl_ctx == CtxWidth'(unsigned'(i)))) begin
+          if (!cpl_offered[i]) begin
             ctx_rec_valid[i] <= 1'b0;
           end
           case (ctx_state[i])
-            CtxStaged: ctx_state[i] <= CtxFree;
+            CtxStaged: begin
+              if (!enc_start_pending[i]) begin
+                ctx_state[i] <= CtxFree;
+              end
+            end
             CtxReady: begin
-              if (!(dec.start_valid && dec.job.ctx == CtxWidth'(unsigned'(i)))) begin
+              if (!(dec.start_valid && is_ctx(dec.job.ctx, i))) begin
                 ctx_state[i] <= CtxFree;
                 ctx_has_buf[i] <= 1'b0;
                 buf_state[ctx_buf[i]] <= BufFree;
               end
             end
             CtxLoad: begin
-              if (load_busy && load_ctx == CtxWidth'(unsigned'(i)) && !ctx_abort_load[i] &&
-                  !load.done) begin
+              if (load_busy && is_ctx(load_ctx, i) && !ctx_abort_load[i] && !load.done) begin
                 load.abort <= 1'b1;
                 ctx_abort_load[i] <= 1'b1;
               end
@@ -488,15 +721,22 @@ module wk_sched
                 ctx_abort_dec[i] <= 1'b1;
               end
             end
-            CtxRecord: begin
-              if (!(cpl.valid && cpl_ctx == CtxWidth'(unsigned'(i))) && !ctx_abort_load[i] &&
-                  !ctx_abort_dec[i]) begin
-                ctx_state[i] <= CtxFree;
+            CtxWriteback: ctx_state[i] <= CtxRecord;
+            CtxEncode: begin
+              if (!ctx_abort_enc[i] && !(enc_result_valid && is_ctx(enc_result_ctx, i))) begin
+                ctx_abort_enc[i] <= 1'b1;
               end
             end
-            CtxFree, CtxFetch: ;
+            CtxRecord, CtxFree, CtxFetch: ;
             default: ;
           endcase
+        end
+      end
+
+      // A finished context is freed once its record is handed over and no unit holds it
+      for (int i = 0; i < NumCtx; i++) begin
+        if (ctx_state[i] == CtxRecord && !ctx_rec_valid[i] && !ctx_units[i] && !cpl_offered[i]) begin
+          ctx_state[i] <= CtxFree;
         end
       end
 
@@ -504,9 +744,6 @@ module wk_sched
       if (cpl_take) begin
         cpl.valid <= 1'b0;
         ctx_rec_valid[cpl_ctx] <= 1'b0;
-        if (!ctx_abort_load[cpl_ctx] && !ctx_abort_dec[cpl_ctx]) begin
-          ctx_state[cpl_ctx] <= CtxFree;
-        end
       end else if (!cpl.valid && cpl_pick_valid && !ctx_flush[cpl_pick]) begin
         cpl.valid <= 1'b1;
         cpl_ctx   <= cpl_pick;
@@ -529,6 +766,10 @@ module wk_sched
     if (!dec.start_valid) begin
       dec.job <= ctx_job[dec_pick];
       dec.buf_sel <= ctx_buf[dec_pick];
+    end
+    if (!wb.start_valid) begin
+      wb.job <= ctx_job[wb_pick];
+      wb.buf_sel <= ctx_buf[wb_pick];
     end
   end
 

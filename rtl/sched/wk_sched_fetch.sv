@@ -314,11 +314,6 @@ module wk_sched_fetch
       fin_record <= 1'b1;
       fin_status <= StatusTableInvalid;
       fin_detail <= FieldNone;
-    end else if (desc.opcode == OpEncode) begin
-      // The encoder is not built yet, so a valid encode job is refused as an opcode error
-      fin_record <= 1'b1;
-      fin_status <= StatusDescInvalid;
-      fin_detail <= FieldOpcode;
     end else begin
       fin_record <= 1'b0;
       fin_status <= StatusOk;
