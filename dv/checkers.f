@@ -8,8 +8,13 @@ dv/dma/wk_dma_client_checker.sv
 dv/dma/wk_dma_bind.sv
 dv/sched/wk_sched_checker.sv
 dv/sched/wk_sched_fetch_checker.sv
+dv/sched/wk_sched_wdog_checker.sv
 dv/sched/wk_sched_bind.sv
 dv/sched/wk_rr_checker.sv
 dv/sched/wk_rr_bind.sv
+dv/sb/wk_softbuf_checker.sv
+dv/sb/wk_softbuf_bind.sv
+dv/enc/wk_enc_checker.sv
+dv/enc/wk_enc_bind.sv
 dv/deccore/wk_iter_ctrl_checker.sv
 dv/deccore/wk_iter_ctrl_bind.sv

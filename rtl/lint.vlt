@@ -13,11 +13,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_dma_wr_if.sv" -match "*'dat_last'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_dma_wr_if.sv" -match "*'busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_load_if.sv" -match "*'busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_dec_if.sv" -match "*'busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_wb_if.sv" -match "*'busy'*"
 // Job records travel whole; each unit reads the fields it needs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_load_if.sv" -match "*'job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_dec_if.sv" -match "*'job'*"
-// SB_BASE is read by the soft-buffer manager, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_qctl_if.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_wb_if.sv" -match "*'job'*"
+// The soft-buffer manager reads SB_BASE and SB_STRIDE of the configuration
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sb/wk_softbuf.sv" -match "*'cfg'*"
 // The memories follow the stated write order with their own counter; the pair index serves the checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wk_siso_mem_if.sv" -match "*'wr_pair'*"
 // The memories and the address generator derive L from K, which holds L of the two-decoder build too

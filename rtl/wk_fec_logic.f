@@ -11,6 +11,8 @@ rtl/if/wk_load_if.sv
 rtl/if/wk_dec_if.sv
 rtl/if/wk_wb_if.sv
 rtl/if/wk_enc_if.sv
+rtl/if/wk_sb_if.sv
+rtl/if/wk_llr_rb_if.sv
 rtl/if/wk_llr_wr_if.sv
 rtl/if/wk_siso_ctl_if.sv
 rtl/if/wk_siso_mem_if.sv
@@ -21,6 +23,8 @@ rtl/common/wk_fifo.sv
 -f rtl/dma/dma.f
 -f rtl/sched/sched.f
 -f rtl/rr/rr.f
+-f rtl/sb/sb.f
+-f rtl/enc/enc.f
 -f rtl/il/il.f
 -f rtl/mem/mem.f
 -f rtl/siso/siso.f

@@ -102,6 +102,14 @@ module tb_deccore;
   wk_dec_if dec ();
   wk_dma_wr_if out_wr ();
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
+  wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
+
+  // No write-back read-out in this bench
+  assign llr_rb.valid = 1'b0;
+  assign llr_rb.buf_sel = 1'b0;
+  assign llr_rb.stream = '0;
+  assign llr_rb.pair = '0;
+  assign llr_rb.odd = 1'b0;
   wk_siso_ctl_if siso_ctl ();
   wk_siso_mem_if #(.NumSiso(NumSiso)) siso_mem ();
   wk_mem_ctl_if #(.NumSiso(NumSiso)) mem_ctl ();
@@ -124,6 +132,7 @@ module tb_deccore;
       .clk   (clk),
       .rst_n (rst_n),
       .llr_wr(llr_wr.mem),
+      .llr_rb(llr_rb.mem),
       .smem  (siso_mem.mem),
       .mctl  (mem_ctl.mem),
       .route (route.mem)

@@ -1,6 +1,6 @@
 # Directed test of the interleaver address generator with the LLR and extrinsic memories
 IL_TB_FILES := rtl/pkg/wk_pkg.sv \
-	rtl/if/wk_tbl_if.sv rtl/if/wk_llr_wr_if.sv rtl/if/wk_siso_mem_if.sv \
+	rtl/if/wk_tbl_if.sv rtl/if/wk_llr_wr_if.sv rtl/if/wk_llr_rb_if.sv rtl/if/wk_siso_mem_if.sv \
 	rtl/if/wk_mem_ctl_if.sv rtl/if/wk_route_if.sv \
 	rtl/common/wk_fifo.sv rtl/common/wk_ram_1p.sv rtl/common/wk_ram_1r1w.sv \
 	$(shell cat rtl/il/il.f rtl/mem/mem.f) \

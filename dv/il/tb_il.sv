@@ -27,6 +27,14 @@ module tb_il
 
   wk_tbl_if tbl ();
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
+  wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
+
+  // No write-back read-out in this bench
+  assign llr_rb.valid = 1'b0;
+  assign llr_rb.buf_sel = 1'b0;
+  assign llr_rb.stream = '0;
+  assign llr_rb.pair = '0;
+  assign llr_rb.odd = 1'b0;
   wk_siso_mem_if #(.NumSiso(NumSiso)) smem ();
   wk_mem_ctl_if #(.NumSiso(NumSiso)) mctl ();
   wk_route_if #(.NumSiso(NumSiso)) route ();
@@ -48,6 +56,7 @@ module tb_il
       .clk   (clk),
       .rst_n (rst_n),
       .llr_wr(llr_wr.mem),
+      .llr_rb(llr_rb.mem),
       .smem  (smem.mem),
       .mctl  (mctl.mem),
       .route (route.mem)

@@ -31,6 +31,8 @@ module wk_rr_tb;
   wk_load_if load ();
   wk_dma_rd_if llr_rd ();
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
+  wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
+  wk_sb_if sb ();
 
   wk_rate_recovery #(
       .NumSiso(NumSiso)
@@ -39,8 +41,31 @@ module wk_rr_tb;
       .rst_n (rst_n),
       .load  (load.unit),
       .llr_rd(llr_rd.client),
-      .llr_wr(llr_wr.unit)
+      .llr_wr(llr_wr.unit),
+      .llr_rb(llr_rb.unit),
+      .sb    (sb.rr)
   );
+
+  // No record and no read-out here: the soft-buffer side stays idle (dv/sb covers it)
+  assign llr_rb.data_valid = 1'b0;
+  assign llr_rb.data = '0;
+  assign llr_rb.tail = '0;
+  assign sb.hdr_valid = 1'b0;
+  assign sb.hdr_ok = 1'b0;
+  assign sb.rd_valid = 1'b0;
+  assign sb.rd_data = '0;
+  assign sb.rd_count = '0;
+  assign sb.rd_done = 1'b0;
+  assign sb.rd_error = 1'b0;
+  assign sb.rd_crc_ok = 1'b0;
+  assign sb.rd_busy = 1'b0;
+  assign sb.rd_pending = 1'b0;
+  assign sb.rd_beat = 1'b0;
+  assign sb.ro_valid = 1'b0;
+  assign sb.ro_buf = 1'b0;
+  assign sb.ro_k = '0;
+  assign sb.ro_abort = 1'b0;
+  assign sb.wb_ready = 1'b0;
 
   // Cycle watchdog
   always @(posedge clk) begin

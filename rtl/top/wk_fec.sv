@@ -78,6 +78,8 @@ module wk_fec
   wk_tbl_if tbl ();
   wk_load_if load ();
   wk_dec_if dec ();
+  wk_wb_if wb ();
+  wk_enc_if enc ();
 
   wk_dma_rd_if rd_desc ();
   wk_dma_rd_if rd_record ();
@@ -93,6 +95,8 @@ module wk_fec
   wk_siso_mem_if #(.NumSiso(NumSiso)) siso_mem ();
   wk_mem_ctl_if #(.NumSiso(NumSiso)) mem_ctl ();
   wk_route_if #(.NumSiso(NumSiso)) route ();
+  wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
+  wk_sb_if sb ();
 
   logic [AbandonWidth-1:0] wr_abandoned;
 
@@ -155,34 +159,6 @@ module wk_fec
   assign axi.rresp = m_axi_rresp;
   assign axi.rlast = m_axi_rlast;
 
-  // Clients of units that are not built yet: the HARQ record and encoder streams stay idle
-  assign rd_record.req_valid = 1'b0;
-  assign rd_record.req_addr = '0;
-  assign rd_record.req_len = '0;
-  assign rd_record.dat_ready = 1'b1;
-  assign rd_record.abort = 1'b0;
-  assign rd_payload.req_valid = 1'b0;
-  assign rd_payload.req_addr = '0;
-  assign rd_payload.req_len = '0;
-  assign rd_payload.dat_ready = 1'b1;
-  assign rd_payload.abort = 1'b0;
-  assign wr_record.req_valid = 1'b0;
-  assign wr_record.req_addr = '0;
-  assign wr_record.req_len = '0;
-  assign wr_record.dat_valid = 1'b0;
-  assign wr_record.dat_data = '0;
-  assign wr_record.dat_count = '0;
-  assign wr_record.dat_last = 1'b0;
-  assign wr_record.abort = 1'b0;
-  assign wr_encoded.req_valid = 1'b0;
-  assign wr_encoded.req_addr = '0;
-  assign wr_encoded.req_len = '0;
-  assign wr_encoded.dat_valid = 1'b0;
-  assign wr_encoded.dat_data = '0;
-  assign wr_encoded.dat_count = '0;
-  assign wr_encoded.dat_last = 1'b0;
-  assign wr_encoded.abort = 1'b0;
-
   wk_regs_queues #(
       .NumSiso(NumSiso)
   ) u_regs_queues (
@@ -222,7 +198,9 @@ module wk_fec
       .qctl   (qctl.sched),
       .cpl    (cpl.sched),
       .load   (load.sched),
-      .dec    (dec.sched)
+      .dec    (dec.sched),
+      .wb     (wb.sched),
+      .enc    (enc.sched)
   );
 
   wk_rate_recovery #(
@@ -232,7 +210,27 @@ module wk_fec
       .rst_n (rst_n),
       .load  (load.unit),
       .llr_rd(rd_llr.client),
-      .llr_wr(llr_wr.unit)
+      .llr_wr(llr_wr.unit),
+      .llr_rb(llr_rb.unit),
+      .sb    (sb.rr)
+  );
+
+  wk_softbuf u_softbuf (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (qctl.cfg),
+      .wb    (wb.unit),
+      .sb    (sb.sb),
+      .rec_rd(rd_record.client),
+      .rec_wr(wr_record.client)
+  );
+
+  wk_encoder u_encoder (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enc   (enc.unit),
+      .pay_rd(rd_payload.client),
+      .enc_wr(wr_encoded.client)
   );
 
   wk_il_agen #(
@@ -252,6 +250,7 @@ module wk_fec
       .clk   (clk),
       .rst_n (rst_n),
       .llr_wr(llr_wr.mem),
+      .llr_rb(llr_rb.mem),
       .smem  (siso_mem.mem),
       .mctl  (mem_ctl.mem),
       .route (route.mem)
