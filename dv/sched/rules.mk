@@ -5,13 +5,14 @@ SCHED_SIM_FLAGS := $(subst -j $(NPROC),-j $(SCHED_JOBS) --build-jobs $(SCHED_JOB
 
 SCHED_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_fetch_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_tbl_if.sv \
 	rtl/if/wk_qctl_if.sv rtl/if/wk_cpl_if.sv rtl/if/wk_load_if.sv rtl/if/wk_dec_if.sv \
-	-f rtl/sched/sched.f dv/sched/wk_sched_checker.sv dv/sched/wk_sched_fetch_checker.sv \
+	rtl/if/wk_wb_if.sv rtl/if/wk_enc_if.sv -f rtl/sched/sched.f dv/sched/wk_sched_checker.sv \
+	dv/sched/wk_sched_fetch_checker.sv dv/sched/wk_sched_wdog_checker.sv \
 	dv/sched/wk_sched_bind.sv dv/sched/wk_sched_tb.sv
 SCHED_TB_DEPS := $(filter-out -f rtl/sched/sched.f,$(SCHED_TB_SRC)) rtl/sched/sched.f \
 	$(wildcard rtl/sched/*.sv)
 
 RR_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_llr_wr_if.sv \
-	rtl/common/wk_ram_1r1w.sv -f rtl/rr/rr.f dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv \
+	rtl/if/wk_llr_rb_if.sv rtl/if/wk_sb_if.sv rtl/common/wk_ram_1r1w.sv -f rtl/rr/rr.f dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv \
 	dv/sched/wk_rr_bind.sv dv/sched/wk_rr_tb.sv
 RR_TB_DEPS := $(filter-out -f rtl/rr/rr.f,$(RR_TB_SRC)) rtl/rr/rr.f $(wildcard rtl/rr/*.sv) \
 	$(MODEL_SRC)

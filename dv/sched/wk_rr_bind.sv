@@ -22,5 +22,22 @@ bind wk_rate_recovery wk_rr_checker #(
     .req_len         (llr_rd.req_len),
     .load_done       (load.done),
     .llr_valid       (llr_wr.valid),
-    .tail_valid      (llr_wr.tail_valid)
+    .tail_valid      (llr_wr.tail_valid),
+    .readout         (readout),
+    .combine         (combine),
+    .running         (state == StRun),
+    .rec_count       (rec_count),
+    .rec_take        (rec_take),
+    .chunk_npos      (chunk_npos),
+    .rec_valid       (sb.rd_valid),
+    .rec_ready       (sb.rd_ready),
+    .half_full       (half_full),
+    .load_start_ready(load.start_ready),
+    .ro_valid        (sb.ro_valid),
+    .ro_ready        (sb.ro_ready),
+    .ro_done         (sb.ro_done),
+    .wb_valid        (sb.wb_valid),
+    .wb_ready        (sb.wb_ready),
+    .wb_last         (sb.wb_last),
+    .rb_valid        (llr_rb.valid)
 );

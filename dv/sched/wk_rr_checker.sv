@@ -24,7 +24,26 @@ module wk_rr_checker
     input logic [   XferLenWidth-1:0] req_len,
     input logic                       load_done,
     input logic                       llr_valid,
-    input logic                       tail_valid
+    input logic                       tail_valid,
+
+    // Combining and read-out
+    input logic                       readout,
+    input logic                       combine,
+    input logic                       running,
+    input logic [QueueCountWidth-1:0] rec_count,
+    input logic                       rec_take,
+    input logic [     CountWidth-1:0] chunk_npos,
+    input logic                       rec_valid,
+    input logic                       rec_ready,
+    input logic [                1:0] half_full,
+    input logic                       load_start_ready,
+    input logic                       ro_valid,
+    input logic                       ro_ready,
+    input logic                       ro_done,
+    input logic                       wb_valid,
+    input logic                       wb_ready,
+    input logic                       wb_last,
+    input logic                       rb_valid
 );
   // The queue never overflows, and a chunk takes only bytes that are there
   a_queue_bound :
@@ -59,4 +78,48 @@ module wk_rr_checker
 
   a_quiet_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !llr_valid && !tail_valid);
+
+  // Record bytes: bounded queue, taken only when there, arriving only while combining
+  a_rec_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_count <= QueueCountWidth'(unsigned'(QueueBytes)));
+
+  a_rec_take_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_take |-> QueueCountWidth'(chunk_npos) <= rec_count);
+
+  a_rec_only_combining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec_ready && running |-> combine && !readout);
+
+  // A read-out writes no LLR and ends no load, and walks only filled halves
+  a_readout_no_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) readout |-> !llr_valid && !tail_valid);
+
+  a_readout_no_load_done :
+  assert property (@(posedge clk) disable iff (!rst_n) readout |-> !load_done);
+
+  a_readout_filled_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      readout && walk_advance && !walk_in_tail |-> half_full[walk_fill_buf]);
+
+  a_load_reads_no_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) !readout |-> !rb_valid);
+
+  // A pending read-out goes first, and its stream belongs to a read-out
+  a_readout_first :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start_ready |-> !ro_valid);
+
+  a_ro_taken_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ro_valid && ro_ready |-> idle);
+
+  a_ro_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ro_done |=> !ro_done);
+
+  a_word_in_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> readout && !idle);
+
+  a_last_word_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && wb_ready && wb_last |-> !ro_done);
 endmodule

@@ -1,4 +1,5 @@
-// Scheduler invariants: buffer ownership, one record per descriptor, watchdog windows, age order
+// Scheduler invariants: buffer ownership, one record per descriptor, process interlock, age and
+// encode result order
 module wk_sched_checker
   import wk_pkg::*;
 #(
@@ -14,12 +15,21 @@ module wk_sched_checker
     input logic                      load_start_ready,
     input job_t                      load_job,
     input logic                      load_buf_sel,
-    input logic                      load_waiting,
     input logic                      dec_start_valid,
     input logic                      dec_start_ready,
     input job_t                      dec_job,
     input logic                      dec_buf_sel,
-    input logic                      dec_waiting,
+    input logic                      wb_start_valid,
+    input logic                      wb_start_ready,
+    input job_t                      wb_job,
+    input logic                      wb_buf_sel,
+    input logic                      wb_released,
+    input logic                      wb_done,
+    input logic                      enc_start_valid,
+    input logic                      enc_start_ready,
+    input job_t                      enc_job,
+    input logic                      enc_result_valid,
+    input logic [      CtxWidth-1:0] enc_result_ctx,
     input logic                      cpl_valid,
     input logic                      cpl_ready,
     input logic [    QueueWidth-1:0] cpl_qid,
@@ -28,28 +38,39 @@ module wk_sched_checker
     input logic [     NumQueues-1:0] qreset_req,
 
     // Scheduler state
-    input logic [   NumCtx-1:0][           2:0] ctx_state,
-    input logic [   NumCtx-1:0][QueueWidth-1:0] ctx_qid,
-    input logic [   NumCtx-1:0]                 ctx_has_buf,
-    input logic [   NumCtx-1:0]                 ctx_buf,
-    input logic [  NumBufs-1:0][           1:0] buf_state,
-    input logic [ CtxWidth-1:0]                 cpl_ctx,
-    input logic [WdogWidth-1:0]                 load_wdog,
-    input logic [WdogWidth-1:0]                 out_wdog,
-    input logic                                 load_busy,
-    input logic                                 out_pick_valid,
-    input logic [ CtxWidth-1:0]                 out_pick,
+    input logic [  NumCtx-1:0][           3:0] ctx_state,
+    input logic [  NumCtx-1:0][QueueWidth-1:0] ctx_qid,
+    input logic [  NumCtx-1:0][  PidWidth-1:0] ctx_pid,
+    input logic [  NumCtx-1:0]                 ctx_uses_record,
+    input logic [  NumCtx-1:0]                 ctx_has_buf,
+    input logic [  NumCtx-1:0]                 ctx_buf,
+    input logic [  NumCtx-1:0]                 ctx_abort_load,
+    input logic [  NumCtx-1:0]                 ctx_abort_dec,
+    input logic [  NumCtx-1:0]                 ctx_abort_enc,
+    input logic [  NumCtx-1:0]                 ctx_wb_need,
+    input logic [  NumCtx-1:0]                 ctx_wb_busy,
+    input logic [  NumCtx-1:0][    NumCtx-1:0] older,
+    input logic [ NumBufs-1:0][           2:0] buf_state,
+    input logic [CtxWidth-1:0]                 cpl_ctx,
+    input logic                                wb_active,
+    input logic [CtxWidth-1:0]                 wb_ctx,
+    input logic                                out_pick_valid,
+    input logic [CtxWidth-1:0]                 out_pick,
 
     // Contexts that could be picked
     input logic [NumCtx-1:0] load_eligible,
     input logic [NumCtx-1:0] ready_eligible,
     input logic [NumCtx-1:0] output_waiting
 );
-  localparam logic [2:0] CtxFree = 3'd0;
-  localparam logic [1:0] BufFree = 2'd0;
-  localparam logic [1:0] BufLoading = 2'd1;
-  localparam logic [1:0] BufReady = 2'd2;
-  localparam logic [1:0] BufDecoding = 2'd3;
+  localparam logic [3:0] CtxFree = 4'd0;
+  localparam logic [3:0] CtxStaged = 4'd2;
+  localparam logic [3:0] CtxWriteback = 4'd7;
+  localparam logic [3:0] CtxEncode = 4'd8;
+  localparam logic [2:0] BufFree = 3'd0;
+  localparam logic [2:0] BufLoading = 3'd1;
+  localparam logic [2:0] BufReady = 3'd2;
+  localparam logic [2:0] BufDecoding = 3'd3;
+  localparam logic [2:0] BufWriteback = 3'd4;
 
   // Age of every context, as the count of fetches before the one that reserved it
   logic [31:0] fetch_count;
@@ -124,6 +145,12 @@ module wk_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid |-> cpl_qid == ctx_qid[cpl_ctx] && cpl_record.index == cpl_index);
 
+  // A record waits for its write-back, except a TIMEOUT record
+  a_record_after_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_record.status != StatusTimeout |->
+      !ctx_wb_need[cpl_ctx] && !ctx_wb_busy[cpl_ctx]);
+
   for (genvar i = 0; i < NumCtx; i++) begin : g_ctx
     a_free_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,15 +160,25 @@ module wk_sched_checker
     a_no_free_fetch :
     assert property (@(posedge clk) disable iff (!rst_n)
         fetch_take && free_ctx == i |-> ctx_state[i] == CtxFree);
+
+    a_free_holds_nothing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_state[i] == CtxFree |-> !ctx_has_buf[i] && !ctx_abort_load[i] && !ctx_abort_dec[i] &&
+        !ctx_abort_enc[i] && !ctx_wb_need[i] && !ctx_wb_busy[i]);
   end
 
   // Buffers: one owner at a time and the legal state order
   for (genvar b = 0; b < NumBufs; b++) begin : g_buf
     logic [$clog2(NumCtx+1)-1:0] owners;
+    logic [CtxWidth-1:0] owner;
     always_comb begin
       owners = '0;
+      owner  = '0;
       for (int i = 0; i < NumCtx; i++) begin
-        if (ctx_has_buf[i] && ctx_buf[i] == 1'(b)) owners++;
+        if (ctx_has_buf[i] && ctx_buf[i] == 1'(b)) begin
+          owners++;
+          owner = CtxWidth'(unsigned'(i));
+        end
       end
     end
 
@@ -160,7 +197,14 @@ module wk_sched_checker
         buf_state[b]
     ) == BufReady && buf_state[b] inside {BufDecoding, BufFree}) || ($past(
         buf_state[b]
-    ) == BufDecoding && buf_state[b] == BufFree));
+    ) == BufDecoding && buf_state[b] inside {BufWriteback, BufFree}) || ($past(
+        buf_state[b]
+    ) == BufWriteback && buf_state[b] == BufFree));
+
+    // A buffer in write-back belongs to a job whose write-back is due or running
+    a_writeback_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_state[b] == BufWriteback |-> ctx_wb_need[owner] || ctx_wb_busy[owner]);
 
     a_load_into_loading :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,7 +213,87 @@ module wk_sched_checker
     a_decode_from_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_start_valid && dec_buf_sel == 1'(b) |-> buf_state[b] == BufReady);
+
+    a_writeback_from_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_start_valid && wb_buf_sel == 1'(b) |->
+        buf_state[b] == BufWriteback && owners == 1 && owner == wb_job.ctx);
   end
+
+  // Process interlock: a job that uses its record loads only when no older job of its
+  // process is in flight or still has record writes out
+  logic [NumCtx-1:0] live;
+  logic load_held;
+
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      live[i] = (ctx_state[i] inside {[CtxStaged : CtxWriteback]}) || ctx_abort_load[i] ||
+          ctx_abort_dec[i] || ctx_wb_need[i] || ctx_wb_busy[i];
+    end
+    load_held = 1'b0;
+    for (int j = 0; j < NumCtx; j++) begin
+      if (older[j][load_job.ctx] && live[j] && ctx_uses_record[j] &&
+          ctx_pid[j] == ctx_pid[load_job.ctx]) begin
+        load_held = 1'b1;
+      end
+    end
+  end
+
+  a_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      load_start_valid
+  ) && ctx_uses_record[load_job.ctx] |-> !load_held);
+
+  // Write-back unit: one job at a time, and events only while it runs
+  a_wb_released :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_released |-> wb_active);
+
+  a_wb_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_done |-> wb_active);
+
+  a_wb_busy_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      ctx_wb_busy
+  ) <= 1 && (ctx_wb_busy != '0) == wb_active);
+
+  a_wb_busy_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_active |-> ctx_wb_busy[wb_ctx]);
+
+  // Encode results come in start order among the jobs not being aborted
+  logic [31:0] enc_count;
+  logic [NumCtx-1:0][31:0] enc_started_at;
+  logic enc_result_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enc_count <= '0;
+    end else if (enc_start_valid && enc_start_ready) begin
+      enc_count <= enc_count + 1'b1;
+      enc_started_at[enc_job.ctx] <= enc_count;
+    end
+  end
+
+  always_comb begin
+    enc_result_early = 1'b0;
+    for (int j = 0; j < NumCtx; j++) begin
+      if (ctx_state[j] == CtxEncode && !ctx_abort_enc[j] && CtxWidth'(unsigned'(j)) !=
+          enc_result_ctx && enc_started_at[j] < enc_started_at[enc_result_ctx]) begin
+        enc_result_early = 1'b1;
+      end
+    end
+  end
+
+  a_enc_result_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_result_valid |-> ctx_state[enc_result_ctx] == CtxEncode);
+
+  a_enc_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_result_valid && !ctx_abort_enc[enc_result_ctx] |-> !enc_result_early);
+
+  a_enc_from_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_start_valid |-> ctx_state[enc_job.ctx] == CtxStaged && enc_job.opcode == OpEncode);
 
   // Handshake rules of the starts and the record
   a_load_hold :
@@ -186,6 +310,20 @@ module wk_sched_checker
       dec_job
   ) && $stable(
       dec_buf_sel
+  ));
+
+  a_wb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_start_valid && !wb_start_ready |=> wb_start_valid && $stable(
+      wb_job
+  ) && $stable(
+      wb_buf_sel
+  ));
+
+  a_enc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_start_valid && !enc_start_ready |=> enc_start_valid && $stable(
+      enc_job
   ));
 
   a_cpl_hold :
@@ -212,19 +350,4 @@ module wk_sched_checker
   a_output_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_pick_valid |-> output_oldest.valid && output_oldest.ctx == out_pick);
-
-  // Watchdogs advance only in a wait on the job's own memory responses
-  a_load_wdog :
-  assert property (@(posedge clk) disable iff (!rst_n) load_wdog != '0 |-> $past(
-      load_waiting
-  ) && $past(
-      load_busy
-  ));
-
-  a_out_wdog :
-  assert property (@(posedge clk) disable iff (!rst_n) out_wdog != '0 |-> $past(
-      dec_waiting
-  ) && $past(
-      out_pick_valid
-  ));
 endmodule

@@ -23,6 +23,8 @@ module wk_sched_tb;
   wk_cpl_if cpl ();
   wk_load_if load ();
   wk_dec_if dec ();
+  wk_wb_if wb ();
+  wk_enc_if enc ();
 
   wk_sched dut (
       .clk    (clk),
@@ -33,7 +35,9 @@ module wk_sched_tb;
       .qctl   (qctl.sched),
       .cpl    (cpl.sched),
       .load   (load.sched),
-      .dec    (dec.sched)
+      .dec    (dec.sched),
+      .wb     (wb.sched),
+      .enc    (enc.sched)
   );
 
   always @(posedge clk) begin
@@ -65,6 +69,14 @@ module wk_sched_tb;
     logic [7:0] flags;
     int half_iters;
     int crc_rem;
+    bit discarded;
+    bit crc_fail;
+    int wb_cycles;
+    bit wb_error;
+    bit wb_stall;
+    int enc_cycles;
+    bit enc_stall;
+    phase_e enc_phase;
   } plan_t;
 
   plan_t plan[int];
@@ -159,7 +171,7 @@ module wk_sched_tb;
     int code;
     expect_t x;
     index = next_index[qid];
-    next_index[qid] = (index + 1) % 64;
+    next_index[qid] = (index + 1) % 1024;
     addr = DescBase + longint'(qid) * 64'h1_0000 + longint'(index) * 64;
     desc_mem[addr] = d;
     plan[int'(d.tag)] = p;
@@ -184,10 +196,16 @@ module wk_sched_tb;
     end else if (table_bad[int'(d.k)/64-1]) begin
       x.status = StatusTableInvalid;
     end else if (d.opcode == OpEncode) begin
-      x.status = StatusDescInvalid;
-      x.detail = FieldOpcode;
+      if (p.enc_stall) begin
+        x.status = StatusTimeout;
+        x.detail = p.enc_phase;
+        x.flags  = (p.enc_phase == PhaseEncodedWrite) ? 8'(1 << FlagWritesPending) : 8'd0;
+      end else begin
+        x.status = p.status;
+        x.detail = (p.status == StatusOk) ? 8'd0 : 8'(PhasePayloadRead);
+      end
     end else begin
-      x.flags = d.combine ? 8'(1 << FlagSbDiscarded) : 8'd0;
+      x.flags = p.discarded ? 8'(1 << FlagSbDiscarded) : 8'd0;
       if (p.load_error) begin
         x.status = StatusDmaReadError;
         x.detail = PhaseLlrRead;
@@ -198,12 +216,22 @@ module wk_sched_tb;
         x.status = StatusTimeout;
         x.detail = PhaseOutputWrite;
         // The decode finished, so its CRC outcome from the release is kept
-        x.flags |= 8'((1 << FlagWritesPending) | (1 << FlagCrcPass));
+        x.flags |= 8'((1 << FlagWritesPending) | (p.crc_fail ? 0 : (1 << FlagCrcPass)));
+        x.half_iters = p.half_iters;
+        x.crc_rem = p.crc_rem;
       end else begin
         x.status = p.status;
         x.flags |= p.flags;
         x.half_iters = p.half_iters;
         x.crc_rem = p.crc_rem;
+        // A failed HARQ decode writes its record back; the record write can fail or stall
+        if (d.harq && p.crc_fail && p.wb_stall) begin
+          x.status = StatusTimeout;
+          x.detail = PhaseRecordWrite;
+        end else if (d.harq && p.crc_fail && p.wb_error) begin
+          x.status = StatusDmaWriteError;
+          x.detail = PhaseRecordWrite;
+        end
       end
     end
     expected[key(qid, index)] = x;
@@ -350,7 +378,8 @@ module wk_sched_tb;
 
   assign load.start_ready = rst_n && !load_active;
   assign load.busy = load_active;
-  assign load.done_discarded = 1'b0;
+  assign load.done_phase = PhaseLlrRead;
+  assign load.waiting_phase = PhaseLlrRead;
 
   always @(posedge clk) begin
     load.done <= 1'b0;
@@ -381,6 +410,7 @@ module wk_sched_tb;
       end else begin
         load.done <= 1'b1;
         load.done_status <= load_plan.load_error ? StatusDmaReadError : StatusOk;
+        load.done_discarded <= load_plan.discarded;
         load_active <= 1'b0;
         if (load_aborting || load_plan.load_error) begin
           foreach (buffer_tag[b]) if (buffer_tag[b] == int'(load.job.tag)) buffer_tag[b] = -1;
@@ -447,8 +477,15 @@ module wk_sched_tb;
         end else if (!out_active) begin
           dec.released <= 1'b1;
           dec.released_ctx <= dec_job.ctx;
-          dec.released_crc_pass <= 1'b1;
-          buffer_tag[dec_buf] = -1;
+          dec.released_crc_pass <= !plan[int'(dec_job.tag)].crc_fail;
+          dec.released_half_iters <= HalfIterWidth'(plan[int'(dec_job.tag)].half_iters);
+          dec.released_crc_rem <= 24'(plan[int'(dec_job.tag)].crc_rem);
+          // A failed HARQ decode leaves its buffer to the write-back
+          if (dec_job.harq && plan[int'(dec_job.tag)].crc_fail) begin
+            buffer_tag[dec_buf] = WbOwned + int'(dec_job.tag);
+          end else begin
+            buffer_tag[dec_buf] = -1;
+          end
           dec_active <= 1'b0;
           out_active <= 1'b1;
           out_job <= dec_job;
@@ -472,6 +509,11 @@ module wk_sched_tb;
           dec.result_detail <= '0;
           dec.result_half_iters <= HalfIterWidth'(p.half_iters);
           dec.result_crc_rem <= 24'(p.crc_rem);
+          // An output error skips a write-back that has not started, which frees the buffer
+          if (p.status == StatusDmaWriteError && !wb_started.exists(int'(out_job.tag))) begin
+            foreach (buffer_tag[b])
+            if (buffer_tag[b] == WbOwned + int'(out_job.tag)) buffer_tag[b] = -1;
+          end
         end
       end
       if (dec.result_valid && dec.result_ready) begin
@@ -493,8 +535,176 @@ module wk_sched_tb;
     p.flags = 8'(1 << FlagCrcPass);
     p.half_iters = 7;
     p.crc_rem = 0;
+    p.discarded = 1'b0;
+    p.crc_fail = 1'b0;
+    p.wb_cycles = 300;
+    p.wb_error = 1'b0;
+    p.wb_stall = 1'b0;
+    p.enc_cycles = 400;
+    p.enc_stall = 1'b0;
+    p.enc_phase = PhaseEncode;
     return p;
   endfunction
+
+  function automatic plan_t crc_failed(input int dec_cycles);
+    plan_t p;
+    p = good(dec_cycles);
+    p.status = StatusCrcFail;
+    p.flags = '0;
+    p.crc_fail = 1'b1;
+    p.half_iters = 16;
+    p.crc_rem = 24'h00ABCD;
+    return p;
+  endfunction
+
+  function automatic desc_t make_encode(input int tag, input int k, input int e, input int rv);
+    desc_t d;
+    d = make_decode(tag, k, e, rv);
+    d.opcode = OpEncode;
+    d.max_iter = '0;
+    d.early_term = 1'b0;
+    return d;
+  endfunction
+
+  // Write-back model: read-out, then record writes, one job at a time
+  localparam int WbOwned = 100000;
+  bit wb_active = 1'b0;
+  bit wb_read_out;
+  bit wb_aborting;
+  int wb_left;
+  job_t wb_job;
+  bit wb_buf;
+  int wb_started[int];
+  int wb_done_cycle[int];
+  int wb_aborts = 0;
+
+  assign wb.start_ready = rst_n && !wb_active;
+  assign wb.busy = wb_active;
+
+  always @(posedge clk) begin
+    wb.released <= 1'b0;
+    wb.done <= 1'b0;
+    wb.waiting <= 1'b0;
+    if (!rst_n) begin
+      wb_active <= 1'b0;
+    end else if (wb.start_valid && wb.start_ready) begin
+      int tag;
+      tag = int'(wb.job.tag);
+      check(buffer_tag[wb.buf_sel] == WbOwned + tag, $sformatf(
+            "write-back of tag %0d from its own buffer %0d", tag, wb.buf_sel));
+      check(wb.job.harq && plan[tag].crc_fail, $sformatf("write-back of tag %0d is due", tag));
+      wb_started[tag] = cycle;
+      wb_active <= 1'b1;
+      wb_read_out <= 1'b1;
+      wb_aborting <= 1'b0;
+      wb_job <= wb.job;
+      wb_buf <= wb.buf_sel;
+      wb_left <= plan[tag].wb_cycles;
+    end else if (wb_active) begin
+      plan_t p;
+      p = plan[int'(wb_job.tag)];
+      if (wb.abort) begin
+        wb_aborting <= 1'b1;
+        wb_aborts++;
+        wb_left <= 6;
+        if (wb_read_out) begin
+          wb_read_out <= 1'b0;
+          buffer_tag[wb_buf] = -1;
+        end
+      end else if (wb_left > 0) begin
+        wb_left <= wb_left - 1;
+      end else if (wb_read_out) begin
+        wb.released <= 1'b1;
+        buffer_tag[wb_buf] = -1;
+        wb_read_out <= 1'b0;
+        wb_left <= 40;
+      end else if (p.wb_stall && !wb_aborting) begin
+        wb.waiting <= 1'b1;
+        if (!stall_start.exists(key(int'(wb_job.qid), int'(wb_job.index))))
+          stall_start[key(int'(wb_job.qid), int'(wb_job.index))] = cycle + 1;
+      end else begin
+        wb.done <= 1'b1;
+        wb.done_status <= (p.wb_error && !wb_aborting) ? StatusDmaWriteError : StatusOk;
+        wb_done_cycle[int'(wb_job.tag)] = cycle;
+        wb_active <= 1'b0;
+      end
+    end
+  end
+
+  // Encoder model: two payload buffers, results in start order
+  job_t enc_jobs[$];
+  int enc_left[$];
+  int enc_order[$];
+  int enc_started[int];
+  int enc_abort_left = -1;
+  logic [CtxWidth-1:0] enc_abort_ctx;
+
+  assign enc.start_ready = rst_n && (enc_jobs.size() < 2);
+
+  always_comb begin
+    enc.slot_busy = '0;
+    enc.slot_ctx = '0;
+    enc.slot_waiting = '0;
+    enc.slot_phase = '{default: PhaseNone};
+    foreach (enc_jobs[n]) begin
+      if (n < 2) begin
+        enc.slot_busy[n] = 1'b1;
+        enc.slot_ctx[n] = enc_jobs[n].ctx;
+        enc.slot_phase[n] = plan[int'(enc_jobs[n].tag)].enc_phase;
+        enc.slot_waiting[n] = plan[int'(enc_jobs[n].tag)].enc_stall;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    enc.abort_done <= 1'b0;
+    if (!rst_n) begin
+      enc_jobs.delete();
+      enc_left.delete();
+      enc.result_valid <= 1'b0;
+      enc_abort_left   <= -1;
+    end else begin
+      if (enc.result_valid && enc.result_ready) begin
+        enc.result_valid <= 1'b0;
+        void'(enc_jobs.pop_front());
+        void'(enc_left.pop_front());
+      end
+      if (enc.start_valid && enc.start_ready) begin
+        enc_jobs.push_back(enc.job);
+        enc_left.push_back(plan[int'(enc.job.tag)].enc_cycles);
+        enc_order.push_back(int'(enc.job.tag));
+        enc_started[int'(enc.job.tag)] = cycle;
+        check(enc.job.opcode == OpEncode, $sformatf("encode start of tag %0d", enc.job.tag));
+      end
+      foreach (enc_left[n])
+      if (enc_left[n] > 0 && !plan[int'(enc_jobs[n].tag)].enc_stall) enc_left[n]--;
+      if (!enc.result_valid && enc_jobs.size() != 0 && enc_left[0] == 0 &&
+          !plan[int'(enc_jobs[0].tag)].enc_stall && !(enc_abort_left >= 0)) begin
+        plan_t p;
+        p = plan[int'(enc_jobs[0].tag)];
+        enc.result_valid <= 1'b1;
+        enc.result_ctx <= enc_jobs[0].ctx;
+        enc.result_status <= p.status;
+        enc.result_detail <= (p.status == StatusOk) ? 8'd0 : 8'(PhasePayloadRead);
+      end
+      if (enc.abort_valid) begin
+        enc_abort_left <= 4;
+        enc_abort_ctx  <= enc.abort_ctx;
+      end else if (enc_abort_left > 0) begin
+        enc_abort_left <= enc_abort_left - 1;
+      end else if (enc_abort_left == 0) begin
+        enc_abort_left <= -1;
+        enc.abort_done <= 1'b1;
+        foreach (enc_jobs[n]) begin
+          if (enc_jobs[n].ctx == enc_abort_ctx && !(n == 0 && enc.result_valid)) begin
+            enc_jobs.delete(n);
+            enc_left.delete(n);
+            break;
+          end
+        end
+      end
+    end
+  end
 
   // Most contexts eligible at once for a load, seen over the run
   int max_load_eligible = 0;
@@ -693,6 +903,7 @@ module wk_sched_tb;
       d.e = EWidth'(3 * int'(d.k));
       d.combine = (n % 5 == 2);
       d.harq = (n % 5 == 3);
+      p.discarded = d.combine && (n % 2 == 0);
       d.pid = 8'(n);
       post(n % NumQueues, d, p);
     end
@@ -817,6 +1028,251 @@ module wk_sched_tb;
     check_all_done("queue reset");
     check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free at the end");
     check(qctl.idle, "idle at the end");
+    check(qctl.idle, "idle at the end");
+    foreach (expected[id]) if (id / 4096 == dropped_queue) flushed[id] = 1'b1;
+    dropped_queue = -1;
+
+    // Write-back of a failed HARQ decode holds its buffer until the read-out ends, and the
+    // next job of the process loads only once the last record write has its response
+    p = crc_failed(600);
+    p.wb_cycles = 900;
+    d = make_decode(800, 1024, 3000, 0);
+    d.pid = 8'd90;
+    d.harq = 1'b1;
+    post(0, d, p);
+    p = good(300);
+    p.discarded = 1'b1;
+    d = make_decode(801, 1024, 3000, 1);
+    d.pid = 8'd90;
+    d.combine = 1'b1;
+    d.harq = 1'b1;
+    post(1, d, p);
+    d = make_decode(802, 1024, 3000, 0);
+    d.pid = 8'd91;
+    d.harq = 1'b1;
+    post(2, d, good(300));
+    d = make_decode(803, 1088, 3000, 0);
+    d.pid = 8'd90;
+    post(3, d, good(300));
+    wait_all();
+    check_all_done("write-back");
+    check(wb_started.exists(800) && wb_done_cycle.exists(800), "write-back of tag 800 ran");
+    $display("write-back: loads 800 %0d 801 %0d 802 %0d 803 %0d, write-back %0d to %0d",
+             loads_started[800], loads_started[801], loads_started[802], loads_started[803],
+             wb_started[800], wb_done_cycle[800]);
+    check(loads_started.exists(801) && loads_started[801] > wb_done_cycle[800],
+          "a combining job of the process loads after the write-back's last response");
+    check(loads_started.exists(802) && loads_started[802] < wb_done_cycle[800],
+          "a job of another process loads during the write-back");
+    check(loads_started.exists(803) && loads_started[803] < wb_done_cycle[800],
+          "a job that uses no record is not held");
+    check(!wb_started.exists(801) && !wb_started.exists(802), "no write-back after a pass");
+
+    // A record write error, then a record write stall past a short watchdog; the job of the
+    // same process waits for the aborted write-back to drain
+    qctl.cfg.wdog_limit = 16'd100;
+    p = crc_failed(200);
+    p.wb_error = 1'b1;
+    d = make_decode(810, 1024, 3000, 0);
+    d.pid = 8'd92;
+    d.harq = 1'b1;
+    post(1, d, p);
+    p = crc_failed(200);
+    p.wb_stall = 1'b1;
+    d = make_decode(811, 1024, 3000, 0);
+    d.pid = 8'd93;
+    d.harq = 1'b1;
+    post(2, d, p);
+    d = make_decode(812, 1024, 3000, 0);
+    d.pid = 8'd93;
+    d.combine = 1'b1;
+    post(3, d, good(100));
+    wait_all();
+    check_all_done("record write faults");
+    check(loads_started.exists(812) && wb_done_cycle.exists(811
+          ) && loads_started[812] > wb_done_cycle[811],
+          "the held job loads after the aborted write-back drained");
+
+    // Queue reset during a write-back: no record, the abort goes out and the reset waits
+    qctl.cfg.wdog_limit = 16'd2000;
+    begin
+      int guard;
+      int aborts;
+      p = crc_failed(200);
+      p.wb_cycles = 20000;
+      d = make_decode(820, 1024, 3000, 0);
+      d.pid = 8'd94;
+      d.harq = 1'b1;
+      post(1, d, p);
+      guard = 0;
+      while (!(wb_active && int'(wb_job.tag) == 820) && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "write-back of tag 820 starts");
+      flushed[key(1, next_index[1]==0?1023 : next_index[1]-1)] = 1'b1;
+      aborts = wb_aborts;
+      repeat (50) @(posedge clk);
+      qctl.qreset_req[1] <= 1'b1;
+      guard = 0;
+      while (!qctl.qreset_done[1] && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(qctl.qreset_done[1] && wb_aborts == aborts + 1, $sformatf(
+            "queue reset in the write-back aborts it and ends in %0d cycles", guard));
+      qctl.qreset_req[1] <= 1'b0;
+      wait_all();
+      check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the reset");
+    end
+
+    // An output write error stops the write-back that runs beside it, and skips one that
+    // waits for the write-back unit
+    begin
+      int aborts;
+      aborts = wb_aborts;
+      p = crc_failed(200);
+      p.wb_cycles = 3000;
+      p.status = StatusDmaWriteError;
+      d = make_decode(840, 1024, 3000, 0);
+      d.pid = 8'd95;
+      d.harq = 1'b1;
+      post(0, d, p);
+      p = crc_failed(200);
+      p.wb_cycles = 3000;
+      d = make_decode(841, 1024, 3000, 0);
+      d.pid = 8'd96;
+      d.harq = 1'b1;
+      post(1, d, p);
+      p = crc_failed(100);
+      p.status = StatusDmaWriteError;
+      d = make_decode(842, 1024, 3000, 0);
+      d.pid = 8'd97;
+      d.harq = 1'b1;
+      post(2, d, p);
+      wait_all();
+      check_all_done("output errors beside a write-back");
+      check(wb_aborts == aborts + 1 && wb_started.exists(840) && !wb_started.exists(842), $sformatf(
+            "output error aborts a running write-back and skips a waiting one (%0d)",
+            wb_aborts - aborts
+            ));
+      check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the output errors");
+    end
+
+    // Encode jobs pass a decode that waits for a buffer, and results keep start order
+    enc_order.delete();
+    load_order.delete();
+    p = good(3000);
+    d = make_decode(900, 6144, 18444, 0);
+    post(0, d, p);
+    d = make_decode(901, 6144, 18444, 0);
+    post(0, d, good(3000));
+    d = make_decode(902, 6144, 18444, 0);
+    post(0, d, good(500));
+    for (int n = 0; n < 4; n++) begin
+      p = good(0);
+      p.enc_cycles = 300 + 200 * (n % 2);
+      if (n == 3) p.status = StatusDmaReadError;
+      d = make_encode(910 + n, 6144, 18444, n);
+      post(1 + n % 2, d, p);
+    end
+    wait_all();
+    check_all_done("encode passes decode");
+    check(enc_order.size() == 4 && enc_started.exists(913) && loads_started.exists(902
+          ) && enc_started[913] < loads_started[902],
+          "encode jobs start while a decode waits for an input buffer");
+
+    // Encode watchdog in each phase, and a queue reset of a running encode
+    qctl.cfg.wdog_limit = 16'd100;
+    p = good(0);
+    p.enc_stall = 1'b1;
+    p.enc_phase = PhasePayloadRead;
+    d = make_encode(920, 1024, 3000, 0);
+    post(0, d, p);
+    p.enc_phase = PhaseEncodedWrite;
+    d = make_encode(921, 1024, 3000, 0);
+    post(1, d, p);
+    p.enc_phase = PhaseEncode;
+    d = make_encode(922, 1024, 3000, 0);
+    post(2, d, p);
+    d = make_decode(923, 1024, 3000, 0);
+    post(3, d, good(200));
+    wait_all();
+    check_all_done("encode timeouts");
+    qctl.cfg.wdog_limit = 16'd2000;
+    begin
+      int guard;
+      p = good(0);
+      p.enc_cycles = 20000;
+      d = make_encode(930, 1024, 3000, 0);
+      post(2, d, p);
+      guard = 0;
+      while (!(enc_started.exists(
+          930
+      )) && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      flushed[key(2, next_index[2]==0?1023 : next_index[2]-1)] = 1'b1;
+      repeat (30) @(posedge clk);
+      qctl.qreset_req[2] <= 1'b1;
+      guard = 0;
+      while (!qctl.qreset_done[2] && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(qctl.qreset_done[2] && enc_jobs.size() == 0, $sformatf(
+            "queue reset of a running encode ends in %0d cycles", guard));
+      qctl.qreset_req[2] <= 1'b0;
+    end
+    wait_all();
+    check(qctl.idle, "idle after the encode tests");
+
+    // Random mix on all queues: few processes, so the interlock meets often, with
+    // write-backs, encodes and faults in every phase
+    qctl.cfg.wdog_limit = 16'd300;
+    for (int n = 0; n < 120; n++) begin
+      int roll;
+      roll = $urandom_range(99);
+      if ($urandom_range(99) < 30) begin
+        p = good(0);
+        p.enc_cycles = $urandom_range(600, 50);
+        if (roll < 8) begin
+          p.enc_stall = 1'b1;
+          p.enc_phase = phase_e'($urandom_range(0, 2) == 0 ? PhasePayloadRead :
+                                 $urandom_range(0, 1) == 0 ? PhaseEncode : PhaseEncodedWrite);
+        end else if (roll < 16) begin
+          p.status = StatusDmaReadError;
+        end
+        d   = make_encode(1000 + n, 64 * $urandom_range(128, 4), 0, $urandom_range(3));
+        d.e = EWidth'(3 * int'(d.k));
+      end else begin
+        p = (roll < 45) ? crc_failed($urandom_range(800, 50)) : good($urandom_range(800, 50));
+        p.load_cycles = $urandom_range(400, 50);
+        p.wb_cycles = $urandom_range(600, 50);
+        d = make_decode(1000 + n, 64 * $urandom_range(128, 4), 0, $urandom_range(3));
+        d.e = EWidth'(3 * int'(d.k));
+        d.pid = 8'(100 + $urandom_range(3));
+        d.combine = $urandom_range(1);
+        d.harq = $urandom_range(1);
+        roll = $urandom_range(99);
+        if (roll < 5) begin
+          p.load_error = 1'b1;
+        end else if (roll < 10) begin
+          p.out_stall = 1'b1;
+        end else begin
+          p.discarded = d.combine && $urandom_range(1);
+          if (roll < 20) p.wb_error = 1'b1;
+          else if (roll < 25) p.wb_stall = 1'b1;
+        end
+      end
+      post($urandom_range(3), d, p);
+    end
+    wait_all();
+    check_all_done("random mix");
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the random mix");
+    check(qctl.idle, "idle after the random mix");
+
     $display("longest stall-to-record latency %0d cycles with a 100-cycle window",
              max_fault_latency);
     check(max_fault_latency > 100, "every stall case was measured");

@@ -1,0 +1,96 @@
+// Soft-buffer manager invariants: record stream, read-out and write-back handshakes
+module wk_softbuf_checker
+  import wk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    wk_wb_if.unit wb,
+    wk_sb_if.sb sb,
+    wk_dma_rd_if.client rec_rd,
+    wk_dma_wr_if.client rec_wr,
+    input logic wb_idle,
+    input logic rd_idle
+);
+  // Pulses
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |=> !wb.done);
+
+  a_released_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.released |=> !wb.released);
+
+  a_rd_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sb.rd_done |=> !sb.rd_done);
+
+  a_hdr_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sb.hdr_valid |=> !sb.hdr_valid);
+
+  // Released comes once per write-back, never after its done
+  logic released_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n || wb_idle) released_seen <= 1'b0;
+    else if (wb.released) released_seen <= 1'b1;
+  end
+
+  a_released_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.released |-> !released_seen);
+
+  a_released_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> released_seen || wb.released);
+
+  // Nothing of an aborted write-back is left on the bus when it reports done
+  a_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.done |-> !rec_wr.busy && !rec_wr.abandoned);
+
+  // Read-out request held until taken, and word stream held until taken
+  // A read-out request is withdrawn only by an abort of its write-back
+  logic wb_aborted;
+  always_ff @(posedge clk) begin
+    if (!rst_n || wb_idle) wb_aborted <= 1'b0;
+    else if (wb.abort) wb_aborted <= 1'b1;
+  end
+
+  a_ro_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.ro_valid && !sb.ro_ready && !wb.abort && !wb_aborted |=> sb.ro_valid && $stable(
+      sb.ro_buf
+  ));
+
+  // An aborted read-out may drop its word
+  logic ro_stopping;
+  always_ff @(posedge clk) begin
+    if (!rst_n || sb.ro_done) ro_stopping <= 1'b0;
+    else if (sb.ro_abort) ro_stopping <= 1'b1;
+  end
+
+  a_wb_word_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.wb_valid && !sb.wb_ready && !sb.ro_abort && !ro_stopping |=> sb.wb_valid);
+
+  a_wb_word_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.wb_valid |-> sb.wb_count != '0 && sb.wb_count <= 4'd8);
+
+  a_wb_word_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.wb_valid && !sb.wb_last |-> sb.wb_count == 4'd8);
+
+  // Record beats reach rate recovery only after an accepted header
+  logic hdr_accepted;
+  always_ff @(posedge clk) begin
+    if (!rst_n || rd_idle) hdr_accepted <= 1'b0;
+    else if (sb.hdr_valid && sb.hdr_ok) hdr_accepted <= 1'b1;
+  end
+
+  a_beat_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.rd_valid |-> hdr_accepted || (sb.hdr_valid && sb.hdr_ok));
+
+  a_no_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_idle |-> !rec_rd.req_valid);
+
+  // Write beats only while a record write request runs
+  a_wr_beat_in_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.dat_valid && rec_wr.dat_ready |-> rec_wr.busy);
+endmodule
