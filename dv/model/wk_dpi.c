@@ -120,6 +120,26 @@ uint32_t wk_dpi_crc32(const svOpenArrayHandle bytes, int nbytes, uint32_t crc) {
   return wk_crc32(bytes_of(bytes), nbytes, crc);
 }
 
+uint64_t wk_dpi_record_addr(uint64_t sb_base, uint32_t sb_stride, int pid) {
+  return wk_record_addr(sb_base, sb_stride, pid);
+}
+
+void wk_dpi_record_build(int pid, int ndi, int k, int seq, const svOpenArrayHandle cb,
+                         const svOpenArrayHandle record) {
+  wk_record_build(pid, ndi, k, seq, (const int8_t *)svGetArrayPtr(cb), bytes_of(record));
+}
+
+int wk_dpi_record_check(const svOpenArrayHandle record, int pid, int ndi, int k, int seq) {
+  return wk_record_check(bytes_of(record), pid, ndi, k, seq);
+}
+
+int wk_dpi_record_load(int k, int rv, int e, const svOpenArrayHandle burst, int combine,
+                       const svOpenArrayHandle record, int pid, int ndi, int seq,
+                       const svOpenArrayHandle cb) {
+  return wk_record_load(k, rv, e, (const int8_t *)svGetArrayPtr(burst), combine, bytes_of(record),
+                        pid, ndi, seq, (int8_t *)svGetArrayPtr(cb));
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -84,6 +84,43 @@ int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb
 /* De-rate-matching of unquantized burst LLRs for the floating-point decoder */
 void wk_derate_float(int k, int rv, int e, const double *burst, double *cb);
 
+/* Floating-point log-MAP split like the fixed-point decoder: nwin segments and
+   sub-windows whose boundaries come from the previous iteration. A sub_window of
+   0 runs each segment whole. A nonzero warm_up starts every beta recursion that
+   many steps past its sub-window end from uniform metrics instead. */
+typedef struct {
+  int nwin;
+  int sub_window;
+  int warm_up;
+} wk_float_win;
+int wk_decode_float_win(int k, const wk_entry *entry, int max_iter, const wk_float_win *win,
+                        const double *cb_llr, uint8_t *payload);
+
+/* HARQ records: a 32-byte header, then Ncb LLR bytes in circular-buffer order */
+#define WK_SB_HEADER 32
+#define WK_SB_MAGIC 0x31425357u
+#define WK_SB_OFFSET_MAGIC 0
+#define WK_SB_OFFSET_PID 4
+#define WK_SB_OFFSET_FLAGS 5
+#define WK_SB_OFFSET_K 6
+#define WK_SB_OFFSET_SEQ 8
+#define WK_SB_OFFSET_CRC 28
+#define WK_SB_BYTES(k) (WK_SB_HEADER + WK_NCB(k))
+enum { WK_RECORD_OK = 0, WK_RECORD_HEADER = 1, WK_RECORD_CRC = 2 };
+
+uint64_t wk_record_addr(uint64_t sb_base, uint32_t sb_stride, int pid);
+/* Header with the CRC-32 field zero */
+void wk_record_header(int pid, int ndi, int k, int seq, uint8_t *header);
+uint32_t wk_record_crc(int k, const uint8_t *record);
+/* The record that a failed decode writes back from its input buffer cb */
+void wk_record_build(int pid, int ndi, int k, int seq, const int8_t *cb, uint8_t *record);
+/* WK_RECORD_HEADER when MAGIC, PID, NDI, K or SEQ differ, WK_RECORD_CRC on a CRC-32 mismatch */
+int wk_record_check(const uint8_t *record, int pid, int ndi, int k, int seq);
+/* Input buffer of a decode job, combined with the record when COMBINE is set and it is
+   accepted; returns 1 when the record was refused (SB_DISCARDED) */
+int wk_record_load(int k, int rv, int e, const int8_t *burst, int combine, const uint8_t *record,
+                   int pid, int ndi, int seq, int8_t *cb);
+
 #ifdef __cplusplus
 }
 #endif

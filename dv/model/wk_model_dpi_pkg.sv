@@ -157,4 +157,41 @@ package wk_model_dpi_pkg;
     input int unsigned crc
   );
 
+  // HARQ records
+  localparam int RecordOk = 0;
+  localparam int RecordHeader = 1;
+  localparam int RecordCrc = 2;
+  import "DPI-C" function longint unsigned wk_dpi_record_addr(
+    input longint unsigned sb_base,
+    input int unsigned sb_stride,
+    input int pid
+  );
+  import "DPI-C" function void wk_dpi_record_build(
+    input int pid,
+    input int ndi,
+    input int k,
+    input int seq,
+    input byte cb[],
+    output byte unsigned record[]
+  );
+  import "DPI-C" function int wk_dpi_record_check(
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int k,
+    input int seq
+  );
+  import "DPI-C" function int wk_dpi_record_load(
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input int combine,
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int seq,
+    output byte cb[]
+  );
+
 endpackage

@@ -295,6 +295,94 @@ static void test_erasure_and_combining(void) {
   check(res.crc_pass && payload_match(k), "rv 1 combined with rv 2 decodes");
 }
 
+/* HARQ records: address, header, CRC-32, checks, combining and write-back */
+static uint8_t record[WK_SB_BYTES(WK_K_MAX)];
+static uint8_t record2[WK_SB_BYTES(WK_K_MAX)];
+
+static void test_records(void) {
+  int k = 1024, e = e_of_rate(k, 0), ncb = WK_NCB(k);
+  int pid = 77, ndi = 1, seq = 0xBEEF;
+  wk_dec_cfg cfg = config(k, 8, 8, 1);
+  wk_dec_res res;
+
+  check(wk_record_addr(0x123456789ABFull, 32768, 3) == 0x123456789AA0ull + 3 * 32768,
+        "record address ignores bits 4:0 of SB_BASE");
+  check(wk_record_addr(0, 32768 + 31, 255) == 255ull * 32768,
+        "record address ignores bits 4:0 of SB_STRIDE");
+  check(wk_record_addr(0xFFFFFFFFFFE0ull, 32768, 1) == 32768 - 32, "record address wraps at 2^48");
+
+  /* Header layout from the interface specification, CRC against a direct CRC-32 */
+  memset(cb, 0, sizeof cb);
+  for (int p = 0; p < ncb; p++) cb[p] = (int8_t)((p * 7) % 63 - 31);
+  wk_record_build(pid, ndi, k, seq, cb, record);
+  const uint8_t want[12] = {0x57, 0x53, 0x42, 0x31, 77, 1, 0x00, 0x04, 0xEF, 0xBE, 0, 0};
+  check(memcmp(record, want, sizeof want) == 0 && record[27] == 0,
+        "header bytes \"WSB1\", PID, FLAGS, K, SEQ");
+  uint32_t crc = wk_crc32(record, 28, 0);
+  crc = wk_crc32(record + 32, ncb, crc);
+  check(record[28] == (crc & 0xFF) && record[31] == (crc >> 24), "CRC-32 little-endian at byte 28");
+  check(memcmp(record + 32, cb, (size_t)ncb) == 0, "LLR bytes in circular-buffer order");
+  check(wk_record_check(record, pid, ndi, k, seq) == WK_RECORD_OK, "built record accepted");
+
+  /* Every header field refuses at once, a payload or reserved byte through the CRC */
+  check(wk_record_check(record, pid + 1, ndi, k, seq) == WK_RECORD_HEADER, "wrong PID refused");
+  check(wk_record_check(record, pid, !ndi, k, seq) == WK_RECORD_HEADER, "wrong NDI refused");
+  check(wk_record_check(record, pid, ndi, k + 64, seq) == WK_RECORD_HEADER, "wrong K refused");
+  check(wk_record_check(record, pid, ndi, k, seq ^ 0x100) == WK_RECORD_HEADER, "stale SEQ refused");
+  memcpy(record2, record, sizeof record);
+  record2[0] ^= 1;
+  check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_HEADER, "bad MAGIC refused");
+  memcpy(record2, record, sizeof record);
+  record2[32 + ncb - 1] ^= 0x10;
+  check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_CRC,
+        "last LLR byte changed: CRC mismatch");
+  memcpy(record2, record, sizeof record);
+  record2[20] = 1;
+  check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_CRC,
+        "reserved header byte: CRC mismatch");
+  memcpy(record2, record, sizeof record);
+  record2[WK_SB_OFFSET_FLAGS] |= 2;
+  check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_CRC,
+        "other FLAGS bit: CRC mismatch");
+
+  /* Incremental redundancy: rv 0 fails, each failure is written back and combined */
+  random_payload(4242, k);
+  wk_encode(k, &cfg.entry, payload, cbits);
+  static const int order[4] = {0, 2, 1, 3};
+  int decoded_at = -1;
+  for (int n = 0; n < 4 && decoded_at < 0; n++) {
+    wk_rate_match(k, order[n], e, cbits, burst_bits);
+    wk_awgn(900 + (uint64_t)n, 0.0, 2.0, e, burst_bits, burst_llr, NULL);
+    int discarded = wk_record_load(k, order[n], e, burst_llr, n > 0, record, pid, ndi, seq, cb);
+    wk_derate(k, order[n], e, burst_llr, n > 0 ? (const int8_t *)record + 32 : NULL, cb2);
+    check(!discarded && memcmp(cb, cb2, (size_t)ncb) == 0,
+          "rv %d load equals de-rate-matching onto the record", order[n]);
+    wk_decode(&cfg, cb, decoded, &res);
+    if (res.crc_pass) decoded_at = n;
+    else wk_record_build(pid, ndi, k, seq, cb, record);
+  }
+  check(decoded_at >= 1, "K=1024 rate 5/6 at 0 dB: rv 0 fails and a combination decodes (at %d)",
+        decoded_at);
+  check(payload_match(k), "combined decode delivers the payload");
+
+  /* A refused record gives the burst alone, also with an rv that wraps */
+  wk_rate_match(k, 3, e, cbits, burst_bits);
+  wk_awgn(950, 0.0, 2.0, e, burst_bits, burst_llr, NULL);
+  record[32 + 5] ^= 1;
+  int discarded = wk_record_load(k, 3, e, burst_llr, 1, record, pid, ndi, seq, cb);
+  wk_derate(k, 3, e, burst_llr, NULL, cb2);
+  check(discarded && memcmp(cb, cb2, (size_t)ncb) == 0,
+        "bad CRC-32: fresh buffer and SB_DISCARDED");
+  discarded = wk_record_load(k, 3, e, burst_llr, 0, record, pid, ndi, seq, cb);
+  check(!discarded && memcmp(cb, cb2, (size_t)ncb) == 0, "COMBINE clear: fresh buffer, no flag");
+  int wrapped = 0, outside = 0, end = 3 * (ncb / 4) + e - ncb;
+  for (int p = 0; p < 3 * (ncb / 4); p++) {
+    if (p < end) wrapped += cb[p] != 0;
+    else outside += cb[p] != 0;
+  }
+  check(wrapped > end / 2 && outside == 0, "rv 3 burst wraps to positions 0 to %d", end - 1);
+}
+
 /* Stop rule and reported count, checked against the step-level decoder */
 static void test_early_termination(void) {
   int k = 1024, e = WK_NCB(1024);
@@ -504,6 +592,7 @@ int main(void) {
   test_positions();
   test_grid();
   test_erasure_and_combining();
+  test_records();
   test_early_termination();
   test_step_api();
   test_conflict();
