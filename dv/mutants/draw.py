@@ -94,7 +94,7 @@ def main():
     if not existing:
         existing = ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing[1:]}
-    next_id = len(existing)
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing[1:]), default=0) + 1
 
     pool = [row for row in candidates(args.files) if (row[0], str(row[1])) not in taken]
     for kind, count in (("control", args.control), ("data", args.data)):
