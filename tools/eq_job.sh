@@ -11,6 +11,18 @@ for lib in "$@"; do
   libs+="${libs:+, }'$lib'"
 done
 
+# A synchronous reset of one cycle sets every register that has a reset,
+# which is all the interface specification asks of a reset.
+
+# An undriven net of the RTL (such as the unused lanes of the SISO array at
+# two decoders) is x in the reference, and any value of the netlist may
+# stand for it there. Elsewhere the netlist must match whatever x holds.
+[[ -f in/findings.txt ]] || { echo "eq_job.sh: no in/findings.txt" >&2; exit 1; }
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' in/findings.txt; then
+  golden_x=dont_care
+fi
+
 cat <<YAML
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -19,7 +31,9 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
-golden_x: free
+reset: {rst_n: 0}
+reset_cycles: 1
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']

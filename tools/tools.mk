@@ -71,7 +71,8 @@ synth: synth-fec
 .PHONY: synth syn-list-check synth-fec synth-fec2 synth-siso synth-siso2 synth-dma synth-regs
 
 # Place and route, outside CI: the stock flow on laypnr from the netlist of
-# synth-$(PNR_UNIT), then slack at both corners, router DRC and equivalence
+# synth-$(PNR_UNIT), then slack at both corners, router DRC and equivalence.
+# The virtual clock of the port delays follows the tree at every step.
 PNR_UNIT ?= siso2
 PNR_TOP_siso2 := wk_siso_array
 PNR_TOP_dma := wk_dma
@@ -85,15 +86,22 @@ PNR_WORK = $(CURDIR)/$(SYN_BUILD)/pnr-$(PNR_UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl \
 	WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) \
 	SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_BUILD)/$(PNR_UNIT)/$(PNR_TOP).v \
 	OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
 pnr: synth-$(PNR_UNIT)
+	$(MAKE) pnr-flow pnr-check pnr-eq
+
+# The layout alone, from the netlist that synth-$(PNR_UNIT) left
+pnr-flow:
 	test -n "$(PNR_TOP)" || { echo "unknown PNR_UNIT $(PNR_UNIT)"; exit 1; }
+	test -f $(SYN_BUILD)/$(PNR_UNIT)/$(PNR_TOP).v
 	rm -rf $(PNR_WORK)
-	$(PNR_FLOW) 2>&1 | tail -40
-	$(MAKE) pnr-check pnr-eq
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
+	tail -20 $(PNR_WORK)/flow.log
 
 pnr-check:
 	rm -f $(PNR_REPORTS)/corner_slack.txt
@@ -120,10 +128,10 @@ pnr-eq:
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_UNIT))) \
 		$(addprefix --lib ,$(SYN_STA_LIBS)) -o $(PNR_EQ)/in/ref.v \
 		--findings $(PNR_EQ)/in/findings.txt -f $(SYN_F)
-	tools/eq_job.sh $(PNR_TOP) $(SYN_STA_LIBS) > $(PNR_EQ)/job.yaml
+	cd $(PNR_EQ) && $(CURDIR)/tools/eq_job.sh $(PNR_TOP) $(SYN_STA_LIBS) > job.yaml
 	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml
 
-.PHONY: pnr pnr-check pnr-eq
+.PHONY: pnr pnr-flow pnr-check pnr-eq
 
 # SVA checkers of the formal proofs in the second simulator
 formal-sva-poppy:
@@ -135,15 +143,14 @@ UNIT_TESTS += formal-sva-poppy
 .PHONY: formal-sva-poppy
 
 # Top-level smoke and one random run in the second simulator, with every checker bound
-POPPY_TOP_SV := dv/top/wk_top_pkg.sv dv/top/wk_top_axi_mem.sv dv/top/wk_top_if.sv \
-	dv/top/wk_top_checker.sv dv/top/wk_top_env_pkg.sv dv/top/tb_top.sv
+POPPY_TOP_SV = $(filter-out $(shell cat dv/checkers.f),$(TOP_SV))
 POPPY_TOP_RUNS := smoke:1 random:11
 
 test-poppy-top:
 	mkdir -p $(BUILD)/poppy
 	for run in $(POPPY_TOP_RUNS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; \
-	  $(POPPY) sim -f $(RTL_F) $(POPPY_TOP_SV) -f dv/checkers.f dv/top/wk_top_dpi.c $(POPPY_MODEL_C) \
+	  $(POPPY) sim -f $(RTL_F) $(POPPY_TOP_SV) -f dv/checkers.f $(TOP_C) \
 	    -Idv/top -Idv/model --top tb_top --seed $$seed +test=$$name +seed=$$seed \
 	    > $(BUILD)/poppy/top-$$name-$$seed.log 2>&1 || { tail -20 $(BUILD)/poppy/top-$$name-$$seed.log; exit 1; }; \
 	  grep -E "^$$name: [0-9]+ passed, 0 failed$$" $(BUILD)/poppy/top-$$name-$$seed.log || exit 1; \
@@ -151,3 +158,36 @@ test-poppy-top:
 
 TOP_TESTS += test-poppy-top
 .PHONY: test-poppy-top
+
+# Gate level, outside CI: the two-decoder netlist of synth-fec2 with the
+# macro models of dv/gate in the top-level testbench. The simulator starts
+# every register and memory word unknown, runs the smoke test and fails on
+# any control output that is unknown after reset.
+GATE_BUILD = $(BUILD)/gate
+GATE_NETLIST = $(SYN_BUILD)/fec2/wk_fec.v
+GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_SV := rtl/pkg/wk_pkg.sv $(filter-out dv/gate/wk_fec.sv,$(wildcard dv/gate/*.sv)) dv/gate/wk_fec.sv
+GATE_RUN ?= smoke:1
+GATE_THREADS ?= 2
+
+$(GATE_NETLIST):
+	$(MAKE) synth-fec2
+
+gate-netlist: $(GATE_NETLIST)
+	test -n "$(GATE_CELLS)" || { echo "no cell models under $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(GATE_BUILD)
+	sed 's/^module wk_fec(/module wk_fec_netlist(/' $(GATE_NETLIST) > $(GATE_BUILD)/wk_fec_netlist.v
+	grep -q '^module wk_fec_netlist(' $(GATE_BUILD)/wk_fec_netlist.v
+
+gate-top: gate-netlist
+	name=$(firstword $(subst :, ,$(GATE_RUN))); seed=$(lastword $(subst :, ,$(GATE_RUN))); \
+	log=$(GATE_BUILD)/top-$$name-$$seed.log; \
+	$(POPPY) sim $(GATE_SV) $(GATE_BUILD)/wk_fec_netlist.v $(GATE_CELLS) $(POPPY_TOP_SV) \
+		$(TOP_C) -Idv/top -Idv/model --top tb_top -G NumSiso=2 \
+		--timescale 1ns/10ps -nospecify --threads $(GATE_THREADS) --seed $$seed \
+		+test=$$name +seed=$$seed > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
+	grep -E "^$$name: [0-9]+ passed, 0 failed$$" $$log; \
+	grep -E "^gate outputs: [1-9][0-9]* of [0-9]+ controls unknown at power-up$$" $$log; \
+	grep -E "^gate outputs: [1-9][0-9]* cycles known after reset, 0 unknown$$" $$log
+
+.PHONY: gate-netlist gate-top
