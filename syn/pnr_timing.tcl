@@ -9,6 +9,11 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 
+# Every input has its delays and every output ends a checked path
+if {![check_setup -verbose -no_input_delay -unconstrained_endpoints]} {
+  error "ports without delays or endpoints without a check"
+}
+
 set summary [open $::env(REPORTS_DIR)/corner_slack.txt w]
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]

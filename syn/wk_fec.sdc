@@ -9,12 +9,18 @@ set port_load 2.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The port delays are given against a virtual clock that stands for the
+# registers of the logic around the block. Layout gives it the latency of
+# our own clock tree, as a parent with balanced trees would see, so that a
+# 50 ps hold at an input is not charged the whole insertion delay.
+create_clock -name clk_ports -period $clock_period
+
 # Port delays
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_ports $data_inputs
+set_input_delay -min $input_delay_min -clock clk_ports $data_inputs
+set_output_delay -max $output_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_ports [all_outputs]
 
 # Port electrical environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
