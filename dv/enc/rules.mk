@@ -25,7 +25,7 @@ define enc_run
 		IFS=: read -r name seed <<< "$$run"; \
 		log=$(ENC_BUILD)/$$name-$$seed.log; \
 		timeout 600 $(ENC_BUILD)/obj/tb_enc +test=$$name +seed=$$seed +verilator+seed+$$seed \
-			+verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+			+verilator+rand+reset+2 > $$log 2>&1 && rc=0 || rc=$$?; \
 		grep -E '^perf ' $$log || true; \
 		if [ $$rc = 0 ] && grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $$log; then \
 			echo "PASS enc $$name seed $$seed"; \
