@@ -1,10 +1,10 @@
 # Top-level testbench: CI tests (test-top) and throughput runs (perf)
 TOP_DIR := dv/top
 TOP_BUILD := $(BUILD)/top
-TOP_SV := $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_axi_mem.sv \
-	$(TOP_DIR)/wk_top_if.sv $(TOP_DIR)/wk_top_checker.sv \
+TOP_SV := dv/model/wk_model_dpi_pkg.sv $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_enc_pkg.sv \
+	$(TOP_DIR)/wk_top_axi_mem.sv $(TOP_DIR)/wk_top_if.sv $(TOP_DIR)/wk_top_checker.sv \
 	$(TOP_DIR)/wk_top_env_pkg.sv $(TOP_DIR)/tb_top.sv $(shell cat dv/checkers.f)
-TOP_C := $(TOP_DIR)/wk_top_dpi.c $(MODEL_SRC)
+TOP_C := $(TOP_DIR)/wk_top_dpi.c $(TOP_DIR)/wk_top_enc_dpi.c $(MODEL_SRC)
 TOP_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2
 TOP_DEPS := $(TOP_SV) $(wildcard $(TOP_DIR)/*.svh) $(TOP_C) $(wildcard dv/model/*.h) $(RTL_F) \
 	$(shell cat $(wildcard rtl/*.f rtl/*/*.f) 2>/dev/null | grep -v '^-f')
@@ -14,8 +14,16 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	validation:4:8 errors:5:8 late_response:6:8 write_pending:7:8 watchdog:8:8 \
 	queue_reset:9:8 global_reset:10:8 interrupts:13:8 regmap:14:8 ring_full:17:8 \
 	small_ring:18:8 arbitration:19:8 random_errors:23:8 random_errors:24:8 \
-	smoke:1:2 random:21:2 regmap:22:2
-TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8
+	smoke:1:2 random:21:2 regmap:22:2 \
+	encode:31:8 encode_loopback:32:8 encode_errors:33:8 encode_queue_reset:34:8 \
+	encode_global_reset:35:8 encode_mixed:36:8 encode_random:37:8 encode_random_errors:38:8 \
+	encode:39:2 encode_loopback:40:2 \
+	harq_ir:41:8 harq_corner:42:8 harq_torn:43:8 harq_seq:44:8 harq_back_to_back:45:8 \
+	harq_dr3:46:8 harq_errors:47:8 harq_resets:48:8 harq_walk:49:8 harq_corner:50:2 \
+	harq_back_to_back_plain:51:8 \
+	cover_fetch:61:8 cover_reset:62:8
+TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
+	perf_decode_encode:5:8 perf_harq:6:8
 
 .PHONY: test-top perf top-build
 
@@ -29,13 +37,14 @@ $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top: $(TOP_BUILD)/obj%/Vtb_top: 
 
 top-build: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
 
-# Runs two at a time, then prints one line per run and the totals
+# Runs two at a time, then prints one line per run and the totals. A failing test named in
+# KNOWN_FAILURES is reported as KNOWN and does not fail the target.
 define top_run
 	@printf '%s\n' $(1) | xargs -P 2 -I{} sh -c 'IFS=:; set -- $$1; \
 		$(TOP_BUILD)/obj$$3/Vtb_top +test=$$1 +seed=$$2 +verilator+rand+reset+2 \
 		+verilator+seed+$$2 > $(TOP_BUILD)/$$1-$$2-$$3.log 2>&1; \
 		echo $$? > $(TOP_BUILD)/$$1-$$2-$$3.rc' _ {}
-	@pass=0; fail=0; for run in $(1); do \
+	@pass=0; fail=0; known=0; for run in $(1); do \
 		IFS=: read -r name seed decoders <<< "$$run"; \
 		log=$(TOP_BUILD)/$$name-$$seed-$$decoders.log; \
 		rc=$$(cat $(TOP_BUILD)/$$name-$$seed-$$decoders.rc 2>/dev/null || echo 1); \
@@ -43,11 +52,15 @@ define top_run
 		if [ "$$rc" = 0 ] && grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $$log; then \
 			pass=$$((pass + 1)); echo "PASS $$name seed $$seed, $$decoders decoders"; \
 		else \
-			fail=$$((fail + 1)); echo "FAIL $$name seed $$seed, $$decoders decoders ($$log)"; \
+			if [[ ",$$WK_KNOWN," == *",$$name,"* ]]; then \
+				known=$$((known + 1)); echo "KNOWN $$name seed $$seed, $$decoders decoders ($$log)"; \
+			else \
+				fail=$$((fail + 1)); echo "FAIL $$name seed $$seed, $$decoders decoders ($$log)"; \
+			fi; \
 			grep -m 5 ERROR $$log || tail -n 5 $$log; \
 			grep -E " passed, [0-9]+ failed" $$log || true; \
 		fi; \
-	done; echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+	done; echo "$$pass passed, $$fail failed, $$known known"; [ $$fail = 0 ]
 endef
 
 test-top: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top

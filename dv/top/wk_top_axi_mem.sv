@@ -123,6 +123,56 @@ module wk_top_axi_mem
     end
   endfunction
 
+  // A write burst whose B response has not been sent and that touches [lo, hi)
+  function automatic bit write_open(addr_t lo, addr_t hi);
+    foreach (aw_queue[i]) if (burst_touches(aw_queue[i].addr, aw_queue[i].len, lo, hi)) return 1'b1;
+    for (int id = 0; id < NumIds; id++) begin
+      foreach (resp_queue[id][i]) begin
+        if (burst_touches(resp_queue[id][i].addr, resp_queue[id][i].len, lo, hi)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // HARQ records: no read while a write of the record is open, header after every payload
+  // response
+  function automatic void check_record_read(addr_t addr, int len);
+    foreach (rec_lo[r]) begin
+      if (burst_touches(addr, len, rec_lo[r], rec_hi[r]) && write_open(rec_lo[r], rec_hi[r])) begin
+        $display("[%0d] ERROR record read at 0x%012h while a write of the record is open", cycle,
+                 addr);
+        check_errors++;
+      end
+    end
+  endfunction
+
+  function automatic void check_record_write(addr_t addr, int len);
+    foreach (rec_lo[r]) begin
+      if (burst_touches(
+              addr, len, rec_lo[r], rec_lo[r] + SbHeaderBytes
+          ) && write_open(
+              rec_lo[r] + SbHeaderBytes, rec_hi[r]
+          )) begin
+        $display("[%0d] ERROR record header write at 0x%012h before every payload response", cycle,
+                 addr);
+        check_errors++;
+      end
+    end
+  endfunction
+
+  function automatic void snap_record(addr_t addr, int len);
+    foreach (rec_lo[r]) begin
+      if (burst_touches(addr, len, rec_lo[r], rec_lo[r] + SbHeaderBytes)) begin
+        automatic wk_top_snap snap = new();
+        snap.region = r;
+        snap.cycle  = cycle;
+        snap.bytes  = new[int'(rec_hi[r] - rec_lo[r])];
+        foreach (snap.bytes[i]) snap.bytes[i] = mem_read_byte(rec_lo[r] + addr_t'(i));
+        snaps.push_back(snap);
+      end
+    end
+  endfunction
+
   // Writes one beat of the oldest open write burst
   function automatic void take_beat(beat_t beat);
     addr_t line_addr = (aw_queue[0].addr >> 5) + addr_t'(aw_queue[0].beats);
@@ -186,6 +236,7 @@ module wk_top_axi_mem
         b.len  = int'(arlen);
         b.resp = AxiRespOkay;
         apply_faults(1'b0, araddr, b.len, b.resp, hold, rule);
+        check_record_read(araddr, b.len);
         b.ready = cycle + longint'(latency(read_latency));
         if (hold > 0) begin
           note_hold(rule, b.ready);
@@ -253,6 +304,7 @@ module wk_top_axi_mem
         w.hold = 0;
         w.rule = -1;
         apply_faults(1'b1, awaddr, w.len, w.resp, w.hold, w.rule);
+        check_record_write(awaddr, w.len);
         aw_queue.push_back(w);
         while (w_early.size() != 0 && aw_queue.size() != 0) take_beat(w_early.pop_front());
       end
@@ -282,6 +334,7 @@ module wk_top_axi_mem
         end
         note_beat(1'b1, head.addr, head.len, head.resp, 1'b1);
         void'(resp_queue[b_id].pop_front());
+        if (head.resp == AxiRespOkay) snap_record(head.addr, head.len);
         b_busy = 1'b0;
       end
       if (!bvalid || bready) begin

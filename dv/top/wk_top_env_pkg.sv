@@ -228,6 +228,7 @@ package wk_top_env_pkg;
         end
       end
       job.index = dq_tail[q];
+      job.posted_cycle = cycle;
       for (int w = 0; w < DescBytes / 4; w++) begin
         mem_write_word(dq_base[q] + addr_t'(job.index * DescBytes + 4 * w), job.word(w));
       end
@@ -301,6 +302,7 @@ package wk_top_env_pkg;
         check(bad_bytes == 0, $sformatf(
               "%s: %0d of %0d output bytes wrong", where, bad_bytes, job.out_bytes));
       end
+      if (job.rec_check) check_harq_record(job);
     endfunction
 
     // Records written into a ring never overtake the firmware

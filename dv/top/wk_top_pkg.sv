@@ -151,6 +151,8 @@ package wk_top_pkg;
   bus_event_t b_events[$];
   bus_event_t ar_events[$];
 
+  typedef class wk_top_packet;
+
   // One job and what the scoreboard expects of it
   class wk_top_job;
     int queue;
@@ -183,7 +185,17 @@ package wk_top_pkg;
     bit check_output;
     bit expect_tag = 1'b1;
 
+    // HARQ record: checked byte for byte at completion when rec_check is set, and then
+    // expect_rec must have been written back unless rec_written is clear
+    wk_top_packet packet;
+    addr_t rec_addr;
+    int rec_bytes;
+    bit rec_check;
+    bit rec_written;
+    logic [7:0] expect_rec[];
+
     // Seen
+    longint unsigned posted_cycle;
     bit done;
     longint unsigned done_cycle;
     logic [CplWidth-1:0] record;
@@ -206,7 +218,13 @@ package wk_top_pkg;
     endfunction
 
     function string name();
-      return $sformatf("q%0d[%0d] tag %04h K=%0d E=%0d rv=%0d", queue, index, tag, k, e, rv);
+      string flags = "";
+      if (combine || harq) flags = $sformatf(" pid %0d", pid);
+      if (combine) flags = {flags, " COMBINE"};
+      if (harq) flags = {flags, " HARQ"};
+      return $sformatf(
+          "q%0d[%0d] tag %04h K=%0d E=%0d rv=%0d%s", queue, index, tag, k, e, rv, flags
+      );
     endfunction
   endclass
 
@@ -218,6 +236,66 @@ package wk_top_pkg;
     alloc_next = ((addr + addr_t'(bytes) + 48'h1FF) >> 8) << 8;
     return addr;
   endfunction
+
+  // HARQ record regions that the memory model watches
+  addr_t rec_lo[$];
+  addr_t rec_hi[$];
+
+  // Contents of a record region when a write of its header got its OKAY response
+  class wk_top_snap;
+    int region;
+    longint unsigned cycle;
+    logic [7:0] bytes[];
+    bit taken;
+  endclass
+
+  wk_top_snap snaps[$];
+
+  function automatic int rec_region(addr_t addr);
+    foreach (rec_lo[i]) if (addr >= rec_lo[i] && addr < rec_hi[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int watch_record(addr_t addr, int bytes);
+    int region = rec_region(addr);
+    if (region >= 0) begin
+      if (rec_hi[region] < addr + addr_t'(bytes)) rec_hi[region] = addr + addr_t'(bytes);
+      return region;
+    end
+    rec_lo.push_back(addr);
+    rec_hi.push_back(addr + addr_t'(bytes));
+    return rec_lo.size() - 1;
+  endfunction
+
+  // Regions that a burst of len+1 beats at addr touches
+  function automatic bit burst_touches(addr_t addr, int len, addr_t lo, addr_t hi);
+    addr_t first = {addr[AddrWidth-1:5], 5'd0};
+    addr_t last = first + addr_t'((len + 1) * BeatBytes - 1);
+    return (last >= lo) && (first < hi);
+  endfunction
+
+  // Records that a test writes into memory before a job reads them
+  typedef enum int {
+    RecNone = 0,
+    RecValid = 1,
+    RecBadCrc = 2,
+    RecStale = 3,
+    RecWrongPid = 4,
+    RecWrongK = 5,
+    RecWrongNdi = 6,
+    RecBadMagic = 7
+  } rec_kind_e;
+
+  // A HARQ packet: its payload and process, and the record that the model expects in memory
+  // (empty when the testbench reads it from memory instead)
+  class wk_top_packet;
+    int k;
+    logic [7:0] pid;
+    bit ndi;
+    logic [15:0] seq;
+    logic [7:0] payload[];
+    logic [7:0] record[];
+  endclass
 
   // Allowed byte ranges for writes of the block
   longint unsigned allow_lo[$];

@@ -27,6 +27,7 @@ task run_test(input string name);
       bit found = 1'b0;
       run_test_harq(name, found);
       if (!found) run_test_encode(name, found);
+      if (!found) run_test_cover(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -34,6 +35,7 @@ endtask
 
 `include "wk_top_tests_harq.svh"
 `include "wk_top_tests_encode.svh"
+`include "wk_top_tests_cover.svh"
 
 // Common tasks
 
@@ -185,6 +187,7 @@ task test_random(input bit with_faults = 1'b0);
        response_gap_pct
        ));
   block_enable();
+  sb_setup();
   for (int q = 0; q < NumQueues; q++) begin
     int strict = $urandom_range(1);
     int prio = strict != 0 ? 32'h101 : 32'h100 * $urandom_range(1, 4);
@@ -207,36 +210,42 @@ task test_random(input bit with_faults = 1'b0);
                 decode_job(qq, 320, 3 * 320 + 12, 3, 4, 1'b1, ChanAwgn, snr_for(320, 972, 1.5), 3);
           end else begin
             if (qq == 2 && n == 3) alloc_next = 48'h7FF0_0000_0000;
-            job = random_decode(qq, k);
+            job = $urandom_range(99) < 25 ? random_harq(qq, k) : random_decode(qq, k);
           end
           if (with_faults && n > 0 && $urandom_range(99) < 20) begin
             logic [1:0] resp = $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
-            wk_top_fault fault;
-            case ($urandom_range(
-                2
-            ))
-              0: begin
-                expect_fault(job, StatusDmaReadError, PhaseDescriptor, 1'b0);
-                job.expect_tag = 1'b0;
-                fault = add_fault(
-                    1'b0,
-                    dq_base[qq] + addr_t'(dq_tail[qq] * DescBytes),
-                    dq_base[qq] + addr_t'((dq_tail[qq] + 1) * DescBytes),
-                    1,
-                    resp
-                );
-              end
-              1: begin
-                expect_fault(job, StatusDmaReadError, PhaseLlrRead, 1'b0);
-                fault = add_fault(1'b0, job.in_addr, job.in_addr + addr_t'(job.e),
-                                  $urandom_range(1, 2), resp);
-              end
-              default: begin
-                expect_fault(job, StatusDmaWriteError, PhaseOutputWrite, 1'b1);
-                fault =
-                    add_fault(1'b1, job.out_addr, job.out_addr + addr_t'(job.out_bytes), 1, resp);
-              end
-            endcase
+            wk_top_fault fault = harq_fault(job, resp);
+            if (fault == null)
+              case ($urandom_range(
+                  2
+              ))
+                0: begin
+                  expect_fault(job, StatusDmaReadError, PhaseDescriptor, 1'b0);
+                  job.expect_tag = 1'b0;
+                  fault = add_fault(
+                      1'b0,
+                      dq_base[qq] + addr_t'(dq_tail[qq] * DescBytes),
+                      dq_base[qq] + addr_t'((dq_tail[qq] + 1) * DescBytes),
+                      1,
+                      resp
+                  );
+                end
+                1: begin
+                  expect_fault(job, StatusDmaReadError, PhaseLlrRead, 1'b0);
+                  fault = add_fault(1'b0, job.in_addr, job.in_addr + addr_t'(job.e),
+                                    $urandom_range(1, 2), resp);
+                end
+                default: begin
+                  expect_fault(job, StatusDmaWriteError, PhaseOutputWrite, 1'b1);
+                  fault =
+                      add_fault(1'b1, job.out_addr, job.out_addr + addr_t'(job.out_bytes), 1, resp);
+                end
+              endcase
+            // A stopped job writes no record header, but one stopped in its output may have
+            // finished its write-back already
+            job.rec_written = 1'b0;
+            if (job.detail == PhaseOutputWrite) job.rec_check = 1'b0;
+            if (job.combine && job.detail != PhaseDescriptor) job.flag_mask[FlagSbDiscarded] = 1'b0;
             faulted.push_back(job);
             older_jobs.push_back(pending[qq].size() != 0 ? pending[qq][$] : null);
             causes.push_back(fault);
