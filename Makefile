@@ -20,8 +20,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 # Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
-KNOWN_FAILURES := r56_rv3_alone cp_flag_sb_discarded cp_timeout_descriptor cp_desc_abort \
-	cp_desc_spare_id cp_cq_full_q1 cp_cq_full_q2 cp_cq_full_q3 cp_qreset_aborts_load
+KNOWN_FAILURES := r56_rv3_alone cp_timeout_encode
 comma := ,
 empty :=
 space := $(empty) $(empty)

@@ -14,7 +14,7 @@ top-level build as well, so every top-level run also checks every unit's
 assertions.
 
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
-proved formally (see Formal proofs), thirty one-line RTL faults are run
+proved formally and the DMA reads to a bound (see Formal proofs), thirty one-line RTL faults are run
 against the tests (``make mutants``), and ``make coverage`` measures line and
 branch coverage over the same runs as ``make test`` together with the cover
 points of this plan.
@@ -115,7 +115,8 @@ Registers and rings
    in-order completion, completion ring full, weighted round robin, strict
    queues first, read and write in one cycle, global configuration, queue
    enable cleared, random traffic on four queues), ``make test-top``
-   (regmap with both builds, ring_full, small_ring, arbitration).
+   (regmap with both builds, ring_full, small_ring, arbitration, and
+   cover_reset with rings of two entries on queues 1 to 3).
 :Checks: ``wk_regs_queues_checker`` (``a_b_after_write``, ``a_r_after_read``,
    ``a_b_stable``, ``a_r_stable``, ``a_slverr_data``, ``a_fetch_stable``,
    ``a_fetch_slot``, ``a_slot_match``, ``a_cpl_ready``, ``a_req_addr``,
@@ -144,8 +145,9 @@ Descriptor validation and the table
 DMA
 ~~~
 
-:Tests: ``make test-dma`` (seeds 1 to 3), ``make test-top`` late_response and
-   every decode run.
+:Tests: ``make test-dma`` (seeds 1 to 3), ``make test-top`` late_response,
+   cover_fetch (a descriptor response held past the watchdog, with the next
+   descriptors read meanwhile) and every decode run.
 :Checks: ``wk_axi_checker`` (valid and payload held, burst shape, outstanding
    limits, ``rready`` and ``bready`` high), ``wk_dma_client_checker`` (clients
    quiet in reset, error beat is the last, ``busy`` and ``axi_pending``
@@ -178,7 +180,8 @@ Watchdog
 
 :Tests: ``make test-top`` watchdog (a K=8192 decode of 16 iterations with
    jobs queued on every queue, none times out), errors, late_response and
-   write_pending, ``make test-sched`` (the watchdog in each phase with a short
+   write_pending, cover_fetch (a descriptor response held for three
+   windows), ``make test-sched`` (the watchdog in each phase with a short
    window, and a long decode with jobs waiting).
 :Checks: ``a_load_wdog``, ``a_out_wdog`` and ``a_fetch_wdog`` (the count
    moves only while the job waits on its own responses), WRITES_PENDING and
@@ -193,8 +196,12 @@ Queue reset and global reset
    reset handshake), ``make test-sched`` (jobs of queue 2 staged, loading and
    decoding), ``make test-top`` queue_reset (a reset in the middle of a
    decode), errors (the reset clears ERROR) and global_reset (reset under
-   traffic, access in the first cycle after it), ``make test-dma`` (reset in
-   traffic), ``make test-deccore`` (k512_abort_decode, k1024_abort_drain).
+   traffic, access in the first cycle after it), cover_fetch (a reset while
+   the queue's descriptor read is held) and cover_reset (resets with records
+   waiting on a full ring, with one job loaded and one staged behind a long
+   decode, and while a load waits on a held LLR response), ``make test-dma``
+   (reset in traffic), ``make test-deccore`` (k512_abort_decode,
+   k1024_abort_drain).
 :Checks: no record of a reset queue after the reset (top-level scoreboard),
    the register values after RESET_DONE, ``a_reset_quiet`` of every checker.
 :Cover points: ``cp_qreset_job_in_flight``, ``cp_qreset_aborts_load``,
@@ -261,9 +268,9 @@ Iteration control and stopping
 :Checks: half-iteration counts, CRC and bytes against the model,
    ``wk_iter_ctrl_checker`` (``a_limit_kept``, ``a_limit_range``,
    ``a_writes_per_half``, ``a_hi_start_pulse``, ``a_hi_done_follows``,
-   ``a_prepare_ahead``, ``a_weights_in_time``, handshake holds).
+   ``a_prepare_ahead``, ``a_weights_in_time``, ``a_no_stop_in_run``, handshake
+   holds).
 :Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_limit``,
-   ``cp_stop_odd_abandons`` (an odd-h stop taken during h+1),
    ``cp_decode_one_iteration``, ``cp_decode_max_iterations``,
    ``cp_status_ok``, ``cp_status_crc_fail``, ``cp_flag_crc_pass``.
 
@@ -279,11 +286,28 @@ Output
 HARQ
 ~~~~
 
-The soft-buffer manager is not built, so no record is read or written. The
-protocol models (``make model``) and the HARQ interlock of ``make test-sched``
-run today. ``cp_flag_sb_discarded`` looks for the flag that a COMBINE job
-carries while the manager is missing. Cover points for refused records, the
-CRC-32 walk and write-back come with the manager.
+:Tests: the harq runs of ``make test-top`` and the HARQ jobs of its random
+   runs, the protocol models (``make model``) and the HARQ interlock of
+   ``make test-sched``.
+:Cover points: ``cp_combine_accepted``, ``cp_combine_refused_header`` (the
+   load took fewer record bytes than the header and Ncb),
+   ``cp_combine_refused_crc`` (the whole record was taken and then refused),
+   ``cp_flag_sb_discarded``, ``cp_writeback_started``,
+   ``cp_writeback_completed``, ``cp_writeback_aborted``,
+   ``cp_writeback_failed``, ``cp_interlock_wait`` (a flagged job that was
+   staged, or loads, before the previous flagged job of its PID has handed
+   over its record), ``cp_read_error_record``, ``cp_write_error_record``,
+   ``cp_timeout_record_read``, ``cp_timeout_record_write``.
+
+Encode jobs
+~~~~~~~~~~~
+
+:Tests: the encode runs of ``make test-top``.
+:Cover points: ``cp_encode_ok`` (an encoder result with OK),
+   ``cp_encode_with_decode`` (an encode job held by the encoder while the
+   decoder is busy), ``cp_read_error_payload``, ``cp_write_error_encoded``,
+   ``cp_timeout_payload``, ``cp_timeout_encode``,
+   ``cp_timeout_encoded_write``.
 
 Design review
 -------------
@@ -307,8 +331,8 @@ that the top-level runs reach the case as well.
      - ``make test-siso``
      - ``cp_decode_k_min``, ``cp_decode_k_max``
    * - DR-3
-     - ``make model``, not run in simulation (HARQ not built)
-     - none
+     - ``make model``, ``make test-top`` harq_dr3
+     - ``cp_interlock_wait``
    * - DR-4
      - ``make perf``, ``make test-deccore`` (k320_bytes, k1088_bytes)
      - none
@@ -317,7 +341,7 @@ that the top-level runs reach the case as well.
      - ``cp_decode_max_iterations``
    * - DR-6
      - ``make test-deccore`` (stops on each decoder)
-     - ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_odd_abandons``
+     - ``cp_stop_odd_h``, ``cp_stop_even_h``
    * - DR-7
      - model span check, saturated cases of ``make test-siso`` and ``make
        test-deccore``
@@ -326,8 +350,8 @@ that the top-level runs reach the case as well.
      - ``make test-top`` errors and random_errors
      - ``cp_read_error_llr``, ``cp_timeout_llr``
    * - R2-1
-     - ``make model``, not run in simulation (HARQ not built)
-     - none
+     - ``make model``, ``make test-top`` harq_seq
+     - ``cp_combine_refused_header``, ``cp_flag_sb_discarded``
    * - R2-2
      - ``make test-top`` late_response, ``make test-dma``
      - ``cp_llr_spare_id``, ``cp_llr_abort``
@@ -365,9 +389,9 @@ function's counts show they run.
 Results
 ~~~~~~~
 
-One ``make coverage NPROC=2`` run from an empty build folder, with all 38 runs
-passing. It took 1,010 seconds, of which the runs took about 35 and the builds,
-one at a time with two compile jobs, the rest.
+One ``make coverage NPROC=2 COV_PARALLEL=2`` run with every build redone, two
+builds side by side with two compile jobs each, and all 61 runs passing. It
+took 549 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -382,33 +406,41 @@ one at a time with two compile jobs, the rest.
    * - ``rtl/dma``
      - 100.0% (74/74)
      - 100.0% (116/116)
+   * - ``rtl/enc``
+     - 97.2% (105/108)
+     - 100.0% (160/160)
    * - ``rtl/il``
      - 98.0% (100/102)
      - 97.2% (105/108)
    * - ``rtl/iter``
-     - 99.1% (107/108)
-     - 97.8% (133/136)
+     - 99.0% (104/105)
+     - 100.0% (134/134)
    * - ``rtl/mem``
-     - 100.0% (34/34)
-     - 100.0% (58/58)
+     - 100.0% (37/37)
+     - 100.0% (68/68)
    * - ``rtl/regs``
      - 100.0% (139/139)
      - 99.3% (147/148)
    * - ``rtl/rr``
-     - 100.0% (76/76)
-     - 96.7% (118/122)
+     - 96.9% (124/128)
+     - 92.5% (222/240)
+   * - ``rtl/sb``
+     - 83.3% (50/60)
+     - 90.3% (112/124)
    * - ``rtl/sched``
-     - 92.0% (69/75)
-     - 87.5% (119/136)
+     - 95.7% (90/94)
+     - 93.8% (165/176)
    * - ``rtl/siso``
      - 100.0% (62/62)
      - 100.0% (88/88)
    * - total
-     - 98.7% (666/675)
-     - 97.0% (904/932)
+     - 97.4% (890/914)
+     - 96.7% (1337/1382)
 
-Fifteen exclusions remove 39 points. 56 of the 65 cover points are hit, so the
-target fails today on the nine below.
+Fifteen exclusions remove 25 points. 82 of the 83 cover points are hit. The
+target fails on the one below and on three exclusions of
+``wk_rate_recovery.sv`` (lines 178, 274 and 135-136), which no longer match
+a point since that file changed and must be placed again on its new lines.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
@@ -419,19 +451,11 @@ Cover points not hit
 
    * - cover point
      - why
-   * - ``cp_flag_sb_discarded``
-     - No top-level test posts a valid COMBINE job (SB_STRIDE stays below
-       32768 there).
-   * - ``cp_timeout_descriptor``, ``cp_desc_abort``, ``cp_desc_spare_id``
-     - No top-level test holds a descriptor response past the watchdog. The
-       scheduler test covers the descriptor watchdog at unit level.
-   * - ``cp_cq_full_q1``, ``cp_cq_full_q2``, ``cp_cq_full_q3``
-     - The ring_full test fills the completion ring of queue 0 only.
-   * - ``cp_qreset_aborts_load``
-     - The queue_reset test resets during a decode, never during a load.
-   * - ``cp_stop_odd_abandons``
-     - No test in any suite takes an odd-h stop before ``hi_done`` of h+1,
-       see the uncovered logic of iteration control below.
+   * - ``cp_timeout_encode``
+     - The encoder raises ``slot_waiting`` only while its load or output
+       engine waits (Units and their interfaces, Encoder), so no wait of the
+       encode engine can reach the watchdog. No test reaches TIMEOUT with
+       phase 9.
 
 Uncovered logic
 ~~~~~~~~~~~~~~~
@@ -464,10 +488,6 @@ they are left in the figure for the test owners.
      - a release that meets an abort, a result before the release
    * - ``wk_sched.sv`` SB_DISCARDED from a load
      - needs the soft-buffer manager
-   * - ``wk_iter_ctrl.sv`` odd stop in SeqRun, SeqQuiesce
-     - an odd-h stop found during h+1 before ``hi_done``. If the CRC lanes
-       finish only after ``hi_done``, this path cannot be reached and the
-       stop is always taken in SeqSettle
    * - ``wk_iter_drain.sv`` abort of a filled job
      - an abort of a job that waits in the output store behind another
        job's drain
@@ -486,9 +506,6 @@ they are left in the figure for the test owners.
 Not run or not built
 ~~~~~~~~~~~~~~~~~~~~
 
-The encoder and the soft-buffer manager are not built (see the known issues),
-so the encode path, the HARQ record phases and their TIMEOUT and error phases
-(2, 4, 6, 7 and 9) have neither tests nor cover points. The scheduler has no
-watchdog on the decode itself, so no run reports TIMEOUT with phase 8. A
-coverage run on eight cores, with four builds side by side, has not been
-timed.
+The scheduler has no watchdog on the decode itself, so no run reports TIMEOUT
+with phase 8, and there is no cover point for it. A coverage run on eight
+cores, with four builds side by side, has not been timed.

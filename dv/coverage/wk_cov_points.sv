@@ -62,8 +62,38 @@ module wk_cov_points
     input logic                    output_abort,
     input logic                    llr_spare_id,
     input logic                    desc_spare_id,
-    input logic [AbandonWidth-1:0] wr_abandoned
+    input logic [AbandonWidth-1:0] wr_abandoned,
+
+    // Job identity at fetch and completion
+    input logic [RingIndexWidth-1:0] fetch_index,
+    input logic                      fetch_done,
+    input logic [    QueueWidth-1:0] fetch_done_qid,
+    input logic [    QueueWidth-1:0] cpl_qid,
+    input logic [RingIndexWidth-1:0] cpl_index,
+
+    // Load results and the HARQ record stream
+    input logic                      load_done,
+    input status_e                   load_done_status,
+    input logic                      load_done_discarded,
+    input logic                      record_beat,
+    input logic [BeatCountWidth-1:0] record_beat_bytes,
+
+    // Write-back
+    input logic    wb_start_valid,
+    input logic    wb_start_ready,
+    input logic    wb_abort,
+    input logic    wb_done,
+    input status_e wb_done_status,
+
+    // Encoder
+    input logic    enc_result_valid,
+    input logic    enc_result_ready,
+    input status_e enc_result_status,
+    input logic    enc_busy
 );
+  localparam int FetchPtrWidth = 4;
+  localparam int FetchDepth = 1 << FetchPtrWidth;
+
   logic cpl_fire;
   logic load_fire;
   logic dec_fire;
@@ -72,9 +102,38 @@ module wk_cov_points
   logic load_wraps;
   logic busy_at_reset;
 
+  // Combining load in progress and the record bytes it has taken
+  logic load_combine;
+  logic load_aborted;
+  logic [KWidth+1:0] load_record_bytes;
+  logic [KWidth+1:0] load_record_size;
+  logic [31:0] record_taken;
+  logic combine_done;
+
+  // Write-back in progress
+  logic wb_fire;
+  logic wb_aborted;
+
+  // Process interlock: when each job's descriptor arrived and when each process last finished
+  logic [31:0] now;
+  logic [QueueWidth+RingIndexWidth-1:0] fetch_order[FetchDepth];
+  logic [FetchPtrWidth-1:0] fetch_head;
+  logic [FetchPtrWidth-1:0] fetch_tail;
+  logic [31:0] staged_at[NumQueues][RingSizeMax];
+  logic [PidWidth-1:0] job_pid[NumQueues][RingSizeMax];
+  logic job_flagged[NumQueues][RingSizeMax];
+  logic pid_seen[NumProcesses];
+  logic pid_busy[NumProcesses];
+  logic [QueueWidth-1:0] pid_qid[NumProcesses];
+  logic [RingIndexWidth-1:0] pid_index[NumProcesses];
+  logic [31:0] pid_done[NumProcesses];
+  logic load_flagged;
+  logic interlock_waited;
+
   assign cpl_fire = cpl_valid && cpl_ready;
   assign load_fire = load_start_valid && load_start_ready;
   assign dec_fire = dec_start_valid && dec_start_ready;
+
   // Circular-buffer start of the loaded burst
   assign load_ncb = 3 * (KWidth + 2)'(load_job.k) + 12;
   assign load_k0 = (KWidth + 2)'(load_job.rv) * (load_ncb >> 2);
@@ -83,6 +142,86 @@ module wk_cov_points
   // Busy in the cycle before, so the first cycle of a reset still sees it
   always_ff @(posedge clk) begin
     busy_at_reset <= rst_n && !block_idle;
+  end
+
+  // Record bytes of the running load, counted up to its done
+  assign record_taken = load_record_bytes + (KWidth + 2)'(record_beat ? record_beat_bytes : '0);
+  assign combine_done = load_done && load_combine && !load_aborted
+      && load_done_status == StatusOk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_combine <= 1'b0;
+      load_aborted <= 1'b0;
+      load_record_bytes <= '0;
+      load_record_size <= '0;
+    end else if (load_fire) begin
+      load_combine <= load_job.combine;
+      load_aborted <= 1'b0;
+      load_record_bytes <= '0;
+      load_record_size <= (KWidth + 2)'(SbHeaderBytes) + load_ncb;
+    end else begin
+      if (load_abort) load_aborted <= 1'b1;
+      if (record_beat) load_record_bytes <= record_taken[KWidth+1:0];
+    end
+  end
+
+  // Aborted write-backs
+  assign wb_fire = wb_start_valid && wb_start_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wb_aborted <= 1'b0;
+    else if (wb_fire) wb_aborted <= 1'b0;
+    else if (wb_abort) wb_aborted <= 1'b1;
+  end
+
+  // A flagged job waited on the interlock when it loads before the previous flagged job of its
+  // process has handed over its record, or when its descriptor arrived before that record. A
+  // queue reset forgets the processes of its jobs, because those jobs never hand over a record.
+  assign load_flagged = load_fire && (load_job.combine || load_job.harq);
+  assign interlock_waited = load_flagged && pid_seen[load_job.pid] && (pid_busy[load_job.pid]
+      || staged_at[load_job.qid][load_job.index] < pid_done[load_job.pid]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      fetch_head <= '0;
+      fetch_tail <= '0;
+      for (int p = 0; p < NumProcesses; p++) begin
+        pid_seen[p] <= 1'b0;
+        pid_busy[p] <= 1'b0;
+      end
+    end else begin
+      now <= now + 1;
+      if (fetch_valid && fetch_ready) begin
+        fetch_order[fetch_tail] <= {fetch_qid, fetch_index};
+        fetch_tail <= fetch_tail + 1'b1;
+      end
+      if (fetch_done && fetch_head != fetch_tail) begin
+        staged_at[fetch_order[fetch_head][QueueWidth+RingIndexWidth-1:RingIndexWidth]]
+            [fetch_order[fetch_head][RingIndexWidth-1:0]] <= now;
+        fetch_head <= fetch_head + 1'b1;
+      end
+      for (int p = 0; p < NumProcesses; p++) begin
+        if (qreset_req[pid_qid[p]]) pid_seen[p] <= 1'b0;
+      end
+      if (load_fire) begin
+        job_pid[load_job.qid][load_job.index] <= load_job.pid;
+        job_flagged[load_job.qid][load_job.index] <= load_job.combine || load_job.harq;
+      end
+      if (load_flagged) begin
+        pid_seen[load_job.pid]  <= 1'b1;
+        pid_busy[load_job.pid]  <= 1'b1;
+        pid_qid[load_job.pid]   <= load_job.qid;
+        pid_index[load_job.pid] <= load_job.index;
+      end
+      if (cpl_fire && job_flagged[cpl_qid][cpl_index]
+          && pid_qid[job_pid[cpl_qid][cpl_index]] == cpl_qid
+          && pid_index[job_pid[cpl_qid][cpl_index]] == cpl_index) begin
+        pid_busy[job_pid[cpl_qid][cpl_index]] <= 1'b0;
+        pid_done[job_pid[cpl_qid][cpl_index]] <= now;
+      end
+    end
   end
 
   // Completion status codes
@@ -165,6 +304,21 @@ module wk_cov_points
   cp_timeout_output :
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseOutputWrite);
+
+  // Record phases of the soft-buffer manager
+  cp_read_error_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDmaReadError && cpl_record.detail == PhaseRecordRead);
+  cp_write_error_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDmaWriteError
+      && cpl_record.detail == PhaseRecordWrite);
+  cp_timeout_record_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseRecordRead);
+  cp_timeout_record_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseRecordWrite);
 
   // A record waits on a full completion ring
   cp_cq_full_q0 :
@@ -267,4 +421,54 @@ module wk_cov_points
   cover property (@(posedge clk) disable iff (!rst_n) llr_spare_id);
   cp_writes_abandoned :
   cover property (@(posedge clk) disable iff (!rst_n) wr_abandoned != '0);
+
+  // Combining loads: record accepted, refused by its header, refused by its CRC-32
+  cp_combine_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) combine_done && !load_done_discarded);
+  cp_combine_refused_header :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      combine_done && load_done_discarded && record_taken < 32'(load_record_size));
+  cp_combine_refused_crc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      combine_done && load_done_discarded && record_taken >= 32'(load_record_size));
+
+  // Write-back
+  cp_writeback_started :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_fire);
+  cp_writeback_completed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_done && !wb_aborted && wb_done_status == StatusOk);
+  cp_writeback_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_done && wb_aborted);
+  cp_writeback_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_done && !wb_aborted && wb_done_status == StatusDmaWriteError);
+
+  // Process interlock
+  cp_interlock_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) interlock_waited);
+
+  // Encode jobs and their phases
+  cp_encode_ok :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_result_valid && enc_result_ready && enc_result_status == StatusOk);
+  cp_encode_with_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_busy && dec_busy);
+  cp_read_error_payload :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDmaReadError
+      && cpl_record.detail == PhasePayloadRead);
+  cp_write_error_encoded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDmaWriteError
+      && cpl_record.detail == PhaseEncodedWrite);
+  cp_timeout_payload :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhasePayloadRead);
+  cp_timeout_encode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseEncode);
+  cp_timeout_encoded_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseEncodedWrite);
 endmodule
