@@ -18,7 +18,12 @@ unit                          job
                               client, error routing, drain after abort
 ``wk_sched``                  descriptor fetch and validation, job
                               contexts, buffer ownership, watchdog
-``wk_rate_recovery``          circular-buffer walk into the LLR banks
+``wk_rate_recovery``          circular-buffer walk into the LLR banks,
+                              combining with the stored record,
+                              read-out of a buffer for write-back
+``wk_softbuf``                HARQ record address, header build and
+                              check, CRC-32, record read and
+                              write-back sequencing
 ``wk_il_agen``                interleaver table, entry validation,
                               per-step bank routing, conflict detector
 ``wk_siso_array``             eight radix-4 max-log-MAP decoders, tail
@@ -27,6 +32,9 @@ unit                          job
                               copies, crossbars
 ``wk_iter_ctrl``              half-iteration sequencing, CRC lanes,
                               stopping, output pass, output reorder store
+``wk_encoder``                two payload buffers, CRC attach, two RSCs
+                              at 8 bits per clock, interleaved read,
+                              rate matching, bit packing
 ============================  ===========================================
 
 Boundary metric storage sits inside the SISO array next to the recursions
@@ -83,7 +91,8 @@ was SLVERR or DECERR. After an error the DMA accepts and drops the rest of the
 request's data, so the client can always finish its stream. After ``abort``
 the DMA sends the data of bursts whose address was already issued, drops the
 rest, and counts the bursts whose B response is still outstanding in the
-abandoned-write count that the register block shows.
+abandoned-write count that the register block shows. ``abandoned`` is high
+while such bursts of the client are still outstanding.
 
 Client numbers in ``wk_pkg`` give each client its own return FIFO and AXI
 IDs: reads are descriptor (0), HARQ record (1), channel LLRs (2) and encoder
@@ -142,6 +151,34 @@ record write it issued has its response, so the process interlock stays held
 until then. ``waiting`` is high while the unit waits on its record writes
 with bursts outstanding.
 
+``wk_sb_if``: rate recovery starts the record read of a combining load with
+``rd_start`` and the job's PID, K, NDI and SEQ. The soft-buffer manager pulses
+``hdr_valid`` once the header is in, with ``hdr_ok`` when MAGIC, PID, K, NDI
+and SEQ all match. After an accepted header the Ncb LLR bytes follow as beats
+on ``rd_valid`` and ``rd_ready``, every beat full except the last, and
+``rd_done`` pulses once the CRC-32 has covered the last byte, with
+``rd_crc_ok``. A read error ends the read at any point with ``rd_done`` and
+``rd_error``. A refused header gets no ``rd_done``, because the manager aborts
+the read itself. ``rd_abort`` stops the read wherever it is, and ``rd_busy``
+stays high until the manager is idle again. ``rd_pending`` and ``rd_beat``
+show the record stream to the load's watchdog.
+
+For a write-back the manager raises ``ro_valid`` with the buffer and K, and
+rate recovery takes it with ``ro_ready`` when it is idle, ahead of any load
+that has not started. An abort of the write-back withdraws a request that has
+not been taken, so that it does not wait for a load to finish. The buffer comes back in circular-buffer order as words
+of eight bytes on ``wb_valid`` and ``wb_ready``. Every word is full except the
+last (``wb_last``), which holds the four bytes left over from Ncb. ``ro_done``
+pulses once per read-out, after the last word or once ``ro_abort`` has stopped
+it, and the buffer is no longer read from then on.
+
+``wk_llr_rb_if``: rate recovery reads one word of an input buffer per cycle,
+addressed like a write on ``wk_llr_wr_if`` (``buf_sel``, ``stream``, ``pair``,
+``odd``), and the word returns two cycles later with ``data_valid``. ``tail``
+shows the twelve tail LLRs of buffer ``buf_sel``. The port never stalls. It is
+only used on a buffer that no decode or load uses, and a decoder read of the
+same array would take precedence.
+
 ``wk_enc_if``: the scheduler starts an encode job, and the encoder holds up
 to two at once, one per payload buffer. ``result_*`` is offered in start
 order once the job's encoded bytes have all been written (or a transfer
@@ -165,6 +202,138 @@ longer holds anything of it.
 When several contexts could start a load or a decode, the scheduler starts the
 one whose descriptor was fetched first, and the output watchdog likewise counts
 for the oldest job that waits on its output.
+
+Scheduler
+---------
+
+The scheduler holds eight job contexts. A context is reserved by the fetch and
+freed once its record has been handed to the register block and no unit holds
+anything of the job. Eight contexts cover a decode running, the next one
+loaded, the previous one draining its output or writing its record back, two
+encode jobs in the encoder, one staged and a fetch. With four, two encode jobs
+could take the contexts that the next decode needs for its load.
+
+Each input buffer has one owner at a time and moves through these states:
+
+===========  ========================================  ==================================
+state        entered when                              left when
+===========  ========================================  ==================================
+FREE         reset, or the owner lets it go            a load is started into it
+LOADING      a load is started into it                 the load ends (READY), or fails
+                                                       or is stopped (FREE)
+READY        the load ends                             the decode takes it (DECODING),
+                                                       or the job is reset (FREE)
+DECODING     the decode takes it                       the decoder releases it or is
+                                                       stopped (FREE), or a decode with
+                                                       HARQ set fails its CRC (WRITEBACK)
+WRITEBACK    a decode with HARQ set fails its CRC      ``wb.released`` or ``wb.done``,
+                                                       or the write-back is skipped
+                                                       because the job stopped (FREE)
+===========  ========================================  ==================================
+
+Write-backs run one at a time, oldest first, as soon as the soft-buffer
+manager takes one. The decoded output of the same job drains meanwhile, and
+the record is handed over once both are over. A job stopped by an error or a
+reset skips a write-back that has not started and aborts one that has, and
+its context stays in use until ``wb.done``, so the process interlock is held
+until the last record write has its response.
+
+The process interlock is checked in staging. A decode job with COMBINE or
+HARQ set is not offered to the loader while an older context (in fetch
+order) of the same PID with either flag is staged, loading, decoding,
+draining, writing back or still waiting on an aborted unit. The check uses
+the age matrix that orders every pick, so a retransmission never loads
+before the packet it retransmits.
+
+Encode jobs go to the encoder from staging, oldest first, whenever it takes a
+job, so an encode passes a decode that waits for a buffer or for the
+interlock. The encoder returns results in start order, and the completion
+slots put records of one queue back in descriptor order.
+
+Each wait below has its own watchdog window, and a window restarts whenever
+its wait ends:
+
+=========================  ======================================================
+phase                      counts while
+=========================  ======================================================
+descriptor read            the fetch waits on the descriptor's beats
+record read, LLR read      the load waits (``waiting``), phase from
+                           ``waiting_phase``
+decoded output             the oldest draining job waits on its output writes
+record write               the started write-back waits on its record writes
+payload read, encode,      per payload buffer of the encoder, ``slot_waiting``,
+encoded output             phase from ``slot_phase``
+=========================  ======================================================
+
+Encoder
+-------
+
+The encoder has two payload buffers and three engines, and a job passes
+through the engines in start order. The load engine reads the payload and
+takes one byte per clock. Each byte updates the CRC-24 and runs encoder 1
+for eight steps, then the three CRC bytes follow the same path and encoder 1
+runs its tail. Encoder 2 then reads the block in interleaved order, eight
+bits per clock, and runs its own tail. Rate matching walks the circular
+buffer from the start of the redundancy version and hands its pieces to a
+packer, which fills 32-byte beats most significant bit first for the
+encoder output stream. Each engine serves one payload buffer at a time, so
+the next job loads while the current one is encoded and written.
+
+The stores below hold both payload buffers, and the buffer number is the top
+address bit of each:
+
+=====================  ======================================  ==========================
+store                  arrays                                  written by
+=====================  ======================================  ==========================
+block bits             8 x 2,048 x 1 bit, array i mod 8 for    load, one byte per clock
+                       block bit i
+systematic and first   2 x 128 x 128 bits, even and odd row    load, one word per group
+parity                 groups                                  row
+second parity          2 x 128 x 64 bits, even and odd row     encoder 2, the same way
+                       groups
+=====================  ======================================  ==========================
+
+The interleaved read needs no routing of its own. Because pi(8j + t) - pi(t)
+is a multiple of 8, lane t of every read uses block array pi(t) mod 8, and
+the eight lanes use eight different arrays for any entry that is a
+bijection. Eight set-up clocks compute pi(0) to pi(7) and 8P mod K by
+additions modulo K, and every lane address then steps by 8P mod K.
+
+A stream store word holds one column byte (eight columns) of a group of
+eight sub-block rows. Eight consecutive rows lie in one group and the next,
+which sit in different arrays, so a column read fetches eight rows in one
+clock. The writer stages a group in a register and writes each word when
+its last row arrives, at most one word per clock.
+
+Rate matching takes up to 8 systematic positions of one column per clock,
+up to 16 interlaced parity positions of one column pair, or the 12 tail
+bits. A piece never crosses a column, so a K whose row count R = K/32 is
+not a multiple of 8 takes up to one extra clock per column. The start of
+each redundancy version falls on a fixed column and row for every K,
+because R is at least 8:
+
+==  ==============  ======  ===
+rv  region          column  row
+==  ==============  ======  ===
+0   systematic      0       0
+1   systematic      24      3
+2   parity, first   8       3
+3   parity, second  20      4
+==  ==============  ======  ===
+
+A result is offered once the write request has its ``done``, with
+``StatusDmaWriteError`` when ``done_error`` was set. After a write error the
+packer still sends the rest of the stream, which the DMA drops, so the
+result follows the error after at most the rest of the walk. The whole walk
+takes about K/4 clocks at E = 3K+12, or 2,048 clocks at K=8,192. A payload
+read error ends the load at once.
+
+``abort_valid`` is a pulse, and the encoder takes no job while an abort is
+pending. An engine that has a DMA request on offer keeps it on offer until it
+is taken, then aborts the stream. ``slot_waiting`` is high for a buffer while
+its load or output engine has its request refused, has a beat refused, or has
+bursts outstanding with no beat or response arriving. A job that waits for
+an engine busy with the other buffer does not count as waiting.
 
 Decoder core
 ------------
