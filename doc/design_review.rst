@@ -51,8 +51,8 @@ First review
        takes a buffer or the loader, and write-back read-out has priority
        over loads.
      - ``make model`` (both protocol models, no violation; the variant with
-       the interlock inside the loader fails). The directed top-level tests
-       wait for the soft-buffer manager (known issues)
+       the interlock inside the loader fails), and ``make test-top`` runs
+       ``harq_dr3`` and ``harq_back_to_back``
    * - DR-4
      - The output pass reads two bits per segment per clock, so in-order
        bytes leave at 2 bits per clock and both throughput targets are
@@ -125,8 +125,7 @@ Second review
        header, covered by the record CRC. A record whose SEQ differs is
        refused (interface specification, HARQ records).
      - the message model finds the combination without SEQ in the check
-       (``make model``); the top-level test waits for the soft-buffer
-       manager
+       (``make model``), and ``make test-top`` runs ``harq_seq``
    * - R2-2
      - After a TIMEOUT, the late response of the stopped job's burst blocks
        the next job on the same AXI ID, which then times out too.

@@ -96,8 +96,9 @@ interface specification.
 Tests from the models
 ---------------------
 
-Each counterexample is a directed top-level test for when the soft-buffer
-manager exists. They are listed in the known issues until then.
+Each counterexample is a directed top-level test in ``make test-top``:
+``harq_back_to_back`` (with ``harq_dr3`` for the loader variant),
+``harq_torn`` and ``harq_seq``, in the order below.
 
 - Two back-to-back decode jobs of one process where the first fails its CRC
   and writes its record back, and the second combines: the second must wait

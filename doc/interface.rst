@@ -285,8 +285,9 @@ phase  name                phase  name
 
 A descriptor whose read fails ends with DMA_READ_ERROR, phase 1, and TAG 0,
 since its TAG was never read. HALF_ITERS and CRC_REM are zero for jobs that
-did not decode. For a DMA error or a timeout in the decoded-output phase the
-record still carries the decode's HALF_ITERS and CRC_REM.
+did not decode. For a DMA error or a timeout in the decoded-output or
+record-write phase the record still carries the decode's HALF_ITERS and
+CRC_REM.
 
 Decode results
 --------------
@@ -325,15 +326,28 @@ LLRs are combined and the CRC-32 is checked at the end of the walk, and a
 mismatch makes the job walk again with the burst alone. A refused record
 gives SB_DISCARDED. When a decode with HARQ set fails its CRC, the combined
 LLRs are written back, payload first and header last, so a write-back that is
-cut short leaves a header whose CRC no longer matches. A successful decode
-never writes its record. Two jobs of one process never overlap: a job waits
-before taking an input buffer until every older job (in fetch order) of the
-same PID has finished, including its write-back. A job that was stopped holds
-this interlock until every record write it issued has its response. Firmware
-must not write a record while a job of its process is queued.
+cut short leaves a header whose CRC no longer matches once any payload burst
+has landed. When not one payload burst landed (an error on the first burst),
+the record in memory is still the earlier, intact one, and the next job
+combines with it and simply lacks the failed job's burst. A successful decode
+never writes its record. Two jobs of one process that use its record never
+overlap: a decode job with COMBINE or HARQ set waits before taking an input
+buffer until every older job (in fetch order) of the same PID with COMBINE or
+HARQ set has finished, including its write-back. A job with neither flag
+reads and writes no record, so it neither waits nor holds others back. A job
+that was stopped holds this interlock until every record write it issued has
+its response. Firmware must not write a record while a job of its process is
+queued.
 
 Because SEQ is part of the check, a record left by an older packet of the
 same process is refused even when PID, K and NDI happen to match.
+
+The write-back of a failed decode runs beside the writes of its decoded
+output. The completion waits for both. When a record write fails, the
+job ends with DMA_WRITE_ERROR, phase 6, once its decoded output is complete,
+unless the output failed first. When the decoded output fails, the
+write-back is stopped and the job ends with DMA_WRITE_ERROR, phase 5, once
+its record writes have their responses.
 
 Errors, watchdog and fault timing
 ---------------------------------
@@ -349,8 +363,9 @@ the job waits for a decoder, an input buffer, the HARQ interlock or its turn
 in the completion order, because the job holding that resource has its own
 watchdog. When it reaches WDOG_LIMIT the job ends with TIMEOUT. A TIMEOUT
 record does not wait for the job's outstanding write responses. A TIMEOUT in
-the decoded-output phase carries WRITES_PENDING, and firmware must then not
-reuse any buffer of that job until WR_DRAIN reads 0.
+the decoded-output or encoded-output phase carries WRITES_PENDING, and so
+does a TIMEOUT in the record-write phase that cuts the decoded output short.
+Firmware must then not reuse any buffer of that job until WR_DRAIN reads 0.
 
 Every job-stopping fault (an error response, a rejected descriptor, the last
 cycle of a watchdog window) ends its job within 4,000 cycles, counted from the
@@ -359,6 +374,11 @@ no older job of its queue is pending. When older jobs are pending, the record
 is complete in its slot within 4,000 cycles and is written as soon as they
 are. A fault that the job survives (a refused record, a serialized table
 entry) adds at most 4,000 cycles to the job.
+
+These cycle figures hold for the full build of eight decoders. The reduced
+build of two decoders, which exists for layout, walks a circular buffer at two
+positions per clock instead of eight, so its loads, repeated walks and
+write-back read-outs take four times as long and can exceed them.
 
 An error response to a completion write puts the queue in ERROR. The queue
 then stops fetching, raises INT_CAUSE.ERROR, writes no further records and
