@@ -564,6 +564,35 @@ module tb_sb;
       check(result.status == StatusOk, "load that held the unit finishes");
     end
 
+    // A record read held at its header: the load waits on the record stream, so the
+    // scheduler's watchdog counts in the record-read phase
+    begin
+      longint in_addr;
+      int waited = 0;
+      int on_record = 0;
+      job = make_job(2048, 5000, 2, 40, 1'b1);
+      get_record(40, SbHeaderBytes + ncb_of(2048));
+      job.ndi = seen[5] & 1;
+      job.seq = int'(seen[8]) | (int'(seen[9]) << 8);
+      make_burst(job, in_addr);
+      u_rec_dma.stall = 1'b1;
+      fork
+        run_load(job, 1'b0, in_addr, 400, result);
+        repeat (300) begin
+          @(posedge clk);
+          if (load.waiting) waited++;
+          if (load.waiting && load.waiting_phase == PhaseRecordRead) on_record++;
+        end
+      join
+      u_rec_dma.stall = 1'b0;
+      check(waited > 100 && on_record + 10 > waited, $sformatf(
+            "record read held at its header: waiting %0d cycles, %0d of them on the record",
+            waited,
+            on_record
+            ));
+      load_and_check(job, 1'b0, "after a held header", result);
+    end
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish(0);
