@@ -204,17 +204,21 @@ task test_random(input bit with_faults = 1'b0);
           int roll = $urandom_range(99);
           int k = roll < 30 ? 256 : roll < 55 ? 320 : roll < 82 ? 1088 : roll < 94 ? 6144 : 8192;
           wk_top_job job;
+          int kind;
           if (qq == 0 && n == 0) begin
             // rv=3 with the whole buffer, so the burst wraps to position 0
             job =
                 decode_job(qq, 320, 3 * 320 + 12, 3, 4, 1'b1, ChanAwgn, snr_for(320, 972, 1.5), 3);
           end else begin
             if (qq == 2 && n == 3) alloc_next = 48'h7FF0_0000_0000;
-            job = $urandom_range(99) < 25 ? random_harq(qq, k) : random_decode(qq, k);
+            kind = $urandom_range(99);
+            job = kind < 25 ? random_harq(qq, k) : kind < 40 ? random_encode_job(qq) :
+                random_decode(qq, k);
           end
           if (with_faults && n > 0 && $urandom_range(99) < 20) begin
             logic [1:0] resp = $urandom_range(1) ? AxiRespSlvErr : AxiRespDecErr;
             wk_top_fault fault = harq_fault(job, resp);
+            if (fault == null) fault = encode_fault(job, resp);
             if (fault == null)
               case ($urandom_range(
                   2

@@ -1206,6 +1206,14 @@ endfunction
 // A record-phase fault for a random HARQ job, or null when the job has no record phase
 function wk_top_fault harq_fault(wk_top_job job, logic [1:0] resp);
   if (!job.rec_check || !(job.combine || job.rec_written) || $urandom_range(2) == 0) return null;
+  // A rule on the record's addresses would also hit an older job of the same process that has
+  // not reached its record yet
+  for (int q = 0; q < NumQueues; q++) begin
+    foreach (pending[q][i]) begin
+      if ((pending[q][i].combine || pending[q][i].harq) && pending[q][i].rec_addr == job.rec_addr)
+        return null;
+    end
+  end
   if (job.combine && (!job.rec_written || $urandom_range(1) != 0)) begin
     expect_record_fault(job, StatusDmaReadError, PhaseRecordRead, 1'b0);
     return add_fault(1'b0, job.rec_addr, job.rec_addr + SbHeaderBytes, 1, resp);
