@@ -8,7 +8,7 @@ MODEL_SMOKE_SV := rtl/pkg/wk_pkg.sv rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_
 MODEL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-j 2 --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/$(MODEL_DIR)
 
-.PHONY: test-model ber model-table
+.PHONY: test-model ber ber-window model-table
 UNIT_TESTS += test-model
 
 $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
@@ -37,18 +37,37 @@ test-model: $(MODEL_BUILD)/wk_test $(MODEL_BUILD)/smoke/Vtb_model_smoke
 	exit $$status
 
 # Outside CI: fixed point against floating point at one K, E, iteration count and LLR scale,
-# then the metric span search
+# then the metric span search. The blocks of a point are spread over WORKERS processes.
 MODEL_BER_K = $(or $(K),1024)
 MODEL_BER_E = $(or $(E),$(shell echo $$((3 * $(MODEL_BER_K) + 12))))
 MODEL_BER_ITER = $(or $(ITER),8)
 MODEL_BER_SCALE = $(or $(SCALE),4)
 MODEL_BER_START = $(or $(START),0.5)
+MODEL_BER_WORKERS = $(or $(WORKERS),$(shell nproc))
 MODEL_BER_LOG = $(MODEL_BUILD)/ber_k$(MODEL_BER_K)_e$(MODEL_BER_E)_i$(MODEL_BER_ITER)_s$(MODEL_BER_SCALE).log
 
 ber: $(MODEL_BUILD)/wk_ber
-	$(MODEL_BUILD)/wk_ber ber $(MODEL_BER_K) $(MODEL_BER_E) $(MODEL_BER_ITER) $(MODEL_BER_SCALE) \
-		$(MODEL_BER_START) | tee $(MODEL_BER_LOG)
+	$(MODEL_BUILD)/wk_ber ber -k $(MODEL_BER_K) -e $(MODEL_BER_E) -i $(MODEL_BER_ITER) \
+		-s $(MODEL_BER_SCALE) -b $(MODEL_BER_START) -j $(MODEL_BER_WORKERS) -d fixed,float \
+		| tee $(MODEL_BER_LOG)
 	$(MODEL_BUILD)/wk_ber span | tee -a $(MODEL_BER_LOG)
+
+# Outside CI: one burst of rate 5/6 and redundancy version 3 through the fixed-point decoder
+# and floating-point log-MAP decoders that differ only in their windows
+MODEL_WIN_K = $(or $(K),1024)
+MODEL_WIN_E = $(or $(E),$(shell echo $$(((6 * $(MODEL_WIN_K) + 4) / 5))))
+MODEL_WIN_RV = $(or $(RV),3)
+MODEL_WIN_START = $(or $(START),5)
+MODEL_WIN_SCALE = $(or $(SCALE),2)
+MODEL_WIN_STEP = $(or $(STEP),0.25)
+MODEL_WIN_DECODERS = $(or $(DECODERS),$(subst $(space),$(comma),fixed float-sub32 float float-sub64 float-sub32-warm32))
+MODEL_WIN_LOG = $(MODEL_BUILD)/ber_window_k$(MODEL_WIN_K)_e$(MODEL_WIN_E)_rv$(MODEL_WIN_RV)_s$(MODEL_WIN_SCALE)$(if $(ENTRY),_p$(subst $(comma),_,$(ENTRY))).log
+
+ber-window: $(MODEL_BUILD)/wk_ber
+	$(MODEL_BUILD)/wk_ber ber -k $(MODEL_WIN_K) -e $(MODEL_WIN_E) -r $(MODEL_WIN_RV) \
+		-i $(MODEL_BER_ITER) -s $(MODEL_WIN_SCALE) -b $(MODEL_WIN_START) -t $(MODEL_WIN_STEP) \
+		-j $(MODEL_BER_WORKERS) -d $(MODEL_WIN_DECODERS) $(if $(ENTRY),-p $(ENTRY)) -c -g \
+		| tee $(MODEL_WIN_LOG)
 
 # Regenerates the default table in the RTL and in the model
 model-table: $(MODEL_BUILD)/wk_tablegen

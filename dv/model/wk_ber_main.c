@@ -1,6 +1,9 @@
 /* Block error rate of the fixed-point and floating-point decoders, and the metric span search */
 #define _POSIX_C_SOURCE 200809L
+#include <errno.h>
 #include <math.h>
+#include <poll.h>
+#include <signal.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -14,15 +17,42 @@
 #define MAX_ERRORS 100
 #define MAX_BLOCKS 10000
 #define TARGET_BLER 1e-2
-#define STEP_DB 0.1
 #define MAX_POINTS 40
+#define MAX_CURVES 8
+#define MAX_WORKERS 64
+#define PROGRESS_SECONDS 300
+
+/* Decoders a run can compare */
+typedef struct {
+  const char *name;
+  int fixed;
+  wk_float_win win;
+} decoder;
+
+static const decoder decoders[] = {
+    {"fixed", 1, {8, WK_SUB_WINDOW, 0}},
+    {"float", 0, {1, 0, 0}},
+    {"float-sub32", 0, {8, 32, 0}},
+    {"float-sub64", 0, {8, 64, 0}},
+    {"float-sub32-warm32", 0, {8, 32, 32}},
+    {"float-seg", 0, {8, 0, 0}},
+};
+#define NUM_DECODERS ((int)(sizeof decoders / sizeof decoders[0]))
 
 typedef struct {
   int k;
   int e;
+  int rv;
+  wk_entry entry;
   int iterations;
   double scale;
-  double start_db;
+  double start_db[MAX_CURVES];
+  double step_db;
+  int workers;
+  int crossing_optional;
+  int show_rank;
+  int curves;
+  int decoder[MAX_CURVES];
 } ber_setup;
 
 typedef struct {
@@ -38,42 +68,46 @@ typedef struct {
   long seconds;
 } ber_curve;
 
-/* One block at one point, rv 0: returns 1 on a block error */
-static int run_block(const ber_setup *setup, int fixed, double es_n0_db, uint64_t seed) {
+/* One block of one decoder at one point: returns 1 on a block error */
+static int run_block(const ber_setup *setup, const decoder *dec, double es_n0_db, uint64_t seed) {
   static uint8_t payload[WK_K_MAX / 8], decoded[WK_K_MAX / 8];
   static uint8_t cbits[WK_NCB(WK_K_MAX)], bits[WK_NCB(WK_K_MAX)];
   static int8_t llr[WK_NCB(WK_K_MAX)], cb[WK_NCB(WK_K_MAX)];
   static double llr_float[WK_NCB(WK_K_MAX)], cb_float[WK_NCB(WK_K_MAX)];
-  int k = setup->k, e = setup->e;
-  wk_entry entry;
-  wk_tbl_default(k / 64 - 1, &entry);
+  int k = setup->k, e = setup->e, rv = setup->rv;
+  wk_entry entry = setup->entry;
 
   wk_rng rng;
   wk_rng_seed(&rng, seed ^ 0xA5A5A5A5ull);
   for (int n = 0; n < (k - 24) / 8; n++) payload[n] = (uint8_t)wk_rng_next(&rng);
   wk_encode(k, &entry, payload, cbits);
-  wk_rate_match(k, 0, e, cbits, bits);
+  wk_rate_match(k, rv, e, cbits, bits);
 
-  /* Both decoders see the same noise for a given seed */
-  if (fixed) {
+  /* Every decoder sees the same noise for a given seed */
+  if (dec->fixed) {
     wk_awgn(seed, es_n0_db, setup->scale, e, bits, llr, NULL);
-    wk_derate(k, 0, e, llr, NULL, cb);
+    wk_derate(k, rv, e, llr, NULL, cb);
     wk_dec_cfg cfg;
     memset(&cfg, 0, sizeof cfg);
     cfg.k = k;
-    cfg.nwin = 8;
+    cfg.nwin = dec->win.nwin;
     cfg.entry = entry;
     cfg.max_iter = setup->iterations;
     cfg.early_term = 0;
     wk_dec_res res;
     if (wk_decode(&cfg, cb, decoded, &res)) {
-      fprintf(stderr, "ber: the decoder refused K=%d with the default entry\n", k);
+      fprintf(stderr, "ber: the decoder refused K=%d with this entry\n", k);
       exit(1);
     }
   } else {
     wk_awgn(seed, es_n0_db, 1.0, e, bits, NULL, llr_float);
-    wk_derate_float(k, 0, e, llr_float, cb_float);
-    wk_decode_float(k, &entry, setup->iterations, cb_float, decoded);
+    wk_derate_float(k, rv, e, llr_float, cb_float);
+    if (dec->win.nwin == 1 && !dec->win.sub_window)
+      wk_decode_float(k, &entry, setup->iterations, cb_float, decoded);
+    else if (wk_decode_float_win(k, &entry, setup->iterations, &dec->win, cb_float, decoded) < 0) {
+      fprintf(stderr, "ber: %s cannot split K=%d\n", dec->name, k);
+      exit(1);
+    }
   }
   return memcmp(payload, decoded, (size_t)(k - 24) / 8) != 0;
 }
@@ -83,100 +117,407 @@ static double es_of_eb(const ber_setup *setup, double eb_n0_db) {
   return eb_n0_db + 10.0 * log10((double)(setup->k - 24) / setup->e);
 }
 
-static ber_point run_point(const ber_setup *setup, int fixed, double eb_n0_db, int index) {
-  ber_point pt = {eb_n0_db, 0, 0};
-  while (pt.errors < MAX_ERRORS && pt.blocks < MAX_BLOCKS) {
-    uint64_t seed = ((uint64_t)index << 32) | (uint64_t)pt.blocks;
-    pt.errors += run_block(setup, fixed, es_of_eb(setup, eb_n0_db), seed);
-    pt.blocks++;
-  }
-  return pt;
+/* Block seed from the point and the block index alone, so that the worker count
+   changes nothing */
+static uint64_t block_seed(double eb_n0_db, int block) {
+  uint64_t index = (uint64_t)(lround(eb_n0_db * 100.0) + 1000);
+  return (index << 32) | (uint64_t)block;
 }
 
-/* Sweep upward until the BLER is under target, then interpolate in log BLER */
-static ber_curve sweep(const ber_setup *setup, int fixed) {
+/* Worker pool */
+typedef struct {
+  int curve;
+  int point;
+  int block;
+  double eb_n0_db;
+} task;
+
+typedef struct {
+  int worker;
+  int curve;
+  int point;
+  int block;
+  int error;
+} result;
+
+typedef struct {
+  pid_t pid[MAX_WORKERS];
+  int task_fd[MAX_WORKERS];
+  int result_fd;
+  int busy[MAX_WORKERS];
+} pool;
+
+static int read_all(int fd, void *buffer, size_t size) {
+  size_t got = 0;
+  while (got < size) {
+    ssize_t n = read(fd, (char *)buffer + got, size - got);
+    if (n < 0 && errno == EINTR) continue;
+    if (n <= 0) return 0;
+    got += (size_t)n;
+  }
+  return 1;
+}
+
+static int write_all(int fd, const void *buffer, size_t size) {
+  size_t put = 0;
+  while (put < size) {
+    ssize_t n = write(fd, (const char *)buffer + put, size - put);
+    if (n < 0 && errno == EINTR) continue;
+    if (n <= 0) return 0;
+    put += (size_t)n;
+  }
+  return 1;
+}
+
+static void worker_loop(const ber_setup *setup, int id, int task_fd, int result_fd) {
+  task job;
+  while (read_all(task_fd, &job, sizeof job)) {
+    const decoder *dec = &decoders[setup->decoder[job.curve]];
+    result out = {id, job.curve, job.point, job.block, 0};
+    out.error = run_block(setup, dec, es_of_eb(setup, job.eb_n0_db),
+                          block_seed(job.eb_n0_db, job.block));
+    if (!write_all(result_fd, &out, sizeof out)) break;
+  }
+  _exit(0);
+}
+
+/* Every result is smaller than PIPE_BUF, so the workers share one result pipe */
+static int pool_start(pool *pl, const ber_setup *setup) {
+  int results[2];
+  memset(pl, 0, sizeof *pl);
+  if (pipe(results)) return 0;
+  pl->result_fd = results[0];
+  for (int w = 0; w < setup->workers; w++) {
+    int tasks[2];
+    if (pipe(tasks)) return 0;
+    pid_t pid = fork();
+    if (pid < 0) return 0;
+    if (pid == 0) {
+      close(tasks[1]);
+      close(results[0]);
+      for (int v = 0; v < w; v++) close(pl->task_fd[v]);
+      worker_loop(setup, w, tasks[0], results[1]);
+    }
+    close(tasks[0]);
+    pl->pid[w] = pid;
+    pl->task_fd[w] = tasks[1];
+  }
+  close(results[1]);
+  return 1;
+}
+
+static int pool_stop(pool *pl, const ber_setup *setup) {
+  int ok = 1;
+  for (int w = 0; w < setup->workers; w++) close(pl->task_fd[w]);
+  result discard;
+  while (read_all(pl->result_fd, &discard, sizeof discard)) {
+  }
+  close(pl->result_fd);
+  for (int w = 0; w < setup->workers; w++) {
+    int status = 0;
+    if (waitpid(pl->pid[w], &status, 0) != pl->pid[w] || !WIFEXITED(status) ||
+        WEXITSTATUS(status))
+      ok = 0;
+  }
+  return ok;
+}
+
+/* Sweep state of one curve. A point's block outcomes land in any order and
+   are counted in block order, which fixes where the point stops. */
+typedef struct {
   ber_curve curve;
-  memset(&curve, 0, sizeof curve);
-  curve.crossing_db = NAN;
-  time_t begin = time(NULL);
-  for (int n = 0; n < MAX_POINTS; n++) {
-    double eb = setup->start_db + STEP_DB * n;
-    ber_point pt = run_point(setup, fixed, eb, (int)lround(eb * 100.0) + 1000);
-    curve.point[curve.count++] = pt;
-    double bler = (double)pt.errors / pt.blocks;
-    fprintf(stderr, "%s Eb/N0 %.2f dB: %d errors in %d blocks, BLER %.3g\n",
-            fixed ? "fixed" : "float", eb, pt.errors, pt.blocks, bler);
-    if (bler < TARGET_BLER) {
-      if (n == 0 || pt.errors == 0) break;
-      ber_point *hi = &curve.point[n - 1];
+  int active;
+  int point;
+  double eb_n0_db;
+  int issued;
+  int in_flight;
+  int counted;
+  int errors;
+  int8_t outcome[MAX_BLOCKS];
+  time_t begin;
+} sweep_state;
+
+static volatile sig_atomic_t stop_requested;
+
+static void request_stop(int signal_number) {
+  (void)signal_number;
+  stop_requested = 1;
+}
+
+static void sweep_open_point(const ber_setup *setup, sweep_state *sw, int index) {
+  sw->eb_n0_db = setup->start_db[index] + setup->step_db * sw->point;
+  sw->issued = 0;
+  sw->counted = 0;
+  sw->errors = 0;
+  memset(sw->outcome, -1, sizeof sw->outcome);
+}
+
+/* Close the point when its count is decided, then open the next one or end the curve */
+static void sweep_advance(const ber_setup *setup, sweep_state *sw, int index) {
+  while (sw->counted < MAX_BLOCKS && sw->errors < MAX_ERRORS && sw->outcome[sw->counted] >= 0)
+    sw->errors += sw->outcome[sw->counted++];
+  if (sw->counted < MAX_BLOCKS && sw->errors < MAX_ERRORS) return;
+
+  ber_curve *curve = &sw->curve;
+  ber_point pt = {sw->eb_n0_db, sw->counted, sw->errors};
+  curve->point[curve->count++] = pt;
+  double bler = (double)pt.errors / pt.blocks;
+  fprintf(stderr, "%s Eb/N0 %.2f dB: %d errors in %d blocks, BLER %.3g\n",
+          decoders[setup->decoder[index]].name, pt.eb_n0_db, pt.errors, pt.blocks, bler);
+
+  int done = 0;
+  if (bler < TARGET_BLER) {
+    if (sw->point > 0 && pt.errors > 0) {
+      ber_point *hi = &curve->point[sw->point - 1];
       double b0 = log10((double)hi->errors / hi->blocks), b1 = log10(bler);
-      curve.crossing_db = hi->eb_n0_db + STEP_DB * (b0 - log10(TARGET_BLER)) / (b0 - b1);
+      curve->crossing_db = hi->eb_n0_db + setup->step_db * (b0 - log10(TARGET_BLER)) / (b0 - b1);
+    }
+    done = 1;
+  }
+  if (++sw->point == MAX_POINTS) done = 1;
+  if (done) {
+    sw->active = 0;
+    curve->seconds = (long)(time(NULL) - sw->begin);
+  } else {
+    sweep_open_point(setup, sw, index);
+  }
+}
+
+/* Counted blocks of the open points, for a long run that is watched or stopped */
+static void sweep_progress(const ber_setup *setup, const sweep_state *sweeps, const char *why) {
+  for (int c = 0; c < setup->curves; c++)
+    if (sweeps[c].active)
+      fprintf(stderr, "%s: %s Eb/N0 %.2f dB: %d errors in the first %d blocks\n", why,
+              decoders[setup->decoder[c]].name, sweeps[c].eb_n0_db, sweeps[c].errors,
+              sweeps[c].counted);
+}
+
+/* All curves share the pool. A free worker takes the next block of the
+   active curve with the fewest blocks in flight. */
+static int sweep_all(const ber_setup *setup, sweep_state *sweeps) {
+  pool pl;
+  if (!pool_start(&pl, setup)) {
+    fprintf(stderr, "ber: cannot start %d workers\n", setup->workers);
+    return 0;
+  }
+  for (int c = 0; c < setup->curves; c++) {
+    sweep_state *sw = &sweeps[c];
+    memset(&sw->curve, 0, sizeof sw->curve);
+    sw->curve.crossing_db = NAN;
+    sw->active = 1;
+    sw->point = 0;
+    sw->in_flight = 0;
+    sw->begin = time(NULL);
+    sweep_open_point(setup, sw, c);
+  }
+
+  int ok = 1, busy = 0;
+  time_t last_report = time(NULL);
+  for (;;) {
+    if (stop_requested) {
+      sweep_progress(setup, sweeps, "stopped");
+      ok = 0;
       break;
     }
+    if (time(NULL) - last_report >= PROGRESS_SECONDS) {
+      sweep_progress(setup, sweeps, "progress");
+      last_report = time(NULL);
+    }
+
+    for (int w = 0; w < setup->workers; w++) {
+      if (pl.busy[w]) continue;
+      int pick = -1;
+      for (int c = 0; c < setup->curves; c++) {
+        sweep_state *sw = &sweeps[c];
+        if (!sw->active || sw->issued == MAX_BLOCKS) continue;
+        if (pick < 0 || sw->in_flight < sweeps[pick].in_flight) pick = c;
+      }
+      if (pick < 0) break;
+      sweep_state *sw = &sweeps[pick];
+      task job = {pick, sw->point, sw->issued, sw->eb_n0_db};
+      if (!write_all(pl.task_fd[w], &job, sizeof job)) {
+        ok = 0;
+        break;
+      }
+      sw->issued++;
+      sw->in_flight++;
+      pl.busy[w] = 1;
+      busy++;
+    }
+    if (!ok || !busy) break;
+
+    /* A worker that dies would leave its block pending for ever */
+    struct pollfd ready = {pl.result_fd, POLLIN, 0};
+    int polled = poll(&ready, 1, 1000);
+    if (polled < 0 && errno == EINTR) continue;
+    if (polled == 0) {
+      for (int w = 0; w < setup->workers; w++)
+        if (waitpid(pl.pid[w], NULL, WNOHANG) != 0) ok = 0;
+      if (!ok) break;
+      continue;
+    }
+    result got;
+    if (!read_all(pl.result_fd, &got, sizeof got)) {
+      ok = 0;
+      break;
+    }
+    if (got.worker < 0 || got.worker >= setup->workers || got.curve < 0 ||
+        got.curve >= setup->curves || !pl.busy[got.worker]) {
+      ok = 0;
+      break;
+    }
+    pl.busy[got.worker] = 0;
+    busy--;
+    sweep_state *sw = &sweeps[got.curve];
+    sw->in_flight--;
+
+    /* Blocks of a point that is already closed are dropped */
+    if (!sw->active || got.point != sw->point) continue;
+    sw->outcome[got.block] = (int8_t)got.error;
+    sweep_advance(setup, sw, got.curve);
   }
-  curve.seconds = (long)(time(NULL) - begin);
-  return curve;
+
+  if (!pool_stop(&pl, setup)) ok = 0;
+  if (!ok && !stop_requested) fprintf(stderr, "ber: a worker failed or the pool lost a result\n");
+  for (int c = 0; c < setup->curves; c++)
+    if (sweeps[c].active) ok = 0;
+  return ok;
 }
 
 static void summary(const ber_setup *setup, const char *name, const ber_curve *curve) {
   long blocks = 0;
   for (int n = 0; n < curve->count; n++) blocks += curve->point[n].blocks;
-  printf("ber: %s K=%d E=%d %d iterations: BLER 1e-2 at Eb/N0 %.3f dB, %d points, %ld blocks, "
-         "%ld s\n",
-         name, setup->k, setup->e, setup->iterations, curve->crossing_db, curve->count, blocks,
-         curve->seconds);
+  printf("ber: %s K=%d E=%d rv %d %d iterations: ", name, setup->k, setup->e, setup->rv,
+         setup->iterations);
+  if (isnan(curve->crossing_db))
+    printf("no BLER 1e-2 crossing");
+  else
+    printf("BLER 1e-2 at Eb/N0 %.3f dB", curve->crossing_db);
+  printf(", %d points, %ld blocks, %ld s\n", curve->count, blocks, curve->seconds);
+}
+
+/* Rank over GF(2) of the map from the K block bits to the E burst bits. Full
+   rank means the burst determines the block, so a failure to decode it at high
+   SNR is the decoder's and not the code's. */
+static void rsc_column(int k, const uint8_t *c, uint8_t *parity, uint8_t *tail) {
+  int state = 0;
+  for (int n = 0; n < k; n++) {
+    parity[n] = (uint8_t)wk_parity(state, c[n]);
+    state = wk_next_state(state, c[n]);
+  }
+  for (int j = 0; j < 3; j++) {
+    int u = wk_tail_input(state);
+    tail[2 * j] = (uint8_t)u;
+    tail[2 * j + 1] = (uint8_t)wk_parity(state, u);
+    state = wk_next_state(state, u);
+  }
+}
+
+static int burst_rank(const ber_setup *setup) {
+  int k = setup->k, e = setup->e, ncb = WK_NCB(k);
+  int start = setup->rv * (ncb / 4);
+  size_t words = (size_t)(k + 63) / 64;
+  uint64_t *rows = (uint64_t *)calloc((size_t)e * words, sizeof(uint64_t));
+  uint8_t *c = (uint8_t *)calloc(5 * (size_t)k, 1);
+  uint8_t *interleaved = c + k, *p1 = c + 2 * k, *p2 = c + 3 * k;
+  uint8_t *buffer = (uint8_t *)malloc((size_t)ncb), tail[12];
+  int *pi = (int *)malloc(sizeof(int) * (size_t)k);
+  if (!rows || !c || !buffer || !pi) return -1;
+  for (int i = 0; i < k; i++) pi[i] = wk_pi(k, &setup->entry, i);
+
+  /* One column per block bit */
+  for (int bit = 0; bit < k; bit++) {
+    memset(c, 0, (size_t)k);
+    c[bit] = 1;
+    for (int n = 0; n < k; n++) interleaved[n] = c[pi[n]];
+    rsc_column(k, c, p1, tail);
+    rsc_column(k, interleaved, p2, tail + 6);
+    for (int j = 0; j < k; j++) {
+      int from = wk_subblock(k, j);
+      buffer[j] = c[from];
+      buffer[k + 2 * j] = p1[from];
+      buffer[k + 2 * j + 1] = p2[from];
+    }
+    memcpy(&buffer[3 * k], tail, sizeof tail);
+    for (int n = 0; n < e; n++)
+      if (buffer[(start + n) % ncb]) rows[(size_t)n * words + bit / 64] |= 1ull << (bit % 64);
+  }
+
+  /* Gaussian elimination */
+  int rank = 0;
+  for (int bit = 0; bit < k && rank < e; bit++) {
+    size_t word = (size_t)bit / 64;
+    uint64_t mask = 1ull << (bit % 64);
+    int pivot = -1;
+    for (int r = rank; r < e && pivot < 0; r++)
+      if (rows[(size_t)r * words + word] & mask) pivot = r;
+    if (pivot < 0) continue;
+    for (size_t w = 0; w < words; w++) {
+      uint64_t swap = rows[(size_t)pivot * words + w];
+      rows[(size_t)pivot * words + w] = rows[(size_t)rank * words + w];
+      rows[(size_t)rank * words + w] = swap;
+    }
+    for (int r = 0; r < e; r++)
+      if (r != rank && (rows[(size_t)r * words + word] & mask))
+        for (size_t w = word; w < words; w++)
+          rows[(size_t)r * words + w] ^= rows[(size_t)rank * words + w];
+    rank++;
+  }
+  free(rows);
+  free(c);
+  free(buffer);
+  free(pi);
+  return rank;
 }
 
 static int run_ber(const ber_setup *setup) {
   time_t begin = time(NULL);
-  printf("ber: K=%d, E=%d (rate %.3f), rv 0, %d iterations, early termination off, BPSK over "
-         "AWGN, fixed-point LLR scale %.2f, at most %d errors or %d blocks a point\n",
-         setup->k, setup->e, (double)setup->k / setup->e, setup->iterations, setup->scale,
-         MAX_ERRORS, MAX_BLOCKS);
-
-  /* Two processes: floating point in the child */
-  int fds[2];
-  if (pipe(fds)) return 0;
-  pid_t child = fork();
-  if (child < 0) return 0;
-  if (child == 0) {
-    close(fds[0]);
-    ber_curve curve = sweep(setup, 0);
-    ssize_t written = write(fds[1], &curve, sizeof curve);
-    _exit(written == (ssize_t)sizeof curve ? 0 : 1);
+  printf("ber: K=%d, E=%d (rate %.3f), rv %d, %d iterations, early termination off, BPSK over "
+         "AWGN, fixed-point LLR scale %.2f, at most %d errors or %d blocks a point, %d workers\n",
+         setup->k, setup->e, (double)setup->k / setup->e, setup->rv, setup->iterations,
+         setup->scale, MAX_ERRORS, MAX_BLOCKS, setup->workers);
+  printf("ber: table entry P=%d Q=(%d, %d, %d, %d)\n", setup->entry.p, setup->entry.q[0],
+         setup->entry.q[1], setup->entry.q[2], setup->entry.q[3]);
+  if (setup->show_rank) {
+    int rank = burst_rank(setup);
+    if (rank < 0) {
+      printf("ber: FAIL, out of memory for the rank of the burst map\n");
+      return 0;
+    }
+    printf("ber: the burst map from %d block bits to %d burst bits has rank %d over GF(2)\n",
+           setup->k, setup->e, rank);
   }
-  close(fds[1]);
-  ber_curve fixed = sweep(setup, 1);
-  ber_curve flt;
-  size_t got = 0;
-  for (ssize_t n; got < sizeof flt; got += (size_t)n)
-    if ((n = read(fds[0], (char *)&flt + got, sizeof flt - got)) <= 0) break;
-  int status = 0;
-  waitpid(child, &status, 0);
-  if (got != sizeof flt || !WIFEXITED(status) || WEXITSTATUS(status)) {
-    printf("ber: FAIL, the floating-point run did not finish\n");
+  fflush(stdout);
+
+  static sweep_state sweeps[MAX_CURVES];
+  if (!sweep_all(setup, sweeps)) {
+    printf("ber: FAIL, the run %s\n", stop_requested ? "was stopped" : "did not finish");
     return 0;
   }
 
-  const ber_curve *curves[2] = {&fixed, &flt};
-  const char *names[2] = {"fixed", "float"};
-  printf("%-6s %8s %8s %8s %10s\n", "model", "Eb/N0", "blocks", "errors", "BLER");
-  for (int c = 0; c < 2; c++)
-    for (int n = 0; n < curves[c]->count; n++) {
-      const ber_point *pt = &curves[c]->point[n];
-      printf("%-6s %8.2f %8d %8d %10.3g\n", names[c], pt->eb_n0_db, pt->blocks, pt->errors,
-             (double)pt->errors / pt->blocks);
+  printf("%-20s %8s %8s %8s %10s\n", "decoder", "Eb/N0", "blocks", "errors", "BLER");
+  for (int c = 0; c < setup->curves; c++)
+    for (int n = 0; n < sweeps[c].curve.count; n++) {
+      const ber_point *pt = &sweeps[c].curve.point[n];
+      printf("%-20s %8.2f %8d %8d %10.3g\n", decoders[setup->decoder[c]].name, pt->eb_n0_db,
+             pt->blocks, pt->errors, (double)pt->errors / pt->blocks);
     }
-  summary(setup, "fixed", &fixed);
-  summary(setup, "float", &flt);
-  int ok = !isnan(fixed.crossing_db) && !isnan(flt.crossing_db);
-  if (ok)
-    printf("ber: gap %.3f dB (fixed minus float), %ld s\n", fixed.crossing_db - flt.crossing_db,
+  int crossed = 1;
+  for (int c = 0; c < setup->curves; c++) {
+    summary(setup, decoders[setup->decoder[c]].name, &sweeps[c].curve);
+    if (isnan(sweeps[c].curve.crossing_db)) crossed = 0;
+  }
+  if (setup->curves == 2 && crossed)
+    printf("ber: gap %.3f dB (%s minus %s), %ld s\n",
+           sweeps[0].curve.crossing_db - sweeps[1].curve.crossing_db,
+           decoders[setup->decoder[0]].name, decoders[setup->decoder[1]].name,
            (long)(time(NULL) - begin));
   else
-    printf("ber: FAIL, a curve has no 1e-2 crossing between %.2f and %.2f dB\n", setup->start_db,
-           setup->start_db + STEP_DB * (MAX_POINTS - 1));
-  return ok;
+    printf("ber: %ld s\n", (long)(time(NULL) - begin));
+  if (!crossed)
+    printf("ber: %sa curve has no 1e-2 crossing within %d points of %.2f dB\n",
+           setup->crossing_optional ? "" : "FAIL, ", MAX_POINTS, setup->step_db);
+  return crossed || setup->crossing_optional;
 }
 
 /* Metric span search */
@@ -304,27 +645,109 @@ static int run_span(void) {
 }
 
 static void usage(const char *program) {
-  fprintf(stderr, "usage: %s ber K E ITERATIONS [SCALE [START_DB]]\n       %s span\n", program,
-          program);
+  fprintf(stderr,
+          "usage: %s ber [-k K] [-e E] [-r RV] [-i ITERATIONS] [-s SCALE] [-b START_DB[,...]] "
+          "[-t STEP_DB] [-j WORKERS] [-d DECODER,...] [-p P,Q0,Q1,Q2,Q3] [-c] [-g]\n       %s span\ndecoders:",
+          program, program);
+  for (int n = 0; n < NUM_DECODERS; n++) fprintf(stderr, " %s", decoders[n].name);
+  fprintf(stderr, "\n");
+}
+
+static int parse_decoders(char *list, ber_setup *setup) {
+  setup->curves = 0;
+  for (char *name = strtok(list, ","); name; name = strtok(NULL, ",")) {
+    int found = -1;
+    for (int n = 0; n < NUM_DECODERS; n++)
+      if (!strcmp(name, decoders[n].name)) found = n;
+    if (found < 0 || setup->curves == MAX_CURVES) return 0;
+    setup->decoder[setup->curves++] = found;
+  }
+  return setup->curves > 0;
 }
 
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "span")) return run_span() ? 0 : 1;
-  if (argc < 5 || argc > 7 || strcmp(argv[1], "ber")) {
+  if (argc < 2 || strcmp(argv[1], "ber")) {
     usage(argv[0]);
     return 2;
   }
   ber_setup setup;
-  setup.k = atoi(argv[2]);
-  setup.e = atoi(argv[3]);
-  setup.iterations = atoi(argv[4]);
-  setup.scale = argc > 5 ? atof(argv[5]) : 4.0;
-  setup.start_db = argc > 6 ? atof(argv[6]) : 0.5;
+  memset(&setup, 0, sizeof setup);
+  setup.k = 1024;
+  setup.e = 0;
+  setup.iterations = 8;
+  setup.scale = 4.0;
+  const char *start_text = "0.5";
+  setup.step_db = 0.1;
+  long cores = sysconf(_SC_NPROCESSORS_ONLN);
+  setup.workers = cores > 0 ? (int)cores : 1;
+  char default_list[] = "fixed,float";
+  char *list = default_list;
+  const char *entry_text = NULL;
+
+  int opt;
+  optind = 2;
+  while ((opt = getopt(argc, argv, "k:e:r:i:s:b:t:j:d:p:cg")) != -1) {
+    switch (opt) {
+      case 'k': setup.k = atoi(optarg); break;
+      case 'e': setup.e = atoi(optarg); break;
+      case 'r': setup.rv = atoi(optarg); break;
+      case 'i': setup.iterations = atoi(optarg); break;
+      case 's': setup.scale = atof(optarg); break;
+      case 'b': start_text = optarg; break;
+      case 't': setup.step_db = atof(optarg); break;
+      case 'j': setup.workers = atoi(optarg); break;
+      case 'd': list = optarg; break;
+      case 'c': setup.crossing_optional = 1; break;
+      case 'g': setup.show_rank = 1; break;
+      case 'p': entry_text = optarg; break;
+      default: usage(argv[0]); return 2;
+    }
+  }
   int k = setup.k;
-  if (k < WK_K_MIN || k > WK_K_MAX || k % 64 || setup.e < (6 * k + 4) / 5 || setup.e > WK_NCB(k) ||
-      setup.iterations < 1 || setup.iterations > 16 || !(setup.scale > 0.0)) {
-    fprintf(stderr, "ber: K, E or the iteration count out of range\n");
+  if (!setup.e) setup.e = WK_NCB(k);
+  if (optind != argc || !parse_decoders(list, &setup)) {
+    usage(argv[0]);
     return 2;
   }
+  if (k < WK_K_MIN || k > WK_K_MAX || k % 64 || setup.e < (6 * k + 4) / 5 || setup.e > WK_NCB(k) ||
+      setup.rv < 0 || setup.rv > 3 || setup.iterations < 1 || setup.iterations > 16 ||
+      !(setup.scale > 0.0) || !(setup.step_db > 0.0) || setup.workers < 1 ||
+      setup.workers > MAX_WORKERS) {
+    fprintf(stderr, "ber: K, E, rv, iterations, scale, step or workers out of range\n");
+    return 2;
+  }
+
+  /* One first point for every curve, or one for each */
+  int starts = 0;
+  for (const char *at = start_text; at && starts < MAX_CURVES; starts++) {
+    setup.start_db[starts] = atof(at);
+    at = strchr(at, ',');
+    if (at) at++;
+  }
+  if (starts != 1 && starts != setup.curves) {
+    fprintf(stderr, "ber: give one first point or one for each decoder\n");
+    return 2;
+  }
+  for (int c = starts; c < setup.curves; c++) setup.start_db[c] = setup.start_db[0];
+
+  /* Default table entry unless one is given */
+  wk_tbl_default(k / 64 - 1, &setup.entry);
+  if (entry_text) {
+    char extra;
+    wk_entry *en = &setup.entry;
+    if (sscanf(entry_text, "%d,%d,%d,%d,%d%c", &en->p, &en->q[0], &en->q[1], &en->q[2], &en->q[3],
+               &extra) != 5 ||
+        !wk_tbl_check(k, en, NULL, NULL)) {
+      fprintf(stderr, "ber: table entry %s is not valid for K=%d\n", entry_text, k);
+      return 2;
+    }
+  }
+  signal(SIGPIPE, SIG_IGN);
+  struct sigaction action;
+  memset(&action, 0, sizeof action);
+  action.sa_handler = request_stop;
+  sigaction(SIGTERM, &action, NULL);
+  sigaction(SIGINT, &action, NULL);
   return run_ber(&setup) ? 0 : 1;
 }
