@@ -123,3 +123,183 @@ int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb
   free(bits);
   return pass;
 }
+
+/* Windowed log-MAP, boundaries as in the fixed-point decoder */
+typedef struct {
+  int k;
+  int nwin;
+  int seg;
+  int sub;
+  int warm_up;
+  double tail_beta[2][NUM_STATES];
+  double *alpha_bound[2][2];
+  double *beta_bound[2][2];
+  double *beta;
+} float_win;
+
+static void normalize_max(double *metric) {
+  double top = metric[0];
+  for (int s = 1; s < NUM_STATES; s++)
+    if (metric[s] > top) top = metric[s];
+  for (int s = 0; s < NUM_STATES; s++) metric[s] -= top;
+}
+
+static void beta_step_float(double a, double p, const double *next, double *now) {
+  for (int s = 0; s < NUM_STATES; s++) {
+    now[s] = NEG_INF;
+    for (int u = 0; u < 2; u++)
+      now[s] = max_star(now[s], branch(a, p, u, wk_parity(s, u)) + next[wk_next_state(s, u)]);
+  }
+  normalize_max(now);
+}
+
+static void tail_beta_float(const double *tail, double *beta) {
+  double end[NUM_STATES];
+  for (int s = 0; s < NUM_STATES; s++) end[s] = s ? NEG_INF : 0.0;
+  for (int j = 2; j >= 0; j--) {
+    beta_step_float(tail[2 * j], tail[2 * j + 1], end, beta);
+    memcpy(end, beta, sizeof end);
+  }
+}
+
+static void log_map_win(float_win *d, int code, int iter, const double *a, const double *p,
+                        double *llr) {
+  int k = d->k;
+  int rd = (iter + 1) & 1, wr = iter & 1;
+  double *beta = d->beta;
+
+  for (int w = 0; w < d->nwin; w++) {
+    int seg_start = w * d->seg, seg_end = seg_start + d->seg;
+    double alpha[NUM_STATES];
+    for (int s = 0; s < NUM_STATES; s++) {
+      if (w == 0)
+        alpha[s] = s ? NEG_INF : 0.0;
+      else if (iter == 0)
+        alpha[s] = 0.0;
+      else
+        alpha[s] = d->alpha_bound[code][rd][w * NUM_STATES + s];
+    }
+
+    for (int start = seg_start; start < seg_end; start += d->sub) {
+      int end = start + d->sub < seg_end ? start + d->sub : seg_end;
+      int len = end - start;
+      double *last = &beta[len * NUM_STATES];
+
+      /* Sub-window end */
+      if (d->warm_up) {
+        int far = end + d->warm_up < k ? end + d->warm_up : k;
+        double from[NUM_STATES];
+        for (int s = 0; s < NUM_STATES; s++) from[s] = far == k ? d->tail_beta[code][s] : 0.0;
+        for (int t = far - 1; t >= end; t--) {
+          beta_step_float(a[t], p[t], from, last);
+          memcpy(from, last, sizeof from);
+        }
+        memcpy(last, from, sizeof from);
+      } else {
+        for (int s = 0; s < NUM_STATES; s++) {
+          if (end == k)
+            last[s] = d->tail_beta[code][s];
+          else if (iter == 0)
+            last[s] = 0.0;
+          else
+            last[s] = d->beta_bound[code][rd][end / 8 * NUM_STATES + s];
+        }
+      }
+
+      /* Backward pass */
+      for (int n = len - 1; n >= 0; n--)
+        beta_step_float(a[start + n], p[start + n], &beta[(n + 1) * NUM_STATES],
+                        &beta[n * NUM_STATES]);
+      memcpy(&d->beta_bound[code][wr][start / 8 * NUM_STATES], beta, sizeof(double) * NUM_STATES);
+
+      /* Forward pass and outputs */
+      for (int n = 0; n < len; n++) {
+        int t = start + n;
+        const double *after = &beta[(n + 1) * NUM_STATES];
+        double next[NUM_STATES], zero = NEG_INF, one = NEG_INF;
+        for (int s = 0; s < NUM_STATES; s++) next[s] = NEG_INF;
+        for (int s = 0; s < NUM_STATES; s++)
+          for (int u = 0; u < 2; u++) {
+            int to = wk_next_state(s, u);
+            double step = alpha[s] + branch(a[t], p[t], u, wk_parity(s, u));
+            next[to] = max_star(next[to], step);
+            if (u)
+              one = max_star(one, step + after[to]);
+            else
+              zero = max_star(zero, step + after[to]);
+          }
+        llr[t] = zero - one;
+        normalize_max(next);
+        memcpy(alpha, next, sizeof alpha);
+      }
+    }
+
+    if (w + 1 < d->nwin)
+      memcpy(&d->alpha_bound[code][wr][(w + 1) * NUM_STATES], alpha, sizeof alpha);
+  }
+}
+
+int wk_decode_float_win(int k, const wk_entry *entry, int max_iter, const wk_float_win *win,
+                        const double *cb_llr, uint8_t *payload) {
+  if (win->nwin < 1 || k % win->nwin || (k / win->nwin) % 8 || win->sub_window % 8 ||
+      win->sub_window < 0 || win->warm_up < 0)
+    return -1;
+  size_t n = (size_t)k;
+  float_win d;
+  memset(&d, 0, sizeof d);
+  d.k = k;
+  d.nwin = win->nwin;
+  d.seg = k / win->nwin;
+  d.sub = win->sub_window ? win->sub_window : d.seg;
+  d.warm_up = win->warm_up;
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < 2; b++) {
+      d.alpha_bound[c][b] = (double *)calloc((size_t)d.nwin * NUM_STATES, sizeof(double));
+      d.beta_bound[c][b] = (double *)calloc(n / 8 * NUM_STATES, sizeof(double));
+    }
+  d.beta = (double *)malloc(sizeof(double) * (size_t)(d.sub + 1) * NUM_STATES);
+
+  double *work = (double *)calloc(7 * n, sizeof(double));
+  double *ls = work, *lp1 = work + n, *lp2 = work + 2 * n;
+  double *ext = work + 3 * n, *a = work + 4 * n;
+  double *llr = work + 5 * n, *le_nat = work + 6 * n;
+  int *pi = (int *)malloc(sizeof(int) * n);
+  uint8_t *bits = (uint8_t *)malloc(n);
+
+  int ncb = WK_NCB(k);
+  for (int i = 0; i < k; i++) {
+    int j = wk_subblock_inv(k, i);
+    ls[i] = cb_llr[j];
+    lp1[i] = cb_llr[k + 2 * j];
+    lp2[i] = cb_llr[k + 2 * j + 1];
+    pi[i] = wk_pi(k, entry, i);
+  }
+  tail_beta_float(&cb_llr[ncb - 12], d.tail_beta[0]);
+  tail_beta_float(&cb_llr[ncb - 6], d.tail_beta[1]);
+
+  for (int iter = 0; iter < max_iter; iter++) {
+    for (int t = 0; t < k; t++) a[t] = ls[t] + le_nat[t];
+    log_map_win(&d, 0, iter, a, lp1, llr);
+    for (int t = 0; t < k; t++) ext[t] = llr[t] - a[t];
+
+    for (int t = 0; t < k; t++) a[t] = ls[pi[t]] + ext[pi[t]];
+    log_map_win(&d, 1, iter, a, lp2, llr);
+    for (int t = 0; t < k; t++) {
+      le_nat[pi[t]] = llr[t] - a[t];
+      bits[pi[t]] = llr[t] < 0.0;
+    }
+  }
+
+  int pass = wk_crc24_bits(bits, k, 0xFFFFFFu) == 0;
+  wk_pack_bits(k - 24, bits, payload);
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < 2; b++) {
+      free(d.alpha_bound[c][b]);
+      free(d.beta_bound[c][b]);
+    }
+  free(d.beta);
+  free(work);
+  free(pi);
+  free(bits);
+  return pass;
+}
