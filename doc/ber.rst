@@ -6,8 +6,9 @@ the same noisy bursts twice: once with the fixed-point decoder of the reference
 model, which the RTL matches bit for bit, and once with a floating-point
 log-MAP decoder. The figure we compare is the Eb/N0 at which each decoder
 reaches a block error rate of 1e-2, and the gap is the fixed-point crossing
-minus the floating-point one. These runs are outside CI because they take
-minutes to hours.
+minus the floating-point one. The requirements allow 0.2 dB at K=1024 and
+K=6144, rates 1/3 and 3/4, eight iterations. These runs are outside CI because
+they take minutes to hours.
 
 Set-up
 ------
@@ -29,54 +30,93 @@ noise samples for a given block.
 Both decoders run the same number of full iterations, eight unless stated,
 with early termination off. The fixed-point decoder uses eight windows. A
 block is in error when any payload bit differs. Each Eb/N0 point stops after
-100 block errors or 10,000 blocks. The sweep starts at 0.5 dB unless stated
-and goes up in steps of 0.1 dB until a point falls under 1e-2, and the
-crossing is interpolated linearly in log BLER between the last two points.
+100 block errors or 10,000 blocks. The sweep goes up in steps of 0.1 dB until
+a point falls under 1e-2, and the crossing is interpolated linearly in log
+BLER between the last two points.
+
+Spreading a point over cores
+----------------------------
+
+Block n of the point at x dB is seeded with (round(100x) + 1000) * 2^32 + n,
+which fixes its payload and its noise. The seed depends on nothing else, so
+the worker count changes no block. Worker processes take blocks one at a time
+and return each outcome as it is decoded. The outcomes are then counted in
+block order, and the point stops at the block that brings the count to 100
+errors, or at block 10,000. A point therefore uses exactly the same blocks on
+one core as on eight, and an outcome that arrives for a block past the stop is
+dropped. The fixed-point and floating-point sweeps share the workers, and a
+free worker takes the next block of the sweep that has fewer blocks in flight.
+
+For example, a sweep at K=256 and rate 1/3 with the fixed-point, the
+floating-point and the eight-segment floating-point decoders gave the same
+points, block counts and crossings (1.832, 1.691 and 1.750 dB) on one worker
+and on four. That was the program behind ``make ber``, run as
+``wk_ber ber -k 256 -e 780 -b 1.0 -d fixed,float,float-seg`` with ``-j 1``
+and ``-j 4``. The seeds are those of the earlier single-process runs, so the
+K=1024 rows below reproduce them.
+
+Running a sweep
+---------------
 
 A run is started with ``make ber`` and these variables:
 
-=========  ========================================  =========
-variable   meaning                                   default
-=========  ========================================  =========
-``K``      block size                                1024
-``E``      burst length, which sets the rate         3K + 12
-``ITER``   iterations                                8
-``SCALE``  fixed-point LLR scale                     4
-``START``  first Eb/N0 point in dB                   0.5
-=========  ========================================  =========
+===========  ==============================================  =========
+variable     meaning                                         default
+===========  ==============================================  =========
+``K``        block size                                      1024
+``E``        burst length, which sets the rate               3K + 12
+``ITER``     iterations                                      8
+``SCALE``    fixed-point LLR scale                           4
+``START``    first Eb/N0 point in dB, or one per decoder     0.5
+             (fixed, then float)
+``WORKERS``  worker processes                                all cores
+===========  ==============================================  =========
 
-For example ``make ber K=6144 E=8192`` measures K=6144 at rate 3/4. The run
-prints every point of both curves, one summary line per decoder and the gap,
-and writes them to ``build/model/ber_k<K>_e<E>_i<ITER>_s<SCALE>.log``. It
-fails when either curve has no crossing within 40 points. After the error-rate
-sweep the same target repeats the metric span search of the code definition.
+For example ``make ber K=6144 E=8192 START=2.4 WORKERS=4`` measures K=6144
+at rate 3/4 on four cores. The run prints every point of both curves, one
+summary line per decoder and the gap, and writes them to
+``build/model/ber_k<K>_e<E>_i<ITER>_s<SCALE>.log``. It fails when either curve
+has no crossing within 40 points. After the error-rate sweep the same target
+repeats the metric span search of the code definition.
+
+Every five minutes a run prints the errors counted so far in the open points,
+and it prints the same lines when it is stopped with SIGTERM or Ctrl-C. A
+stopped run can go on from its open points with one ``START`` value per
+decoder (``START=3.0,2.6``), and the points it then gives are those of one
+uninterrupted run. Note that such a run interpolates only between its own
+points, so a crossing that falls between the two parts is worked out by hand
+from both logs.
 
 Results
 -------
 
-All runs below used eight iterations and LLR scale 4. The two decoders run as
-two processes in parallel, so the wall time is that of the slower
-floating-point decoder.
+All runs below used eight iterations, LLR scale 4 and the default table as it
+stands, with two workers at K=1024 and four at K=6144.
 
-======  ======  =====  ==========  ==========  ========  =========  ===========================
-K       E       rate   fixed (dB)  float (dB)  gap (dB)  wall time  command
-======  ======  =====  ==========  ==========  ========  =========  ===========================
-1024    3084    1/3    1.043       0.880       0.163     9.8 min    ``make ber``
-1024    1366    3/4    3.328       3.144       0.185     15.3 min   ``make ber E=1366``
-6144    18444   1/3    0.940       0.857       0.082     61.6 min   ``make ber K=6144``
-======  ======  =====  ==========  ==========  ========  =========  ===========================
+======  ======  =====  ==========  ==========  ========  ============================================
+K       E       rate   fixed (dB)  float (dB)  gap (dB)  command
+======  ======  =====  ==========  ==========  ========  ============================================
+1024    3084    1/3    1.043       0.880       0.163     ``make ber``
+1024    1366    3/4    3.328       3.144       0.185     ``make ber E=1366 START=2.9``
+6144    18444   1/3    0.949       0.866       0.083     ``make ber K=6144 START=0.6``
+6144    8192    3/4    3.142       3.044       0.098     ``make ber K=6144 E=8192 START=2.4``
+======  ======  =====  ==========  ==========  ========  ============================================
 
-The K=1024 rows use the default table as it stands. The K=6144 row was
-measured with the same entry before the offset of 2 described below was
-added, that is with every Q 2 lower, and was not repeated. With that older
-entry K=1024 gave 1.035 and 0.884 dB at rate 1/3 (gap 0.151 dB) and 3.428 and
-3.213 dB at rate 3/4 (gap 0.216 dB).
+The floating-point curve at K=6144 and rate 3/4 falls slowly (2.42e-2 at
+2.8 dB, 1.91e-2 at 2.9 dB, 1.28e-2 at 3.0 dB and 7.3e-3 at 3.1 dB), which
+made it the longest run. The rate-1/3 row repeats the 0.082 dB that the entry
+before the offset of 2 gave (0.940 and 0.857 dB then).
 
-All three rows are within the 0.2 dB that the requirements allow, and K=6144
-at rate 3/4 is not measured (see below). Note that the margin at
-K=1024 and rate 3/4 is small compared with the noise of the run: near 1e-2 a
-point of 100 errors has a relative spread of about 10 %, which moves the
-interpolated crossing by a few hundredths of a dB.
+Both K=6144 runs were stopped once and resumed from their open points, so
+their logs come in two parts. Every crossing falls within a second part, so
+the runs computed them as usual.
+
+The K=1024 rows give the same points and crossings as the earlier
+single-process runs, whose seeds they share. Because the seed of a block does
+not depend on the first point, a later ``START`` only drops the points below
+it. Note that the margin at K=1024 and rate 3/4 is small compared with the
+noise of the run: near 1e-2 a point of 100 errors has a relative spread of
+about 10 %, which moves the interpolated crossing by a few hundredths of a dB.
 
 We looked at where the rate-3/4 loss goes by decoding the same 4,000 blocks
 at K=1024 and 3.4 dB with modified copies of the model. These are the block
@@ -104,16 +144,52 @@ Note that La can then reach 127, for which the span search gives 567, so it
 would need 11-bit state metrics. The code definition is unchanged, and these
 comparison runs are not a make target.
 
-Not run
--------
+Iteration counts other than eight were not run.
 
-K=6144 at rate 3/4 (``make ber K=6144 E=8192 START=2.2``) was started with
-the older entry and stopped after about 15 minutes, short of the crossing. Its
-fixed-point curve falls slowly (3.45e-2 at 3.0 dB, 2.15e-2 at 3.2 dB), which
-the offset was added to improve, and the floating-point decoder takes about
-0.15 s a block at K=6144, so a full run needs more than an hour. K=6144 at
-rate 1/3 was not repeated with the current entry. Iteration counts other than
-eight were not run.
+Comparing window splits
+-----------------------
+
+``make ber-window`` sends one burst through the fixed-point decoder and
+floating-point log-MAP decoders that differ from the full-trellis one only in
+how they split the trellis. It exists for the rate-5/6 burst from redundancy
+version 3, whose results are in the code definition (Rate 5/6 from redundancy
+version 3 alone). The floating-point split decoders follow the boundary table
+of the code definition with float metrics, and the decoders are:
+
+=======================  ====================================================
+decoder                  split
+=======================  ====================================================
+``fixed``                the fixed-point decoder, eight windows
+``float``                full trellis
+``float-sub32``          eight windows, 32-step sub-windows, boundaries from
+                         the previous iteration
+``float-sub64``          the same with 64-step sub-windows
+``float-sub32-warm32``   32-step sub-windows whose beta starts 32 steps past
+                         the sub-window end from uniform metrics, in every
+                         iteration (the tail beta where that passes step K)
+``float-seg``            eight windows without sub-windows
+=======================  ====================================================
+
+The target takes ``K``, ``E``, ``ITER``, ``WORKERS`` and these variables:
+
+==============  =================================================  =================
+variable        meaning                                            default
+==============  =================================================  =================
+``RV``          redundancy version                                 3
+``E``           burst length                                       ceil(6K/5)
+``SCALE``       fixed-point LLR scale                              2
+``START``       first Eb/N0 point in dB                            5
+``STEP``        distance between points in dB                      0.25
+``DECODERS``    comma-separated list from the table above          the first five
+``ENTRY``       table entry ``P,Q0,Q1,Q2,Q3`` instead of the       default entry
+                default one
+==============  =================================================  =================
+
+The scale of 2 is the one of the model test that sends this burst. Before
+the sweep the run prints the rank over GF(2) of the map from the K block bits
+to the E burst bits, which is K when the burst determines the block. A curve
+without a crossing is a result here, not a failure, and the run writes
+``build/model/ber_window_k<K>_e<E>_rv<RV>_s<SCALE>.log``.
 
 Default table
 -------------
@@ -144,7 +220,8 @@ is also 0 modulo 4, so both parities protect the same quarter of the block.
 With the offset it carries a bit that is 2 modulo 4. At K=1024, rate 3/4 and
 3.4 dB this lowered the fixed-point block errors from 39 to 24 in 4,000
 blocks, and at K=6144, rate 3/4 and 3.1 dB from 18 to 11 in 1,000, each pair
-decoding the same blocks.
+decoding the same blocks. The offset has a cost at K=1024 for the rate-5/6
+burst from redundancy version 3 (see the code definition).
 
 The model test checks every entry again: it is valid, contention-free, has
 four distinct Q of one parity that are not an arithmetic progression, and its
