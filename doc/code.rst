@@ -334,3 +334,61 @@ h=4 reports 5 and delivers copy B.
 
 A job ends with status OK when the delivered bits pass the CRC and with
 CRC_FAIL otherwise.
+
+Rate 5/6 from redundancy version 3 alone
+----------------------------------------
+
+A rate-5/6 burst from redundancy version 3 wraps around the end of the
+circular buffer. For K=1024 and E=1229 it carries positions 2313 to 3083 and
+then 0 to 457. Those are the parity of the odd sub-block columns except 1, 9,
+17 and 25 (and part of 5), followed by the systematic bits of the even columns
+except 30 (and part of 14). K=1024 fills the 32 columns exactly, so column c
+holds the steps t = c modulo 32. Both codes therefore see a systematic value
+only at even steps and a parity only at odd steps, and steps 1, 9, 17, 25 and
+30 modulo 32 get nothing. Sent alone, this burst does not decode in the model
+test at any of its five block sizes, with eight windows or two.
+
+We sent the same bursts at K=1024 through the fixed-point decoder and through
+floating-point log-MAP decoders that differ from each other only in how they
+split the trellis (``make ber-window``, described with the error-rate runs).
+The split decoders follow the boundary table above with float metrics and
+uniform metrics in iteration 0. Every decoder ran eight iterations on the same
+noise, with 100 errors or 10,000 blocks a point, from 5 to 14.75 dB in steps
+of 0.25 dB, and the fixed-point decoder got the LLR scale 2 of the model test.
+The table gives the Eb/N0 at which each reaches a block error rate of 1e-2.
+
+=========================================  ================  ==================
+decoder                                    default entry     entry without the
+                                                             offset of 2
+=========================================  ================  ==================
+fixed point (32-step sub-windows)          none              none
+float, 32-step sub-windows                 none              none
+float, full trellis                        none              9.48
+float, 64-step sub-windows                 none              10.09
+float, 32-step sub-windows with a 32-step  none              none
+warm-up from uniform metrics
+=========================================  ================  ==================
+
+The default entry is P=27, Q=(2, 542, 118, 658), and the other one is the
+same entry before the offset of 2, Q=(0, 540, 116, 656). The runs were
+``make ber-window`` and ``make ber-window ENTRY=27,0,540,116,656``.
+
+With the default entry every decoder failed on every block, 4,000 blocks each
+from 5 to 14.75 dB, the floating-point full-trellis decoder included. At
+K=1024 the cause is then neither the sub-window length nor the boundary rule,
+because turbo decoding of this burst does not converge with this entry however
+the trellis is split. The burst still fixes the block, since the map from the
+1024 block bits to the 1229 burst bits has rank 1024 over GF(2) (the target
+prints it before the sweep), so a maximum-likelihood decoder would recover it. The limit
+is the iterative decoding with this interleaver.
+
+With the entry as it was before the offset of 2, the full-trellis decoder
+reaches 1e-2 at 9.48 dB and the 64-step one at 10.09 dB, while every 32-step
+decoder failed on every block up to 14.75 dB. The floating-point 32-step
+decoder fails on every block like the fixed-point one, so the quantization is
+not the cause. Starting each beta 32 steps further out from uniform metrics, instead
+of from the saved boundary, does not help either, so for that entry the cause
+is the 32-step sub-window itself and not the way its boundaries are started.
+
+The 32-step sub-window of the requirements stands, and the case stays in the
+known issues. Other block sizes were not swept with this target.
