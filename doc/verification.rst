@@ -14,7 +14,7 @@ top-level build as well, so every top-level run also checks every unit's
 assertions.
 
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
-proved formally and the DMA reads to a bound (see Formal proofs), thirty one-line RTL faults are run
+proved formally and the DMA reads to a bound (see Formal proofs), forty one-line RTL faults are run
 against the tests (``make mutants``), and ``make coverage`` measures line and
 branch coverage over the same runs as ``make test`` together with the cover
 points of this plan.
@@ -72,14 +72,30 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 20 runs with eight decoders and 3 with two (smoke, random,
+     - 39 runs with eight decoders and 7 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
-       regmap, ring_full, small_ring, arbitration)
+       regmap, ring_full, small_ring, arbitration, the encode runs, the
+       harq runs, cover_fetch, cover_reset)
+   * - ``make test-sb``
+     - ``tb_sb``
+     - rate recovery and the soft-buffer manager against the model's record
+       functions with eight and two decoders: combining loads, refused
+       headers and CRC-32 mismatches, record read and write errors, aborts in
+       every phase, write-backs compared byte for byte, a header held by the
+       memory, read-out ahead of a load
+   * - ``make test-enc``
+     - ``tb_enc``
+     - the encoder with the DMA against a random AXI memory, bit for bit
+       against the model's encoder, rate matching and packing: K=256, 320,
+       8192 and random, all redundancy versions, unaligned buffers, entries
+       that are not contention-free, read and write errors, aborts in every
+       phase, reset in traffic
 
 ``make test`` also repeats some tests in the second simulator (see the tools
-README). Outside ``make test`` we have ``make perf`` (throughput at K=6144 and
-512), ``make test-deccore-long``, ``make ber`` (fixed point against floating
+README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144
+and 512, with write-backs and with encodes beside, and encode throughput),
+``make perf-enc``, ``make test-deccore-long``, ``make ber`` (fixed point against floating
 point and the metric span search), ``make model`` (the protocol models),
 ``make formal``, ``make mutants`` and ``make coverage``.
 
