@@ -1,73 +1,102 @@
 # Wakefield-FEC
 
-Wakefield-FEC is a turbo decoder subsystem for a satellite gateway ASIC, written
-in SystemVerilog. It takes decode jobs from four descriptor rings in system
-memory over one AXI4 master, de-rate-matches each burst's LLRs into a ping-pong
-input buffer, decodes it on eight radix-4 max-log-MAP decoders, and writes the
-payload and a completion record per job. One 400 MHz clock runs the whole
+Wakefield-FEC is a turbo encoder and decoder subsystem for a satellite gateway
+ASIC, written in SystemVerilog. It takes encode and decode jobs from four
+descriptor rings in system memory over one AXI4 master. A decode job
+de-rate-matches the burst's LLRs into a ping-pong input buffer, optionally
+combined with the stored HARQ record of its process, decodes it on eight
+radix-4 max-log-MAP decoders, writes the payload and, when it fails with HARQ
+set, writes the buffer back as the process's record. An encode job adds the
+CRC, runs both component encoders and rate-matches the result to packed bits.
+Every job ends with a completion record. One 400 MHz clock runs the whole
 block. The code is an 8-state parallel concatenated code (RSC 15/13, CRC-24,
 almost regular permutation interleaver, circular-buffer rate matching) with
 K from 256 to 8,192 bits and rates from 1/3 to 5/6.
 
 ```
-            AXI4-Lite                                     irq[3:0]
-               |                                              ^
-        +------v----------------+   fetch / completion   +----+------+
-        |  wk_regs_queues       |<---------------------->|  wk_sched  |
-        |  rings, arbiter,      |                        |  validate, |
-        |  slots, interrupts    |                        |  buffers,  |
-        +----+------------------+                        |  watchdog  |
-             | completion writes                         +--+------+--+
-        +----v-----------------------------------------+   | load | decode
-AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs|   |      |
-        +----+------------------------------------+---+   |      |
-             | LLR bytes                           ^ out   |      |
-        +----v-------------+  words   +------------+--+    |      |
-        | wk_rate_recovery |--------->|  wk_llr_mem   |<---+      |
-        +------------------+          |  LLR ping-pong|           |
-                          routes      |  extrinsic A/B|           |
-        +--------------+ -----------> |  crossbars    |           |
-        |  wk_il_agen  |              +-------+-------+           |
-        |  table, walk,|                      | steps             |
-        |  conflicts   |              +-------v-------+   +-------v------+
-        +--------------+              | wk_siso_array |<--| wk_iter_ctrl |
-                                      | 8 x radix-4   |   | CRC, stop,   |
-                                      | max-log-MAP   |   | output store |
-                                      +---------------+   +--------------+
+            AXI4-Lite                                          irq[3:0]
+               |                                                   ^
+        +------v----------------+   fetch / completion   +---------+------+
+        |  wk_regs_queues       |<---------------------->|  wk_sched       |
+        |  rings, arbiter,      |                        |  validate, HARQ |
+        |  slots, interrupts    |                        |  interlock,     |
+        +----+------------------+                        |  buffers, wdog  |
+             | completion writes                         +-+----+----+---+-+
+        +----v-------------------------------------------+ |    |    |   |
+AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs  | |encode|load |decode
+        +--+--------+---------+-----------+---------+----+ |    |    |   |
+   payload | encoded| records ^  LLR bytes|     out ^      |    |    |   |
+        +--v--------+--+ +----v-----+ +---v---------+--+   |    |    |   |
+        |  wk_encoder  | |wk_softbuf|<+ wk_rate_recovery|<--+----+    |   |
+        |  CRC, 2 RSC, | |header,   | | walk, combine,  | write-back   |   |
+        |  rate match  | |CRC-32    | | read-out        |              |   |
+        +------^-------+ +----------+ +---+---------^---+              |   |
+               +-------------------------+|words    |read-back         |   |
+                                     +---v---------+---+               |   |
+        +--------------+   routes    |  wk_llr_mem     |               |   |
+        |  wk_il_agen  |------------>|  LLR ping-pong, |               |   |
+        |  table, walk,|             |  extrinsic A/B, |               |   |
+        |  conflicts   |             |  crossbars      |               |   |
+        +--------------+             +-------+---------+               |   |
+                                             | steps                   |   |
+                                     +-------v-------+   +-------------v---v+
+                                     | wk_siso_array |<--| wk_iter_ctrl     |
+                                     | 8 x radix-4   |   | CRC, stop,       |
+                                     | max-log-MAP   |   | output store     |
+                                     +---------------+   +------------------+
 ```
+
+The encoder reads the job's table entry for its interleaved pass.
 
 ## What works on main
 
 - Decode jobs end to end through the real units, from a descriptor in ring
   memory to output bytes and a completion record, checked bit for bit against
   the C reference model (`make test-top`).
+- HARQ: record read with the header and CRC-32 checks, saturating combination
+  of the record with the burst, the repeated walk after a CRC-32 mismatch,
+  write-back of a failed decode with the header last, and the per-process
+  interlock. Incremental redundancy over all four redundancy versions,
+  refused, stale and torn records, and errors, timeouts and resets in every
+  record phase are tested at the top, with every written record compared
+  byte for byte with the model's (`make test-top`, `make test-sb`).
+- Encode jobs through the real scheduler and DMA, interleaved with decodes,
+  bit for bit against the model's encoder and rate matching, including a
+  loopback through the model's channel into a decode job, errors and resets in
+  every phase (`make test-top`, `make test-enc`).
 - The decoder core (SISO array, memories, crossbars, address generator,
   iteration control) against the model at K from 256 to 8,192, early
   termination on and off, both stopping decoders, saturated and erased bursts,
   entries that are not contention-free (`make test-deccore`, `make test-siso`).
 - Descriptor validation, DMA read and write errors, the watchdog and the
-  4,000-cycle fault bound, queue reset in mid-decode, global reset in
+  4,000-cycle fault bound, queue reset in mid-job, global reset in
   mid-traffic, interrupt coalescing, strict and weighted arbitration and the
-  full register map (`make test-top`, 23 runs on fixed seeds).
+  full register map (`make test-top`, 46 runs on fixed seeds with HARQ and
+  encode jobs mixed into the random traffic).
 
-## Not built yet
-
-- The encoder: encode descriptors end with DESC_INVALID, field OPCODE.
-- The soft-buffer manager: COMBINE and HARQ are accepted, but no record is
-  read or written, and a COMBINE job reports SB_DISCARDED.
+What fails, is missed or is weak is listed in `doc/known_issues.rst`: among
+others the whole-block layout at two decoders, which does not route clean.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.129 | `make perf` |
-| decoded bits per clock, K=512, same conditions | 0.45 | 0.590 | `make perf` |
+| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.128 | `make perf` |
+| the same with COMBINE and a write-back on every job | 1.0 | 1.129 | `make perf` |
+| the same with an encode job on another queue beside each decode | 1.0 | 1.129 | `make perf` |
+| decoded bits per clock, K=512, same conditions | 0.45 | 0.589 | `make perf` |
+| encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
 | clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +483 ps | `make synth` |
-| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,270 / +1,662 ps, +68 / +14 ps | `make pnr PNR_UNIT=siso2` |
-| fixed point against floating-point log-MAP at BLER 1e-2, K=1024, rate 1/3 and 3/4 | 0.2 dB | 0.163 and 0.185 dB | `make ber`, `make ber E=1366` |
-| line and branch coverage of rtl/ | 90% | 98.7% and 97.0%, 56 of 65 cover points | `make coverage` |
-| mutants killed | 30, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +431 ps | `make synth` |
+| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,273 / +1,578 ps, +54 / +11 ps | `make pnr PNR_UNIT=siso2` |
+| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +349 / +1,289 ps, +33 / +9 ps | `make pnr PNR_UNIT=dma` |
+| whole block at two decoders, placed and routed: router DRC violations | 0 | 401 (288 in a second attempt), so not timed | `make pnr PNR_UNIT=fec2` |
+| routed SISO array and DMA proved equal to their RTL | proof | proved, both | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma` |
+| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass, 0 of 22,306 cycles | `make gate-top` |
+| fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
+| line and branch coverage of rtl/ | 90% | 98.3% and 97.6%, 82 of 83 cover points | `make coverage` |
+| mutants killed | every row, at most 2 waived | 37 of 40 killed, 2 waived as equivalent, 1 survivor listed | `make mutants` |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
@@ -76,7 +105,7 @@ the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
 ## Use
 
 ```
-make ci        # what CI runs: lint, test, elab, formal, coverage and mutants (about 20 minutes)
+make ci        # what CI runs: lint, test, elab, formal, coverage and mutants
 make lint      # Verilator -Wall and slang on both builds
 make test      # unit and top-level tests, in two simulators
 make elab      # synthesis read of the whole design: latches, loops, drivers
@@ -86,7 +115,8 @@ make mutants   # deliberate test bugs on copies of the tree
 make perf      # throughput runs, outside CI
 make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout, outside CI (syn/README.rst)
-make ber       # fixed point against floating point, outside CI
+make gate-top  # synthesized netlist in the top-level smoke test from unknown state, outside CI
+make ber       # fixed point against floating point on every core, outside CI
 make model     # protocol models, outside CI
 ```
 
