@@ -28,6 +28,8 @@ task run_test(input string name);
       run_test_harq(name, found);
       if (!found) run_test_encode(name, found);
       if (!found) run_test_cover(name, found);
+      if (!found) run_test_order(name, found);
+      if (!found) run_test_abort(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -36,6 +38,8 @@ endtask
 `include "wk_top_tests_harq.svh"
 `include "wk_top_tests_encode.svh"
 `include "wk_top_tests_cover.svh"
+`include "wk_top_tests_order.svh"
+`include "wk_top_tests_abort.svh"
 
 // Common tasks
 
