@@ -101,6 +101,21 @@ module wk_top_axi_mem
     end
   endfunction
 
+  // A write rule with a negative nth paces the B responses of its range, each at least hold
+  // cycles after the one before, as a slow target would. The client sees a response every hold
+  // cycles at worst, so a hold under the watchdog window slows a job without stopping it.
+  function automatic longint unsigned paced(addr_t addr, int len, longint unsigned ready);
+    foreach (faults[i]) begin
+      if (faults[i].is_write && faults[i].nth < 0 && faults[i].touches(addr, len)) begin
+        if (faults[i].release_cycle != 0 &&
+            ready < faults[i].release_cycle + longint'(faults[i].hold))
+          ready = faults[i].release_cycle + longint'(faults[i].hold);
+        faults[i].release_cycle = ready;
+      end
+    end
+    return ready;
+  endfunction
+
   function automatic void note_beat(bit is_write, addr_t addr, int len, logic [1:0] resp,
                                     bit first);
     foreach (faults[i]) begin
@@ -196,7 +211,7 @@ module wk_top_axi_mem
       b.addr  = aw_queue[0].addr;
       b.len   = aw_queue[0].len;
       b.resp  = aw_queue[0].resp;
-      b.ready = cycle + longint'(latency(write_latency));
+      b.ready = paced(aw_queue[0].addr, aw_queue[0].len, cycle + longint'(latency(write_latency)));
       if (aw_queue[0].hold > 0) begin
         note_hold(aw_queue[0].rule, b.ready);
         b.ready += longint'(aw_queue[0].hold);

@@ -101,7 +101,8 @@ package wk_top_pkg;
   int backpressure_pct = 0;
   int response_gap_pct = 0;
 
-  // A fault rule: an error response or a held response on bursts that touch [lo, hi)
+  // A fault rule: an error response or a held response on bursts that touch [lo, hi). A
+  // write rule with a negative nth paces the B responses of the range hold cycles apart.
   class wk_top_fault;
     bit is_write;
     addr_t lo;
