@@ -1,6 +1,6 @@
 # Unit testbench of the encoder with the DMA, against the reference model
 ENC_BUILD := $(BUILD)/enc
-ENC_RUNS := all:1 all:2 random:3
+ENC_RUNS := all:1 all:2 random:3 overlap:4
 ENC_TB_FILES := rtl/pkg/wk_pkg.sv \
 	rtl/if/wk_axi_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_dma_wr_if.sv rtl/if/wk_enc_if.sv \
 	rtl/common/wk_fifo.sv rtl/common/wk_ram_1r1w.sv \

@@ -14,6 +14,7 @@ module tb_enc;
   localparam int GuardBytes = 40;
   localparam byte unsigned GuardByte = 8'hA5;
   localparam int MaxOutBytes = (NcbMax + 7) / 8;
+  localparam int SlowWritePct = 2;
 
   class enc_job;
     job_t job;
@@ -118,6 +119,7 @@ module tb_enc;
   // Bookkeeping
   int passed = 0;
   int failed = 0;
+  int results_ahead = 0;
   int serial = 0;
   longint cycle = 0;
   enc_job inflight[$];
@@ -296,23 +298,35 @@ module tb_enc;
     enc.start_valid = 1'b0;
   endtask
 
-  // Result port: in start order, skipping aborted jobs
+  // Index of a job still in flight, or -1
+  function automatic int inflight_index(input enc_job item);
+    foreach (inflight[i]) begin
+      if (inflight[i] == item) return i;
+    end
+    return -1;
+  endfunction
+
+  // Result port: each result names a job in flight that was not aborted, in
+  // any order between the two payload buffers
   always @(posedge clk) begin
     if (!rst_n) begin
       enc.result_ready <= 1'b0;
     end else begin
       if (enc.result_valid && enc.result_ready) begin
         enc_job item;
+        int index;
         while (inflight.size() > 0 && inflight[0].aborted) void'(inflight.pop_front());
-        if (inflight.size() == 0) begin
+        index = -1;
+        foreach (inflight[i]) begin
+          if (index < 0 && !inflight[i].aborted && inflight[i].job.ctx == enc.result_ctx) index = i;
+        end
+        if (index < 0) begin
           check(1'b0, $sformatf("result for context %0d with no job in flight", enc.result_ctx));
         end else begin
-          item = inflight.pop_front();
+          item = inflight[index];
+          inflight.delete(index);
           result_cycles.push_back(cycle);
-          check(
-              enc.result_ctx == item.job.ctx, $sformatf(
-              "job %0d: result context %0d, expected %0d", item.serial, enc.result_ctx, item.job.ctx
-              ));
+          if (index > 0) results_ahead++;
           check(enc.result_status == item.status && enc.result_detail == 8'(item.detail), $sformatf(
                 "job %0d: status %0d detail %0d, expected %0d detail %0d",
                 item.serial,
@@ -459,7 +473,7 @@ module tb_enc;
     end
   endtask
 
-  // A failed job behind a long one: its result waits for the older result
+  // A long job, and a failed one behind it or its own write error
   task automatic test_fault_order();
     enc_job older;
     enc_job younger;
@@ -488,6 +502,204 @@ module tb_enc;
     end
   endtask
 
+  // A younger job fails while an older K=8192 job in the other buffer has its
+  // output writes slowed to a few percent of clocks. The failed result must
+  // not wait for the older one.
+  task automatic test_fault_behind();
+    enc_job older;
+    enc_job younger;
+    longint older_done;
+    longint younger_done;
+    longint wait_run;
+    longint wait_max;
+    longint stop_at;
+    int older_slot;
+    string what;
+    for (int n = 0; n < 2; n++) begin
+      older   = make_job(8192, 3 * 8192 + 12, 0, 1'b1, 3, 5);
+      younger = make_job(256, e_min(256), 0, 1'b1, 0, 0);
+      if (n == 0) begin
+        mark_errors(longint'(younger.job.in_addr - Base), 1, AxiRespSlvErr);
+        younger.status = StatusDmaReadError;
+        younger.detail = PhasePayloadRead;
+      end else begin
+        mark_errors(longint'(younger.job.out_addr - Base), 1, AxiRespSlvErr);
+        younger.status = StatusDmaWriteError;
+        younger.detail = PhaseEncodedWrite;
+      end
+      bus_setup(1, 100, 80);
+      u_mem.w_ready_pct = SlowWritePct;
+      fault_latency_max = 0;
+      fault_cycle = -1;
+      older_done = -1;
+      younger_done = -1;
+      wait_run = 0;
+      wait_max = 0;
+      start_job(older);
+      start_job(younger);
+      older_slot = (enc.slot_busy[0] && enc.slot_ctx[0] == older.job.ctx) ? 0 : 1;
+      stop_at = cycle + 100_000;
+      while ((older_done < 0 || younger_done < 0) && cycle < stop_at) begin
+        @(posedge clk);
+        if (older_done < 0 && inflight_index(older) < 0) older_done = cycle;
+        if (younger_done < 0 && inflight_index(younger) < 0) younger_done = cycle;
+        if (enc.slot_busy[older_slot] && enc.slot_ctx[older_slot] == older.job.ctx
+            && enc.slot_waiting[older_slot]) begin
+          wait_run++;
+          if (wait_run > wait_max) wait_max = wait_run;
+        end else begin
+          wait_run = 0;
+        end
+      end
+      wait_idle(100_000);
+      clear_errors();
+      bus_setup(1, 100, 80);
+      what = (n == 0) ? "payload read" : "encoded write";
+      $display("perf fault behind K=8192, %s error: %0d cycles to the result, %0d before the older",
+               what, fault_latency_max, older_done - younger_done);
+      $display("perf fault behind K=8192, %s error: older job waits at most %0d cycles in a row",
+               what, wait_max);
+      check(fault_latency_max > 0 && fault_latency_max < FaultBoundCycles, $sformatf(
+            "younger error to result within the fault bound (%0d cycles)", fault_latency_max));
+      if (n == 0) begin
+        check(younger_done >= 0 && older_done > younger_done,
+              "failed payload read returns ahead of the older job");
+      end
+    end
+  endtask
+
+  task automatic plant_error(input enc_job item);
+    case ($urandom_range(
+        2
+    ))
+      0: begin
+        mark_errors(longint'(item.job.in_addr - Base) + $urandom_range((item.job.k - 24) / 8 - 1),
+                    1, AxiRespSlvErr);
+        item.status = StatusDmaReadError;
+        item.detail = PhasePayloadRead;
+      end
+      1: begin
+        mark_errors(longint'(item.job.out_addr - Base) + $urandom_range(item.nbytes - 1), 1,
+                    AxiRespDecErr);
+        item.status = StatusDmaWriteError;
+        item.detail = PhaseEncodedWrite;
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // Two jobs at once with errors on either, sometimes an abort of one of them,
+  // and sometimes the result port held until both buffers have finished
+  int both_ended = 0;
+  int same_cycle_ends = 0;
+  logic [1:0] ended_before = '0;
+
+  always @(posedge clk) begin
+    ended_before <= dut.slot_ended;
+    if (rst_n && ((dut.slot_ended & ~ended_before) == 2'b11)) same_cycle_ends++;
+  end
+
+  task automatic test_overlap(input int count);
+    for (int n = 0; n < count; n++) begin
+      enc_job pair[2];
+      int mode;
+      longint stop_at;
+      pair[0] = random_job();
+      pair[1] = random_job();
+      plant_error(pair[0]);
+      plant_error(pair[1]);
+      mode = $urandom_range(3);
+      start_job(pair[0]);
+      if (mode == 1) take_results = 1'b0;
+      start_job(pair[1]);
+      case (mode)
+        0: begin
+          repeat ($urandom_range(3000)) @(posedge clk);
+          take_results = 1'b0;
+          repeat (2) @(posedge clk);
+          begin
+            int pick;
+            pick = $urandom_range(1);
+            if (inflight_index(pair[pick]) >= 0) abort_job(pair[pick]);
+          end
+          take_results = 1'b1;
+        end
+        1: begin
+          stop_at = cycle + 100_000;
+          while (dut.slot_ended != 2'b11 && cycle < stop_at) @(posedge clk);
+          if (dut.slot_ended == 2'b11) both_ended++;
+          repeat ($urandom_range(20)) @(posedge clk);
+          take_results = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+      wait_idle(200_000);
+      clear_errors();
+    end
+    $display("pairs held until both buffers finished: %0d", both_ended);
+  endtask
+
+  // An older job beside a younger one whose payload read fails after the given
+  // latency, and the cycle in which each job finishes in its buffer
+  task automatic run_end_pair(input int hold, output longint older_end, output longint younger_end);
+    enc_job older;
+    enc_job younger;
+    longint stop_at;
+    older   = make_job(512, 3 * 512 + 12, 0, 1'b1, 0, 0);
+    younger = make_job(256, e_min(256), 0, 1'b1, 0, 0);
+    mark_errors(longint'(younger.job.in_addr - Base), 1, AxiRespSlvErr);
+    younger.status = StatusDmaReadError;
+    younger.detail = PhasePayloadRead;
+    u_mem.hold_lo = longint'(younger.job.in_addr - Base);
+    u_mem.hold_hi = u_mem.hold_lo + 32;
+    u_mem.hold_cycles = hold;
+    older_end = -1;
+    younger_end = -1;
+    start_job(older);
+    start_job(younger);
+    stop_at = cycle + 20_000;
+    while ((older_end < 0 || younger_end < 0) && cycle < stop_at) begin
+      @(posedge clk);
+      for (int s = 0; s < 2; s++) begin
+        if (dut.slot_ended[s] && dut.slot_job[s].ctx == older.job.ctx && older_end < 0) begin
+          older_end = cycle;
+        end
+        if (dut.slot_ended[s] && dut.slot_job[s].ctx == younger.job.ctx && younger_end < 0) begin
+          younger_end = cycle;
+        end
+      end
+    end
+    wait_idle(20_000);
+    clear_errors();
+    u_mem.hold_lo = -1;
+    u_mem.hold_hi = -1;
+  endtask
+
+  // Both buffers finish in one cycle: the older job's output ends as the
+  // younger job's payload read fails. The error's latency is swept around the
+  // value that lines the two up on a fixed-latency bus.
+  task automatic test_same_cycle();
+    longint older_end;
+    longint younger_end;
+    int hold;
+    int ends_seen;
+    bit hit;
+    bus_setup(20, 20, 100);
+    run_end_pair(20, older_end, younger_end);
+    hold = 20 + int'(older_end - younger_end);
+    check(hold > 0, $sformatf("same-cycle end: error latency %0d to line up the jobs", hold));
+    hit = 1'b0;
+    for (int offset = -4; offset <= 4 && !hit && hold > 4; offset++) begin
+      ends_seen = same_cycle_ends;
+      run_end_pair(hold + offset, older_end, younger_end);
+      hit = (same_cycle_ends > ends_seen) && (older_end == younger_end);
+    end
+    check(hit, "both payload buffers finish in one cycle");
+    bus_setup(1, 100, 80);
+  endtask
+
   task automatic test_abort(input int count);
     for (int n = 0; n < count; n++) begin
       enc_job first;
@@ -500,9 +712,9 @@ module tb_enc;
       take_results = 1'b0;
       repeat (2) @(posedge clk);
       if ($urandom_range(1) == 0) begin
-        if (inflight.size() > 0 && inflight[0] == first) abort_job(first);
+        if (inflight_index(first) >= 0) abort_job(first);
       end else begin
-        if (inflight.size() > 0 && inflight[inflight.size()-1] == second) abort_job(second);
+        if (inflight_index(second) >= 0) abort_job(second);
       end
       take_results = 1'b1;
       start_random();
@@ -598,6 +810,9 @@ module tb_enc;
         test_stall();
         test_reset();
         test_fault_order();
+        test_fault_behind();
+        test_overlap(24);
+        test_same_cycle();
       end
       "directed": test_directed();
       "random": test_random(60);
@@ -606,6 +821,9 @@ module tb_enc;
       "stall": test_stall();
       "reset": test_reset();
       "fault_order": test_fault_order();
+      "fault_behind": test_fault_behind();
+      "overlap": test_overlap(60);
+      "same_cycle": test_same_cycle();
       "perf": begin
         test_perf(6144, 8);
         test_perf(512, 24);
@@ -615,6 +833,8 @@ module tb_enc;
 
     repeat (100) @(posedge clk);
     check(u_mem.protocol_errors == 0, "memory model saw no protocol error");
+    $display("results returned ahead of an older job: %0d", results_ahead);
+    $display("both payload buffers finished in one cycle: %0d", same_cycle_ends);
     $display("%s: %0d passed, %0d failed", test, passed, failed);
     $finish;
   end

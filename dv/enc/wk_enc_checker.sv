@@ -16,6 +16,9 @@ module wk_enc_checker
     input logic                                 abort_done,
     input logic    [         1:0]               slot_busy,
     input logic    [         1:0][CtxWidth-1:0] slot_ctx,
+    input logic    [         1:0]               slot_ended,
+    input logic                                 result_slot,
+    input logic                                 head,
 
     input logic load_busy,
     input logic load_slot,
@@ -88,6 +91,32 @@ module wk_enc_checker
   else begin
     failures++;
     $error("abort done while a payload buffer holds the job");
+  end
+
+  // Each buffer's result goes out as its job ends. A finished buffer waits only
+  // while the other buffer's result is on offer, and goes out in the cycle after
+  // the port takes that one.
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid == (|slot_ended)
+      && (!result_valid || slot_ended[result_slot]))
+  else begin
+    failures++;
+    $error("encoder result port out of step with the finished payload buffers");
+  end
+  for (genvar s = 0; s < 2; s++) begin : g_result
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_ended[s] && result_slot != 1'(s) && result_valid && result_ready && !abort_pending
+        |=> (result_valid && result_slot == 1'(s)) || abort_pending)
+    else begin
+      failures++;
+      $error("payload buffer %0d kept waiting after the other buffer's result was taken", s);
+    end
+  end
+
+  // The head names the oldest job, so it is held whenever either buffer is
+  assert property (@(posedge clk) disable iff (!rst_n) (|slot_busy) |-> slot_busy[head])
+  else begin
+    failures++;
+    $error("oldest payload buffer pointer on an empty buffer");
   end
 
   // Every engine works for a held buffer, and no two engines for one buffer

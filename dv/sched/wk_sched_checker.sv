@@ -259,37 +259,10 @@ module wk_sched_checker
   a_wb_busy_ctx :
   assert property (@(posedge clk) disable iff (!rst_n) wb_active |-> ctx_wb_busy[wb_ctx]);
 
-  // Encode results come in start order among the jobs not being aborted
-  logic [31:0] enc_count;
-  logic [NumCtx-1:0][31:0] enc_started_at;
-  logic enc_result_early;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enc_count <= '0;
-    end else if (enc_start_valid && enc_start_ready) begin
-      enc_count <= enc_count + 1'b1;
-      enc_started_at[enc_job.ctx] <= enc_count;
-    end
-  end
-
-  always_comb begin
-    enc_result_early = 1'b0;
-    for (int j = 0; j < NumCtx; j++) begin
-      if (ctx_state[j] == CtxEncode && !ctx_abort_enc[j] && CtxWidth'(unsigned'(j)) !=
-          enc_result_ctx && enc_started_at[j] < enc_started_at[enc_result_ctx]) begin
-        enc_result_early = 1'b1;
-      end
-    end
-  end
-
+  // Encode results, in any order between the encoder's two payload buffers
   a_enc_result_running :
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_result_valid |-> ctx_state[enc_result_ctx] == CtxEncode);
-
-  a_enc_result_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enc_result_valid && !ctx_abort_enc[enc_result_ctx] |-> !enc_result_early);
 
   a_enc_from_staged :
   assert property (@(posedge clk) disable iff (!rst_n)

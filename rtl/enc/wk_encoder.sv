@@ -2,7 +2,8 @@
 // start order: the load (payload read, CRC-24 and encoder 1), encoder 2 on the
 // interleaved block, and rate matching with the output write. Each engine
 // serves one buffer at a time, so the next job loads while the current one is
-// encoded and written, and results leave in start order.
+// encoded and written. Each buffer offers its result as soon as its job ends,
+// so a failed job does not wait for an older one in the other buffer.
 module wk_encoder
   import wk_pkg::*;
   import wk_enc_pkg::*;
@@ -43,7 +44,11 @@ module wk_encoder
   logic [CtxWidth-1:0] abort_ctx;
   logic [NumSlots-1:0] slot_hit;
   logic [NumSlots-1:0] slot_free;
+  logic [NumSlots-1:0] slot_ended;
+  logic result_slot;
   logic result_fire;
+  logic offer_hold;
+  logic offer_slot;
 
   // Engines
   logic load_start;
@@ -124,12 +129,40 @@ module wk_encoder
   assign start_slot = (slot_state[0] == SlotIdle) ? 1'b0 : 1'b1;
   assign start_fire = enc.start_valid && enc.start_ready;
 
-  // Results in start order
-  assign enc.result_valid = (slot_state[head] == SlotResult);
-  assign enc.result_ctx = slot_job[head].ctx;
-  assign enc.result_status = slot_status[head];
-  assign enc.result_detail = slot_detail[head];
+  // Results as each buffer ends
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_ended[s] = (slot_state[s] == SlotResult) && !slot_hit[s];
+    end
+  end
+
+  // An offer not yet taken stays on the port. Otherwise the older buffer goes
+  // first, and the other one follows in the next cycle the port takes a result.
+  always_comb begin
+    if (offer_hold && slot_ended[offer_slot]) begin
+      result_slot = offer_slot;
+    end else if (slot_ended[head]) begin
+      result_slot = head;
+    end else begin
+      result_slot = !head;
+    end
+  end
+
+  assign enc.result_valid = |slot_ended;
+  assign enc.result_ctx = slot_job[result_slot].ctx;
+  assign enc.result_status = slot_status[result_slot];
+  assign enc.result_detail = slot_detail[result_slot];
   assign result_fire = enc.result_valid && enc.result_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_hold <= 1'b0;
+      offer_slot <= 1'b0;
+    end else begin
+      offer_hold <= enc.result_valid && !enc.result_ready;
+      offer_slot <= result_slot;
+    end
+  end
 
   // A hit slot is let go once no engine works for it
   always_comb begin
@@ -194,7 +227,7 @@ module wk_encoder
               end
             end
             SlotResult: begin
-              if (result_fire && (head == 1'(s))) begin
+              if (result_fire && (result_slot == 1'(s))) begin
                 slot_state[s] <= SlotIdle;
               end
             end
@@ -204,7 +237,8 @@ module wk_encoder
         end
       end
 
-      if ((result_fire && !slot_hit[head]) || slot_free[head]) begin
+      // The oldest buffer moves only when the head itself empties
+      if ((result_fire && (result_slot == head)) || slot_free[head]) begin
         head <= !head;
       end
     end

@@ -1,4 +1,4 @@
-// Scheduler to encoder: up to two encode jobs in flight, results in start order
+// Scheduler to encoder: up to two encode jobs in flight, each result offered as its job ends
 interface wk_enc_if;
   import wk_pkg::*;
 

@@ -19,7 +19,7 @@ module wk_sched_enc
     output logic [CtxWidth-1:0] start_ctx,
     output logic [  NumCtx-1:0] start_pending,
 
-    // Results in start order
+    // Result of either payload buffer, as its job ends
     output logic                   result_valid,
     output logic    [CtxWidth-1:0] result_ctx,
     output status_e                result_status,
