@@ -9,6 +9,8 @@ dv/dma/wk_dma_bind.sv
 dv/sched/wk_sched_checker.sv
 dv/sched/wk_sched_fetch_checker.sv
 dv/sched/wk_sched_wdog_checker.sv
+dv/formal/wk_sched_own_track.sv
+dv/formal/wk_sched_own_sva.sv
 dv/sched/wk_sched_bind.sv
 dv/sched/wk_rr_checker.sv
 dv/sched/wk_rr_bind.sv

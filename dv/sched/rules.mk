@@ -7,6 +7,7 @@ SCHED_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_fetch_if.sv rtl/if/wk_dma_rd_if.sv r
 	rtl/if/wk_qctl_if.sv rtl/if/wk_cpl_if.sv rtl/if/wk_load_if.sv rtl/if/wk_dec_if.sv \
 	rtl/if/wk_wb_if.sv rtl/if/wk_enc_if.sv -f rtl/sched/sched.f dv/sched/wk_sched_checker.sv \
 	dv/sched/wk_sched_fetch_checker.sv dv/sched/wk_sched_wdog_checker.sv \
+	dv/formal/wk_sched_own_track.sv dv/formal/wk_sched_own_sva.sv \
 	dv/sched/wk_sched_bind.sv dv/sched/wk_sched_tb.sv
 SCHED_TB_DEPS := $(filter-out -f rtl/sched/sched.f,$(SCHED_TB_SRC)) rtl/sched/sched.f \
 	$(wildcard rtl/sched/*.sv)
