@@ -20,3 +20,4 @@ dv/enc/wk_enc_checker.sv
 dv/enc/wk_enc_bind.sv
 dv/deccore/wk_iter_ctrl_checker.sv
 dv/deccore/wk_iter_ctrl_bind.sv
+dv/top/wk_top_probe_bind.sv

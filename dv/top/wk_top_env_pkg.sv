@@ -3,6 +3,9 @@ package wk_top_env_pkg;
   import wk_pkg::*;
   import wk_top_pkg::*;
 
+  // Internal state probe, set by its bind in the RTL build and null at gate level
+  virtual wk_top_probe_if top_probe;
+
   // AXI4-Lite master with read32 and write32
   class wk_top_lite;
     virtual wk_top_if vif;
@@ -204,6 +207,41 @@ package wk_top_env_pkg;
       reg_write(qreg(q, QrIntMask), int_mask);
       reg_write(qreg(q, QrCtrl), 1);
       queue_polled[q] = 1'b1;
+    endtask
+
+    // Queue reset timed to a cycle of the design. The address goes out first, and the caller
+    // then hands over the data at a falling edge, so the write lands at the next rising edge.
+    // Other writes must wait meanwhile, because the block pairs any data with this address.
+    virtual wk_top_probe_if probe;
+
+    task qreset_arm(input int q);
+      lite.write_lock.get();
+      @(negedge vif.clk);
+      vif.awvalid = 1'b1;
+      vif.awaddr  = 16'(qreg(q, QrCtrl));
+      vif.awprot  = '0;
+      while (!vif.awready) @(negedge vif.clk);
+      @(negedge vif.clk);
+      vif.awvalid = 1'b0;
+    endtask
+
+    // Called at a falling edge; the B response is taken in the background
+    task qreset_fire();
+      check(vif.wready === 1'b1, "register port ready for the timed reset data");
+      vif.wvalid = 1'b1;
+      vif.wdata  = 32'h2;
+      vif.wstrb  = 4'hF;
+      fork
+        begin
+          @(negedge vif.clk);
+          vif.wvalid = 1'b0;
+          vif.bready = 1'b1;
+          while (vif.bvalid !== 1'b1) @(negedge vif.clk);
+          @(negedge vif.clk);
+          vif.bready = 1'b0;
+          lite.write_lock.put();
+        end
+      join_none
     endtask
 
     task block_enable();
@@ -569,6 +607,7 @@ package wk_top_env_pkg;
     // Runs one test under a cycle watchdog and prints the closing line
     task run(string name, longint unsigned limit);
       test_name = name;
+      probe = top_probe;
       lite.idle();
       vif.rst_n <= 1'b0;
       tbl_reset();
