@@ -26,7 +26,7 @@ module wk_regs_global
 
     wk_tbl_if.regs tbl
 );
-  localparam int Version = 1;
+  localparam int Version = 'h10;  // release 1.0, major and minor version in one nibble each
   localparam logic [31:0] Caps = {8'(Version), 8'(KMax / 64), 8'(NumQueues), 8'(NumSiso)};
   localparam int SbLowBits = 5;
 

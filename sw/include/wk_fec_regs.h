@@ -4,7 +4,8 @@
 
 #include <stdint.h>
 
-/* Global registers, byte offsets */
+/* Global registers, byte offsets. Registers without a _RESET value below reset to 0,
+   and the interleaver read-back registers show the default table. */
 #define WK_REG_ID 0x000u
 #define WK_REG_CAPS 0x004u
 #define WK_REG_CTRL 0x008u
@@ -34,11 +35,19 @@
 #define WK_CAPS_KMAX64_MASK 0x00FF0000u
 #define WK_CAPS_VERSION_SHIFT 24
 #define WK_CAPS_VERSION_MASK 0xFF000000u
+#define WK_CAPS_MINOR_SHIFT 24
+#define WK_CAPS_MINOR_MASK 0x0F000000u
+#define WK_CAPS_MAJOR_SHIFT 28
+#define WK_CAPS_MAJOR_MASK 0xF0000000u
+#define WK_CAPS_VERSION_1_0 0x10u
+#define WK_CAPS_FULL 0x10800408u
+#define WK_CAPS_TWO_DECODERS 0x10800402u
 
 /* CTRL and STATUS */
 #define WK_CTRL_ENABLE (1u << 0)
 #define WK_STATUS_IDLE (1u << 0)
 #define WK_STATUS_TBL_BUSY (1u << 1)
+#define WK_STATUS_RESET 0x00000001u
 
 /* WDOG_LIMIT */
 #define WK_WDOG_LIMIT_MASK 0x0000FFFFu
@@ -105,6 +114,7 @@
 
 /* Coalescing */
 #define WK_COAL_COUNT_MASK 0x0000FFFFu
+#define WK_COAL_COUNT_RESET 1u
 #define WK_COAL_TIMER_MASK 0x00FFFFFFu
 
 /* Queue CTRL and STATUS */
@@ -123,6 +133,7 @@
 #define WK_INT_ERROR (1u << 2)
 #define WK_INT_RESET_DONE (1u << 3)
 #define WK_INT_ALL 0x0000000Fu
+#define WK_INT_MASK_RESET 0x0000000Fu
 
 /* Descriptor: 64 bytes, sixteen little-endian words */
 typedef struct {
