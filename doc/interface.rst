@@ -50,7 +50,8 @@ port. The first cycle after ``rst_n`` is sampled high can already carry a
 transfer on both ports. Reset returns every register to its reset value and
 drops every job. Because the block may have AXI transactions in flight when
 reset is asserted, the memory system must be reset with the block, as AXI
-requires.
+requires. The same holds for the AXI4-Lite master, because a register access
+in progress at reset gets no response.
 
 The master issues INCR bursts of one to four beats of 32 bytes
 (``m_axi_arsize`` = ``m_axi_awsize`` = 5), never crossing a 128-byte
@@ -66,9 +67,13 @@ Register access
 
 Registers are 32 bits at 4-byte aligned addresses. The write address and
 write data may arrive in either order, and the write takes effect when both
-have arrived. Byte strobes are honoured. A read and a write may be in
-progress at once, and when both reach the same register in the same cycle,
-the read returns the value from before the write. Every access gets a
+have arrived. Writes take effect one at a time in the order in which they
+arrive, so of two writes to one register the later one stands. Byte strobes
+are honoured, also for W1C and W1S bits, and a write whose strobes leave out
+a bit does not change that bit. A read and a write may be in progress at once.
+A read that is issued after the write's B response returns the value from
+after the write, and when both reach the same register in the same cycle, the
+read returns the value from before the write. Every access gets a
 response: OKAY for a mapped register, and SLVERR with read data 0 for an
 address that maps to nothing. Writes to read-only registers and read-only
 bits are ignored with an OKAY response. Reserved bits read as 0.
@@ -84,11 +89,12 @@ offset   name           access  reset       fields
 =======  =============  ======  ==========  ==================================================
 0x000    ID             RO      0x57464543  block identifier ("WFEC")
 0x004    CAPS           RO      see text    [7:0] number of decoders, [15:8] number of
-                                            queues (4), [23:16] K_MAX/64 (128), [31:24]
-                                            version (1)
+                                            queues (4), [23:16] K_MAX/64 (128), [27:24]
+                                            minor version (0), [31:28] major version (1)
 0x008    CTRL           RW      0           [0] ENABLE: descriptors are fetched only while set
-0x00C    STATUS         RO      0x1         [0] IDLE: no job anywhere in the block,
-                                            [1] TBL_BUSY: a table commit is being validated
+0x00C    STATUS         RO      0x1         [0] IDLE: no job and no unwritten record
+                                            anywhere in the block, [1] TBL_BUSY: a table
+                                            commit is being validated
 0x010    WDOG_LIMIT     RW      2000        [15:0] watchdog window in cycles, 0 disables
 0x014    SB_BASE_LO     RW      0           [31:0] soft-buffer base address, bits 4:0 ignored
 0x018    SB_BASE_HI     RW      0           [15:0] soft-buffer base address bits 47:32
@@ -109,8 +115,9 @@ offset   name           access  reset       fields
                                             for their B response
 =======  =============  ======  ==========  ==================================================
 
-CAPS reads 0x01800408 in the full build and 0x01800402 in the two-decoder
-build.
+The version field names release 1.0, so CAPS reads 0x10800408 in the full
+build and 0x10800402 in the two-decoder build. IDLE does not wait for
+WR_DRAIN.
 
 The interleaver table resets to the default table. A commit copies the staged
 P and Q into the validator, which sets BUSY for up to 40 cycles while it
@@ -122,6 +129,14 @@ entry when it is validated, so a later commit never changes a job that was
 already accepted, and a job validated in the cycle in which a commit writes
 the table uses the old entry. An entry with OK clear makes every job of that K
 end with TABLE_INVALID. Entries 0 to 2 are never used by a job.
+
+CTRL.ENABLE and WDOG_LIMIT reach the queues and the watchdogs one cycle after
+the write. A new WDOG_LIMIT applies to the windows that are counting, and a
+window that has already counted past a lowered limit expires as soon as the
+new value reaches it. Firmware must write SB_BASE and SB_STRIDE only while
+STATUS.IDLE is set. A job reads SB_STRIDE when it is validated and SB_BASE and
+SB_STRIDE again when its record read or write-back starts, so a change with
+jobs in flight can send a record to another address.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -149,7 +164,8 @@ offset   name           access  reset   fields
                                         queue reset runs)
 0x38     STATUS         RO/W1C  0       [0] ACTIVE: enabled and not in reset or error,
                                         [1] ERROR, [2] RESET_DONE (W1C), [3] RESET_BUSY,
-                                        [15:8] jobs of this queue in flight
+                                        [15:8] jobs of this queue in flight or
+                                        with an unwritten record
 0x3C     INT_CAUSE      W1C     0       [0] COUNT, [1] TIMER, [2] ERROR, [3] RESET_DONE
 0x40     INT_MASK       RW      0xF     [3:0] a set bit masks the same bit of INT_CAUSE
 =======  =============  ======  ======  =====================================================
@@ -161,6 +177,17 @@ not enabled, and writes to them while it is enabled are ignored. A size
 outside 2 to 4096 makes the queue stay inactive when enabled. A write of
 DQ_TAIL or CQ_CONS with a value not below the ring size is ignored.
 
+ACTIVE is set while ENABLE is set, both sizes are valid and the queue is
+neither in reset nor in ERROR. The ring registers take effect at once for
+every later fetch and record write, also for jobs already in flight, so
+firmware moves or resizes a ring only after a queue reset, or while the queue
+is disabled and STATUS[15:8] reads 0.
+
+PRIO, COAL_COUNT and COAL_TIMER may be written at any time. A new WEIGHT
+applies from the next fetch. A COAL_COUNT at or below the running count fires
+at the next record. A COAL_TIMER at or below the running timer fires in the
+next cycle, and a COAL_TIMER of 0 stops a running timer.
+
 Rings
 -----
 
@@ -168,30 +195,36 @@ The descriptor ring of queue q holds DQ_SIZE descriptors of 64 bytes at
 DQ_BASE. Firmware writes descriptors at DQ_TAIL and onward, then writes the
 new DQ_TAIL (modulo DQ_SIZE). The ring is empty when DQ_HEAD equals DQ_TAIL,
 so at most DQ_SIZE - 1 descriptors are posted at once. The block reads each
-descriptor exactly once and advances DQ_HEAD once the descriptor's bytes
-have arrived (or its read has failed). Firmware must not change a descriptor
-between posting it and seeing DQ_HEAD pass it. Clearing ENABLE stops every
-fetch that has not started. A descriptor whose read had already started at
-the write is still read, and DQ_HEAD passes it when its bytes are in.
+descriptor exactly once and advances DQ_HEAD once the descriptor's bytes have
+arrived (or its read has failed). Firmware must not change a descriptor
+between posting it and seeing DQ_HEAD pass it. Firmware only moves DQ_TAIL
+forward, because a DQ_TAIL moved back behind the block's fetch position makes
+the block fetch the stale entries all around the ring up to it. Clearing
+ENABLE (of the queue or of the block) stops every fetch that has not started.
+A descriptor whose read had already started at the write is still read, and so
+is one that the arbiter picked before the write reached it (in the cycle of
+the write, and for the block's ENABLE also in the cycle after). DQ_HEAD passes
+it when its bytes are in.
 
 The completion ring holds CQ_SIZE records of 32 bytes at CQ_BASE. The block
 writes the record of every descriptor at CQ_PROD, in descriptor order within
 the queue, and advances CQ_PROD (modulo CQ_SIZE) after the record's own B
 response. It writes only while (CQ_PROD + 1) mod CQ_SIZE differs from
 CQ_CONS, so a full ring stalls that queue alone. Firmware reads records up to
-CQ_PROD and then writes CQ_CONS.
+CQ_PROD and then writes CQ_CONS, never past CQ_PROD, because the block takes
+every entry from CQ_PROD up to CQ_CONS as free.
 
 Every descriptor yields exactly one completion record, unless its queue is
 reset first. Records of one queue appear in descriptor order. Queues are
 independent, so records of different queues are ordered freely.
 
 A queue is eligible for the next fetch when the block and the queue are
-enabled, the queue is not in reset or error, DQ_HEAD differs from DQ_TAIL,
-and the queue has fewer than four jobs in flight and fewer than DQ_SIZE, so
-that the ring entries of its jobs in flight are all different. Among eligible queues the
-arbiter takes STRICT queues first, lowest index first, and shares the rest by
-weighted round robin, where queue q gets up to WEIGHT consecutive fetches
-before the turn passes to the next eligible queue.
+enabled, the queue is not in reset or error, DQ_HEAD differs from DQ_TAIL, and
+the queue has fewer than four jobs in flight and fewer than DQ_SIZE, so that
+the ring entries of its jobs in flight are all different. Among eligible
+queues the arbiter takes STRICT queues first, lowest index first, and shares
+the rest by weighted round robin, where queue q gets up to WEIGHT consecutive
+fetches before the turn passes to the next eligible queue.
 
 Descriptor
 ----------
@@ -219,13 +252,17 @@ word   bits     field        meaning
 7      15:0     OUT_ADDR     bits 47:32
 =====  =======  ===========  ===================================================
 
-All other bits, including words 8 to 15, are reserved and must be zero. A
-decode job reads E signed LLR bytes from IN_ADDR and writes (K-24)/8 payload
+All other bits, including words 8 to 15, are reserved and must be zero. An
+encode job ignores NDI, EARLY_TERM, MAX_ITER, PID and SEQ, which may hold any
+value, while its COMBINE and HARQ must be clear (field code 6). A decode job
+reads E signed LLR bytes from IN_ADDR and writes (K-24)/8 payload
 bytes to OUT_ADDR. An encode job reads (K-24)/8 payload bytes from IN_ADDR and
 writes ceil(E/8) bytes of rate-matched bits to OUT_ADDR.
 
 Validation checks the fields in the order of the field codes below and reports
-the first one that fails. A job that fails validation moves no data.
+the first one that fails. A job that fails validation moves no data. Only a
+descriptor that passes every check has its table entry looked up, so
+DESC_INVALID takes precedence over TABLE_INVALID.
 
 ====  ==========  ===================================================================
 code  field       fails when
@@ -283,11 +320,15 @@ phase  name                phase  name
 5      decoded output
 =====  ==================  =====  ==================
 
-A descriptor whose read fails ends with DMA_READ_ERROR, phase 1, and TAG 0,
-since its TAG was never read. HALF_ITERS and CRC_REM are zero for jobs that
-did not decode. For a DMA error or a timeout in the decoded-output or
-record-write phase the record still carries the decode's HALF_ITERS and
-CRC_REM.
+A descriptor whose read fails or times out ends with DMA_READ_ERROR or
+TIMEOUT, phase 1, and TAG 0, since its TAG was never read. Every other record
+carries the descriptor's TAG. DETAIL is zero for OK, CRC_FAIL and
+TABLE_INVALID. HALF_ITERS and CRC_REM are zero for jobs that did not decode.
+For a DMA error or a timeout in the decoded-output or record-write phase the
+record still carries the decode's HALF_ITERS, CRC_REM, CRC_PASS and
+IL_CONFLICT. Apart from WRITES_PENDING, FLAGS are zero for encode jobs and for
+decode jobs that ended before their decode started. SB_DISCARDED is reported
+only by a job whose load completed, and WRITES_PENDING only with TIMEOUT.
 
 Decode results
 --------------
@@ -302,8 +343,10 @@ burst alone.
 HARQ records
 ------------
 
-The record of process p lives at SB_BASE + p x SB_STRIDE. It holds a 32-byte
-header followed by Ncb = 3K+12 LLR bytes in circular-buffer order.
+The record of process p lives at SB_BASE + p x SB_STRIDE, computed modulo
+2^48 and not checked, so firmware must place all 256 records below 2^48. It
+holds a 32-byte header followed by Ncb = 3K+12 LLR bytes in circular-buffer
+order.
 
 =======  =====  ========  =========================================================
 offset   bytes  field     meaning
@@ -318,36 +361,46 @@ offset   bytes  field     meaning
 =======  =====  ========  =========================================================
 
 Multi-byte fields are little-endian. CRC-32 is the common reflected CRC with
-polynomial 0x04C11DB7, initial value and final XOR 0xFFFFFFFF.
+polynomial 0x04C11DB7, initial value and final XOR 0xFFFFFFFF. The block
+writes the zero bytes and the upper FLAGS bits as zero, and on reading checks
+them only through the CRC-32.
 
-A decode job with COMBINE set reads the header first. When MAGIC, PID, K,
-NDI or SEQ differ from the job's, the record is refused at once. Otherwise the
+A decode job with COMBINE set reads the header first. When MAGIC, PID, K, NDI
+or SEQ differ from the job's, the record is refused at once. Otherwise the
 LLRs are combined and the CRC-32 is checked at the end of the walk, and a
-mismatch makes the job walk again with the burst alone. A refused record
-gives SB_DISCARDED. When a decode with HARQ set fails its CRC, the combined
-LLRs are written back, payload first and header last, so a write-back that is
-cut short leaves a header whose CRC no longer matches once any payload burst
-has landed. When not one payload burst landed (an error on the first burst),
-the record in memory is still the earlier, intact one, and the next job
-combines with it and simply lacks the failed job's burst. A successful decode
-never writes its record. Two jobs of one process that use its record never
-overlap: a decode job with COMBINE or HARQ set waits before taking an input
-buffer until every older job (in fetch order) of the same PID with COMBINE or
-HARQ set has finished, including its write-back. A job with neither flag
-reads and writes no record, so it neither waits nor holds others back. A job
-that was stopped holds this interlock until every record write it issued has
-its response. Firmware must not write a record while a job of its process is
-queued.
+mismatch makes the job walk again with the burst alone. A refused record gives
+SB_DISCARDED. An error response on the record read is no refusal. It ends the
+job with DMA_READ_ERROR, phase 2. When the LLR read of the same job fails as
+well, DETAIL is 2 or 3, and which one is free, because the two streams return
+through their own queues. When a decode with HARQ set
+fails its CRC, the combined LLRs are written back, payload first and header
+last, so a write-back that is cut short leaves a header whose CRC no longer
+matches once any payload burst has landed. When not one payload burst landed
+(an error on the first burst), the record in memory is still the earlier,
+intact one, and the next job combines with it and simply lacks the failed
+job's burst. A successful decode never writes its record. Two jobs of one
+process that use its record never overlap: a decode job with COMBINE or HARQ
+set waits before taking an input buffer until every older job (in fetch order,
+of any queue) of the same PID with COMBINE or HARQ set has finished, including
+its write-back. A job with neither flag reads and writes no record, so it
+neither waits nor holds others back. A job that was stopped holds this
+interlock until every record write it issued has its response. Firmware must
+not write a record while a job of its process is queued.
 
 Because SEQ is part of the check, a record left by an older packet of the
 same process is refused even when PID, K and NDI happen to match.
 
 The write-back of a failed decode runs beside the writes of its decoded
-output. The completion waits for both. When a record write fails, the
-job ends with DMA_WRITE_ERROR, phase 6, once its decoded output is complete,
-unless the output failed first. When the decoded output fails, the
-write-back is stopped and the job ends with DMA_WRITE_ERROR, phase 5, once
-its record writes have their responses.
+output. The completion waits for both. The write-back reads the combined LLRs
+out of the job's input buffer before that buffer takes another load, so the
+next job that loads into it may start its reads while the record writes are
+still on AXI. That job is never one of the same process with COMBINE or HARQ
+set, because the interlock holds it until the record writes have their
+responses. When a record write fails, the job ends with DMA_WRITE_ERROR,
+phase 6, once its decoded output is complete, unless the decoded output fails
+as well, in which case DETAIL is 5 whichever failed first. When the decoded
+output fails, the write-back is stopped and the job ends with
+DMA_WRITE_ERROR, phase 5, once its record writes have their responses.
 
 Errors, watchdog and fault timing
 ---------------------------------
@@ -356,23 +409,31 @@ A job that stops on an error writes no more data, releases its input buffer,
 its completion slot and its HARQ interlock, and its DMA transfers already on
 AXI are completed or drained. Other jobs are not affected.
 
-The watchdog of a job counts only while the job waits on its own AXI
-responses (a transfer of its own outstanding and no beat of it arriving) or
-on a handshake with a unit. It restarts at every beat. It does not count while
-the job waits for a decoder, an input buffer, the HARQ interlock or its turn
-in the completion order, because the job holding that resource has its own
-watchdog. When it reaches WDOG_LIMIT the job ends with TIMEOUT. A TIMEOUT
-record does not wait for the job's outstanding write responses. A TIMEOUT in
-the decoded-output or encoded-output phase carries WRITES_PENDING, and so
-does a TIMEOUT in the record-write phase that cuts the decoded output short.
-Firmware must then not reuse any buffer of that job until WR_DRAIN reads 0.
+The watchdog of a job counts only while the job waits on its own AXI responses
+(a transfer of its own outstanding and no beat of it arriving) or on a
+handshake with a unit. It restarts at every beat. It does not count while the
+job waits for a decoder, an input buffer, the HARQ interlock, an encoder
+engine that serves the other encode job, or its turn in the completion order,
+because the job holding that resource has its own watchdog. When it has
+counted WDOG_LIMIT cycles in a row the job ends with TIMEOUT. The decode and
+encode phases wait on nothing outside the decoder and the encoder, so they
+have no watchdog window, and phases 8 and 9 never appear in a record.
+
+A TIMEOUT record does not wait for the job's outstanding write responses. A
+TIMEOUT in the decoded-output or encoded-output phase carries WRITES_PENDING,
+and so does a TIMEOUT in the record-write phase that cuts the decoded output
+short. Firmware must then not reuse any buffer of that job until WR_DRAIN
+reads 0. Records of other errors are written only after every write of the
+job has its response.
 
 Every job-stopping fault (an error response, a rejected descriptor, the last
 cycle of a watchdog window) ends its job within 4,000 cycles, counted from the
 fault at the ports to the cycle in which CQ_PROD moves past its record, when
 no older job of its queue is pending. When older jobs are pending, the record
 is complete in its slot within 4,000 cycles and is written as soon as they
-are. A fault that the job survives (a refused record, a serialized table
+are. The encoder returns a failed encode job as soon as its own transfers are
+over, while an older encode job of any queue is still being encoded or
+written. A fault that the job survives (a refused record, a serialized table
 entry) adds at most 4,000 cycles to the job.
 
 These cycle figures hold for the full build of eight decoders. The reduced
@@ -389,13 +450,21 @@ Queue reset
 
 Writing CTRL.RESET of queue q starts a reset of that queue alone. The queue
 stops fetching at once. Its jobs in flight are stopped and write no
-completion record, and their AXI transfers are completed or drained. When
-nothing of the queue is left in the block, DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS,
-ENABLE and ERROR are cleared, RESET_BUSY falls and RESET_DONE is set in STATUS
-and INT_CAUSE. The ring bases, sizes, PRIO, coalescing settings and INT_MASK
-keep their values. While RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and
-CTRL.ENABLE are ignored and a new RESET write has no effect. The other queues
-keep running throughout.
+completion record, and their AXI transfers are completed or drained. Records
+of finished jobs that wait for their turn or for room in the ring are
+dropped as well. A record write already on AXI completes, but CQ_PROD does not
+count it once the reset ends. When nothing of the queue is left in the block,
+DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are cleared, RESET_BUSY
+falls and RESET_DONE is set in STATUS and INT_CAUSE. The ring bases, sizes,
+PRIO, coalescing settings, INT_MASK and the other INT_CAUSE bits keep their
+values, and the coalescing count and timer start again from zero. While
+RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are ignored and
+a new RESET write has no effect. The other queues keep running throughout.
+
+A stopped job's record writes have their responses before RESET_DONE, but
+output writes of its decoded or encoded data can still be on AXI. They are
+counted in WR_DRAIN, so firmware must not reuse the output buffers of the
+reset queue until WR_DRAIN reads 0.
 
 Interrupts
 ----------
@@ -410,27 +479,75 @@ bits at once.
 Where requests meet
 -------------------
 
-==============================================  ==========================================
-case                                            outcome
-==============================================  ==========================================
-W1C of an INT_CAUSE or STATUS bit in the cycle  the bit stays set
-the block sets it
-DQ_TAIL written in the cycle the arbiter reads  the new value is used from the next cycle
-it
-CQ_CONS written in the cycle a record is        the ring-full check uses the old value
-checked for room
-register read and write to one register in one  the read returns the old value
-cycle
-TBL_COMMIT written while BUSY                   ignored
-job validated in the cycle a commit writes its  the job uses the old entry
-entry
-CTRL.RESET written while RESET_BUSY             ignored
-CTRL.ENABLE cleared with jobs in flight         no new fetch, a descriptor read already
-                                                started completes, jobs in flight
-                                                complete normally
-two jobs whose output buffers overlap           the order of their writes is free
-firmware writes a posted descriptor             the block reads old or new bytes, firmware
-                                                must not do this
-two jobs of one HARQ process                    the younger waits for the older one's
-                                                write-back, see HARQ records
-==============================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - case
+     - outcome
+   * - W1C of an INT_CAUSE or STATUS bit in the cycle the block sets it
+     - the bit stays set
+   * - two writes to one register
+     - applied one at a time in arrival order, the later one stands
+   * - register read and write to one register in one cycle
+     - the read returns the old value
+   * - register access in the first cycle after reset
+     - accepted and carried out
+   * - TBL_RD_P, TBL_RD_Q01 or TBL_RD_Q23 read right after a TBL_INDEX write or
+       a commit
+     - the read waits one cycle and returns the entry at the new TBL_INDEX
+   * - TBL_COMMIT written while BUSY
+     - ignored
+   * - job validated in the cycle a commit writes its entry
+     - the job uses the old entry
+   * - DQ_TAIL written in the cycle the arbiter reads it
+     - the new value is used from the next cycle
+   * - CQ_CONS written in the cycle a record is checked for room
+     - the ring-full check uses the old value
+   * - records of two queues ready in the same cycle
+     - written one after the other, the order between queues is free
+   * - CTRL.ENABLE (queue or block) cleared with jobs in flight
+     - no new fetch, a descriptor read already started or picked in that cycle
+       completes, jobs in flight complete normally
+   * - CTRL.RESET written while RESET_BUSY
+     - ignored
+   * - queue reset during a descriptor read of that queue
+     - the read completes or is drained, and the job writes no record
+   * - queue reset in the cycle a job of the queue faults or times out
+     - the reset wins and the job writes no record
+   * - queue reset meeting a completion record write of that queue
+     - the write completes, and CQ_PROD is cleared when the reset ends
+   * - queue reset while the queue is in ERROR
+     - ERROR is cleared and the kept records are dropped
+   * - queue reset of a job that holds the HARQ interlock
+     - the next job of the process waits for the stopped job's record writes,
+       and refuses a record torn by the stop with SB_DISCARDED
+   * - global reset with AXI or AXI4-Lite transfers in flight
+     - the transfers are dropped, so the memory system and the register master
+       must be reset with the block
+   * - a younger encode job fails while an older one, of any queue, is encoded
+       or written
+     - the younger job's record is complete without waiting for the older
+       job, and is written at once unless the older job is of its own queue
+   * - write-back and the next load of one input buffer
+     - the load starts once the read-out has ended (HARQ records)
+   * - two jobs of one HARQ process that use its record
+     - the younger waits for the older one's write-back (HARQ records)
+   * - record write error and decoded output error of one job
+     - see HARQ records
+   * - WDOG_LIMIT written while a watchdog window counts
+     - the new limit applies to that window (Global registers)
+   * - SB_BASE or SB_STRIDE written with jobs in flight
+     - firmware must not do this (Global registers)
+   * - ring base or size written while the disabled queue has jobs in flight
+     - the new value applies to the records still to come, firmware must not do
+       this
+   * - COAL_COUNT or COAL_TIMER written while a count runs
+     - the new value applies at once (Queue registers)
+   * - two jobs whose output buffers overlap, of one queue or of two
+     - the order of their writes is free
+   * - an output buffer that overlaps an input buffer, a ring or a HARQ record
+       in use
+     - the bytes read are old or new, firmware must not do this
+   * - firmware writes a posted descriptor
+     - the block reads old or new bytes, firmware must not do this
