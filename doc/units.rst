@@ -166,11 +166,12 @@ show the record stream to the load's watchdog.
 For a write-back the manager raises ``ro_valid`` with the buffer and K, and
 rate recovery takes it with ``ro_ready`` when it is idle, ahead of any load
 that has not started. An abort of the write-back withdraws a request that has
-not been taken, so that it does not wait for a load to finish. The buffer comes back in circular-buffer order as words
-of eight bytes on ``wb_valid`` and ``wb_ready``. Every word is full except the
-last (``wb_last``), which holds the four bytes left over from Ncb. ``ro_done``
-pulses once per read-out, after the last word or once ``ro_abort`` has stopped
-it, and the buffer is no longer read from then on.
+not been taken, so that it does not wait for a load to finish. The buffer
+comes back in circular-buffer order as words of eight bytes on ``wb_valid``
+and ``wb_ready``. Every word is full except the last (``wb_last``), which
+holds the four bytes left over from Ncb. ``ro_done`` pulses once per read-out,
+after the last word or once ``ro_abort`` has stopped it, and the buffer is no
+longer read from then on.
 
 ``wk_llr_rb_if``: rate recovery reads one word of an input buffer per cycle,
 addressed like a write on ``wk_llr_wr_if`` (``buf_sel``, ``stream``, ``pair``,
@@ -179,17 +180,22 @@ shows the twelve tail LLRs of buffer ``buf_sel``. The port never stalls. It is
 only used on a buffer that no decode or load uses, and a decoder read of the
 same array would take precedence.
 
-``wk_enc_if``: the scheduler starts an encode job, and the encoder holds up
-to two at once, one per payload buffer. ``result_*`` is offered in start
-order once the job's encoded bytes have all been written (or a transfer
-failed), keyed by the job context, with ``StatusOk``, ``StatusDmaReadError``
-or ``StatusDmaWriteError`` and the phase in ``result_detail``. ``slot_busy``,
-``slot_ctx``, ``slot_waiting`` and ``slot_phase`` show for each payload
-buffer the job it holds, whether that job waits on its own DMA stream or on
-a handshake (payload read, encode or encoded output), for the scheduler's
-watchdog. ``abort_valid`` stops the job of context ``abort_ctx`` wherever it
-is, and ``abort_done`` pulses once the encoder no longer holds anything of
-it.
+``wk_enc_if``: the scheduler starts an encode job, and the encoder holds up to
+two at once, one per payload buffer. Each payload buffer offers ``result_*``
+as soon as its job ends, once the job's encoded bytes have all been written
+(or a transfer failed), so the results of the two buffers can come in either
+order. A result is keyed by the job context, with ``StatusOk``,
+``StatusDmaReadError`` or ``StatusDmaWriteError`` and the phase in
+``result_detail``. When both buffers have a result, the older job's goes first
+and the other follows in the cycle after it is taken. An offer stays on the
+port until it is taken, unless an abort of its job takes it back.
+``slot_busy``,
+``slot_ctx``, ``slot_waiting`` and ``slot_phase`` show for each payload buffer
+the job it holds, whether that job waits on its own DMA stream (payload read
+or encoded output), and its phase, for the scheduler's watchdog. A job in the
+encode phase never waits. ``abort_valid`` stops the job of context
+``abort_ctx`` wherever it is, and ``abort_done`` pulses once the encoder no
+longer holds anything of it.
 
 ``wk_dec_if``: the scheduler starts a decode of a job whose LLRs are in
 buffer ``buf_sel``. ``released`` is a pulse once the decode no longer reads the
@@ -247,8 +253,9 @@ before the packet it retransmits.
 
 Encode jobs go to the encoder from staging, oldest first, whenever it takes a
 job, so an encode passes a decode that waits for a buffer or for the
-interlock. The encoder returns results in start order, and the completion
-slots put records of one queue back in descriptor order.
+interlock. The encoder returns each result as its job ends, so a failed
+encode does not wait for an older one in the other payload buffer, and the
+completion slots put the records of one queue back in descriptor order.
 
 Each wait below has its own watchdog window, and a window restarts whenever
 its wait ends:
@@ -261,8 +268,8 @@ record read, LLR read      the load waits (``waiting``), phase from
                            ``waiting_phase``
 decoded output             the oldest draining job waits on its output writes
 record write               the started write-back waits on its record writes
-payload read, encode,      per payload buffer of the encoder, ``slot_waiting``,
-encoded output             phase from ``slot_phase``
+payload read, encoded      per payload buffer of the encoder, ``slot_waiting``,
+output                     phase from ``slot_phase``
 =========================  ======================================================
 
 Encoder
@@ -270,14 +277,21 @@ Encoder
 
 The encoder has two payload buffers and three engines, and a job passes
 through the engines in start order. The load engine reads the payload and
-takes one byte per clock. Each byte updates the CRC-24 and runs encoder 1
-for eight steps, then the three CRC bytes follow the same path and encoder 1
-runs its tail. Encoder 2 then reads the block in interleaved order, eight
-bits per clock, and runs its own tail. Rate matching walks the circular
-buffer from the start of the redundancy version and hands its pieces to a
-packer, which fills 32-byte beats most significant bit first for the
-encoder output stream. Each engine serves one payload buffer at a time, so
-the next job loads while the current one is encoded and written.
+takes one byte per clock. Each byte updates the CRC-24 and runs encoder 1 for
+eight steps, then the three CRC bytes follow the same path and encoder 1 runs
+its tail. Encoder 2 then reads the block in interleaved order, eight bits per
+clock, and runs its own tail. Rate matching walks the circular buffer from the
+start of the redundancy version and hands its pieces to a packer, which fills
+32-byte beats most significant bit first for the encoder output stream. Each
+engine serves one payload buffer at a time, so the next job loads while the
+current one is encoded and written. Results do not keep start order. A buffer
+whose job ends offers its result at once and can take the next job while the
+older job in the other buffer is still encoded or written. The output engine
+serves the buffers in start order, so a younger job's output writes begin only
+after the older job's output is over. In the unit testbench a payload read
+error on a younger job reaches the result port 7 cycles after its error
+response, while an older K=8192 job whose output writes are accepted on one
+clock in fifty returns some 6,000 cycles later (``make test-enc``).
 
 The stores below hold both payload buffers, and the buffer number is the top
 address bit of each:
