@@ -52,8 +52,7 @@ floating-point and the eight-segment floating-point decoders gave the same
 points, block counts and crossings (1.832, 1.691 and 1.750 dB) on one worker
 and on four. That was the program behind ``make ber``, run as
 ``wk_ber ber -k 256 -e 780 -b 1.0 -d fixed,float,float-seg`` with ``-j 1``
-and ``-j 4``. The seeds are those of the earlier single-process runs, so the
-K=1024 rows below reproduce them.
+and ``-j 4``.
 
 Running a sweep
 ---------------
@@ -111,12 +110,11 @@ Both K=6144 runs were stopped once and resumed from their open points, so
 their logs come in two parts. Every crossing falls within a second part, so
 the runs computed them as usual.
 
-The K=1024 rows give the same points and crossings as the earlier
-single-process runs, whose seeds they share. Because the seed of a block does
-not depend on the first point, a later ``START`` only drops the points below
-it. Note that the margin at K=1024 and rate 3/4 is small compared with the
-noise of the run: near 1e-2 a point of 100 errors has a relative spread of
-about 10 %, which moves the interpolated crossing by a few hundredths of a dB.
+Because the seed of a block does not depend on the first point, a later
+``START`` only drops the points below it. Note that the margin at K=1024 and
+rate 3/4 is small compared with the noise of the run: near 1e-2 a point of 100
+errors has a relative spread of about 10 %, which moves the interpolated
+crossing by a few hundredths of a dB.
 
 We looked at where the rate-3/4 loss goes by decoding the same 4,000 blocks
 at K=1024 and 3.4 dB with modified copies of the model. These are the block

@@ -326,11 +326,11 @@ HD(h-1). Otherwise it stops after h = 2N-1.
 The delivered bits are the decisions of the last half-iteration that counts,
 and the completion reports h+1 half-iterations and the CRC check of the
 delivered bits. For an even h the delivered plane is copy B, and for an odd h
-copy A. The CRC of an odd h is known only once h+1 has read all of copy A,
-so the decoder takes that stop at the end of h+1, discards what h+1 wrote and
-still reports h+1 half-iterations. For example a decode that stops on decoder 2 at h=3 reports
-4 half-iterations and delivers copy A, and one that stops on decoder 1 at
-h=4 reports 5 and delivers copy B.
+copy A. The CRC of an odd h is known only once h+1 has read all of copy A, so
+the decoder takes that stop at the end of h+1, discards what h+1 wrote and
+still reports h+1 half-iterations. For example a decode that stops on decoder
+2 at h=3 reports 4 half-iterations and delivers copy A, and one that stops on
+decoder 1 at h=4 reports 5 and delivers copy B.
 
 A job ends with status OK when the delivered bits pass the CRC and with
 CRC_FAIL otherwise.
@@ -379,16 +379,17 @@ K=1024 the cause is then neither the sub-window length nor the boundary rule,
 because turbo decoding of this burst does not converge with this entry however
 the trellis is split. The burst still fixes the block, since the map from the
 1024 block bits to the 1229 burst bits has rank 1024 over GF(2) (the target
-prints it before the sweep), so a maximum-likelihood decoder would recover it. The limit
-is the iterative decoding with this interleaver.
+prints it before the sweep), so a maximum-likelihood decoder would recover it.
+The limit is the iterative decoding with this interleaver.
 
 With the entry as it was before the offset of 2, the full-trellis decoder
 reaches 1e-2 at 9.48 dB and the 64-step one at 10.09 dB, while every 32-step
 decoder failed on every block up to 14.75 dB. The floating-point 32-step
 decoder fails on every block like the fixed-point one, so the quantization is
-not the cause. Starting each beta 32 steps further out from uniform metrics, instead
-of from the saved boundary, does not help either, so for that entry the cause
-is the 32-step sub-window itself and not the way its boundaries are started.
+not the cause. Starting each beta 32 steps further out from uniform metrics,
+instead of from the saved boundary, does not help either, so for that entry
+the cause is the 32-step sub-window itself and not the way its boundaries are
+started.
 
 The 32-step sub-window of the requirements stands, and the case stays in the
 known issues. Other block sizes were not swept with this target.

@@ -1,10 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-and a second set of cases came from a later reading of the plan and the
-requirements. Each row gives the failing case, its severity, what was changed,
-and the test or run that covers it.
+Each row is a failing case found in the architecture, with its severity,
+what was changed, and the test or run that covers it.
 
 First review
 ------------
@@ -50,9 +48,8 @@ First review
      - The interlock holds the younger job while it is staged, before it
        takes a buffer or the loader, and write-back read-out has priority
        over loads.
-     - ``make model`` (both protocol models, no violation; the variant with
-       the interlock inside the loader fails), and ``make test-top`` runs
-       ``harq_dr3`` and ``harq_back_to_back``
+     - ``make model`` (both protocol models, no violation), and ``make
+       test-top`` runs ``harq_dr3`` and ``harq_back_to_back``
    * - DR-4
      - The output pass reads two bits per segment per clock, so in-order
        bytes leave at 2 bits per clock and both throughput targets are
@@ -88,8 +85,10 @@ First review
      - Extrinsics saturate to 8 bits when written and are scaled by 3/4 when
        read, so ``|La|`` is at most 95 and the span at most 471. The start
        penalty is 128, under the 197 limit.
-     - model span check at every compare (largest 471) and span search;
-       saturated cases in ``make test-siso`` and ``make test-deccore``
+     - ``make test-model`` checks the span of every compare of its decodes,
+       saturated inputs included (largest 471), ``make ber`` ends with the
+       span search, and ``make test-siso`` and ``make test-deccore`` run
+       saturated cases bit-exact against the model
    * - DR-8
      - A read error of a job queued behind a long decode of the same queue
        can only be reported after that decode, about 18,000 cycles later. A

@@ -3,12 +3,11 @@ HARQ record protocol
 
 The soft buffers of the 256 HARQ processes live in system memory, and the
 block reads, combines and writes them back while other jobs run. Two small
-Murphi models check the rules of that protocol before the soft-buffer manager
-is written. ``make model`` builds and runs both (Rumur, C compiled with
-``-O2 -mcx16``), and fails unless both end with no error. It is not part of
-CI. On this machine the message model explores about 1.2 million states and
-the pipeline model about 77,000 states with its liveness check, in under four
-minutes together.
+Murphi models check the rules of that protocol. ``make model`` builds and runs
+both (Rumur, C compiled with ``-O2 -mcx16``), and fails unless both end with
+no error. It is not part of CI. On this machine the message model explores
+about 1.2 million states and the pipeline model about 77,000 states with its
+liveness check, in under four minutes together.
 
 Message model
 -------------
@@ -62,7 +61,9 @@ Findings and rules
 ------------------
 
 Each rule below was needed for the models to pass, and is part of the
-interface specification.
+interface specification. The right column gives the counterexample that a
+model finds without the rule. These variants are not part of ``make model``,
+which checks the rules as they stand.
 
 .. list-table::
    :header-rows: 1
