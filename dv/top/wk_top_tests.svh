@@ -30,6 +30,7 @@ task run_test(input string name);
       if (!found) run_test_cover(name, found);
       if (!found) run_test_order(name, found);
       if (!found) run_test_abort(name, found);
+      if (!found) run_test_config(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -40,6 +41,7 @@ endtask
 `include "wk_top_tests_cover.svh"
 `include "wk_top_tests_order.svh"
 `include "wk_top_tests_abort.svh"
+`include "wk_top_tests_config.svh"
 
 // Common tasks
 
