@@ -15,7 +15,7 @@ export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 # Memory macros
 FAKERAM_NAMES = fakeram_64x20 fakeram_64x22 fakeram_32x46 fakeram7_64x28 \
   fakeram7_128x64 fakeram_256x64 fakeram_256x128 fakeram_512x8 \
-  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach name,$(FAKERAM_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
 export ADDITIONAL_LIBS = $(foreach name,$(FAKERAM_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export GDS_ALLOW_EMPTY = fake.*

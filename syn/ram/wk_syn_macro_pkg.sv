@@ -22,14 +22,15 @@ package wk_syn_macro_pkg;
 
   localparam int NumRamKinds = 9;
 
-  // One read and one write port
+  // One read and one write port. We leave out fakeregfile_128x64: its model
+  // starts the macro's own M4 supply stripes 48 nm from the signal pins, and
+  // the router could not reach those pins without spacing faults.
   typedef enum int {
     Regfile32x46,
-    Regfile64x64,
-    Regfile128x64
+    Regfile64x64
   } regfile_kind_e;
 
-  localparam int NumRegfileKinds = 3;
+  localparam int NumRegfileKinds = 2;
 
   typedef struct packed {
     int width;
@@ -55,8 +56,7 @@ package wk_syn_macro_pkg;
   function automatic macro_shape_t regfile_shape(int kind);
     case (kind)
       Regfile32x46: return '{46, 32, 6080, 16800};
-      Regfile64x64: return '{64, 64, 8360, 28000};
-      default: return '{64, 128, 8360, 33600};
+      default: return '{64, 64, 8360, 28000};
     endcase
   endfunction
 

@@ -30,22 +30,9 @@ module wk_syn_regfile_tile
           .rdata_out(rdata)
       );
     end
-    Regfile64x64: begin : g_64x64
-      fakeregfile_64x64 u_macro (
-          .wclk     (clk),
-          .wen_in   (we),
-          .waddr_in (waddr),
-          .wdata_in (wdata),
-          .wmask_in (FullMask),
-          .rclk     (clk),
-          .ren_in   (re),
-          .raddr_in (raddr),
-          .rdata_out(rdata)
-      );
-    end
     default:
-    begin : g_128x64
-      fakeregfile_128x64 u_macro (
+    begin : g_64x64
+      fakeregfile_64x64 u_macro (
           .wclk     (clk),
           .wen_in   (we),
           .waddr_in (waddr),
