@@ -2,10 +2,13 @@
 # Writes the eqcheck job that compares in/net.v with the reference in/ref.v,
 # guided by the synthesis stages in in/stages.
 # Usage: tools/eq_job.sh TOP LIBERTY.. > job.yaml (run from the check's folder)
+# EQ_BUDGET_S sets the wall budget in seconds (1200 unless given).
 set -euo pipefail
 
 top=$1
 shift
+budget=${EQ_BUDGET_S:-1200}
+[[ $budget =~ ^[1-9][0-9]*$ ]] || { echo "eq_job.sh: bad EQ_BUDGET_S '$budget'" >&2; exit 1; }
 libs=""
 for lib in "$@"; do
   libs+="${libs:+, }'$lib'"
@@ -37,7 +40,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-budget_wall_s: 1200
+budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 YAML

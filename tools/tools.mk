@@ -92,7 +92,7 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.m
 	OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
 pnr: synth-$(PNR_UNIT)
-	$(MAKE) pnr-flow pnr-check pnr-eq
+	$(MAKE) pnr-flow pnr-check pnr-eq pnr-summary
 
 # The layout alone, from the netlist that synth-$(PNR_UNIT) left
 pnr-flow:
@@ -118,8 +118,13 @@ pnr-check:
 	drc=$$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt || true); \
 		echo "router DRC violations: $$drc"; test "$$drc" -eq 0
 
-# Routed netlist against its RTL (the synthesis file list, macros at their pins)
+# Routed netlist against its RTL (the synthesis file list, macros at their pins).
+# The whole block at two decoders took 926 s of a 1,200 s budget on a loaded
+# machine, so it gets twice that budget to leave room for the final RTL.
 PNR_EQ = $(PNR_WORK)/eq
+PNR_EQ_BUDGET_siso2 := 1200
+PNR_EQ_BUDGET_dma := 1200
+PNR_EQ_BUDGET_fec2 := 2400
 pnr-eq:
 	rm -rf $(PNR_EQ)
 	mkdir -p $(PNR_EQ)/in
@@ -128,10 +133,34 @@ pnr-eq:
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_UNIT))) \
 		$(addprefix --lib ,$(SYN_STA_LIBS)) -o $(PNR_EQ)/in/ref.v \
 		--findings $(PNR_EQ)/in/findings.txt -f $(SYN_F)
-	cd $(PNR_EQ) && $(CURDIR)/tools/eq_job.sh $(PNR_TOP) $(SYN_STA_LIBS) > job.yaml
+	cd $(PNR_EQ) && EQ_BUDGET_S=$(PNR_EQ_BUDGET_$(PNR_UNIT)) \
+		$(CURDIR)/tools/eq_job.sh $(PNR_TOP) $(SYN_STA_LIBS) > job.yaml
 	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml
 
-.PHONY: pnr pnr-flow pnr-check pnr-eq
+# Figures of the finished layout in $(PNR_WORK)/summary.txt
+pnr-summary:
+	tools/pnr_summary.sh $(PNR_WORK) $(PNR_TOP)
+
+.PHONY: pnr pnr-flow pnr-check pnr-eq pnr-summary
+
+# Every layout of the release in turn. A failing unit does not stop the
+# others, and the wall time and exit status of each go to pnr_times.txt.
+PNR_UNITS := siso2 dma fec2
+
+pnr-all:
+	mkdir -p $(SYN_BUILD)
+	rm -f $(SYN_BUILD)/pnr_times.txt
+	failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) pnr PNR_UNIT=$$unit && rc=0 || rc=$$?; \
+	  echo "$$unit exit $$rc after $$(( $$(date +%s) - start )) s" >> $(SYN_BUILD)/pnr_times.txt; \
+	  [[ $$rc -eq 0 ]] || failed="$$failed $$unit"; \
+	done; \
+	cat $(SYN_BUILD)/pnr_times.txt; \
+	test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
+
+.PHONY: pnr-all
 
 # SVA checkers of the formal proofs in the second simulator
 formal-sva-poppy:
