@@ -1,4 +1,5 @@
-// Watchdog windows advance only while their job waits, and expire only at the limit
+// Watchdog windows advance only while their job waits, and expire only at the limit or,
+// after the limit was lowered, past it
 module wk_sched_wdog_checker
   import wk_pkg::*;
 (
@@ -18,5 +19,9 @@ module wk_sched_wdog_checker
 
   a_expire_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expire |-> waiting && limit != '0 && count == limit - 1'b1);
+      expire |-> waiting && limit != '0 && count >= limit - 1'b1);
+
+  a_expire_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting && limit != '0 && count == limit - 1'b1 |-> expire);
 endmodule

@@ -72,7 +72,7 @@ module wk_queue_arb
   end
 
   // An offer is made only while the scheduler can take it, so it never waits in the
-  // register and a queue that firmware disables gets no fetch after the write
+  // register. A queue disabled in the cycle it is picked still gets that one fetch.
   assign pick_valid = !offer_valid && fetch.ready && (strict_hit || shared_hit);
   assign pick = strict_hit ? strict_pick : (owner_keeps ? turn_owner : shared_pick);
   assign take = fetch.valid && fetch.ready;

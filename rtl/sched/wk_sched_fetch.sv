@@ -104,7 +104,7 @@ module wk_sched_fetch
       read_done <= 1'b0;
     end else begin
       desc_rd.abort <= 1'b0;
-      tbl.lk_valid  <= 1'b0;
+      tbl.lk_valid <= 1'b0;
       // The descriptor's bytes are in, or its read was given up
       read_done <= (state == FData && (qreset_req[qid] || wdog_expire ||
                                        (desc_rd.dat_valid && desc_rd.dat_last))) ||
@@ -257,7 +257,7 @@ module wk_sched_fetch
   // Watchdog: consecutive cycles with descriptor bursts out and no beat back
   assign waiting = (state == FData) && desc_rd.axi_pending && !desc_rd.axi_beat;
   assign wdog_count = waiting && (wdog_limit != '0);
-  assign wdog_expire = wdog_count && (wdog == wdog_limit - 1'b1);
+  assign wdog_expire = wdog_count && (wdog >= wdog_limit - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !wdog_count) begin

@@ -13,7 +13,7 @@ module wk_sched_wdog
 
   // A limit of zero turns the watchdog off
   assign counting = waiting && (limit != '0);
-  assign expire   = counting && (count == limit - 1'b1);
+  assign expire   = counting && (count >= limit - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !counting) begin
