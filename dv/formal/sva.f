@@ -18,9 +18,12 @@ dv/formal/wk_cpl_slots_track.sv
 dv/formal/wk_queue_arb_track.sv
 dv/formal/wk_dma_rd_track.sv
 dv/formal/wk_dma_rd_responder.sv
+dv/formal/wk_dma_wr_track.sv
+dv/formal/wk_dma_wr_responder.sv
 dv/formal/wk_fifo_sva.sv
 dv/formal/wk_cpl_slots_sva.sv
 dv/formal/wk_queue_arb_sva.sv
 dv/formal/wk_dma_rd_sva.sv
+dv/formal/wk_dma_wr_sva.sv
 dv/formal/wk_formal_sva_binds.sv
 dv/formal/tb_formal_sva.sv

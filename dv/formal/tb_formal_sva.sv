@@ -9,7 +9,7 @@ module tb_formal_sva;
   always #5 clk = ~clk;
 
   longint cycle = 0;
-  logic [4:0] goals_met;
+  logic [5:0] goals_met;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -48,6 +48,11 @@ module tb_formal_sva;
       .goal_met(goals_met[4])
   );
 
+  tb_formal_dma_wr u_dma_wr (
+      .clk     (clk),
+      .goal_met(goals_met[5])
+  );
+
   initial begin
     int passed;
     int failed;
@@ -55,7 +60,7 @@ module tb_formal_sva;
     passed = 0;
     failed = 0;
     // Every checker must have been exercised
-    for (int unit = 0; unit < 5; unit++) begin
+    for (int unit = 0; unit < 6; unit++) begin
       if (goals_met[unit]) begin
         passed++;
       end else begin
@@ -651,4 +656,325 @@ module tb_formal_dma (
 
   assign goal_met = (beats_out > 10000) && (stale_dropped > 100) && (beside_stale > 100)
       && (two_bursts > 100) && (errors_out > 100);
+endmodule
+
+// wk_dma writes: requests of up to 256 bytes on random clients, aborts, data
+// that comes and goes, and a responder that stalls each channel, answers IDs
+// in any order, holds responses back for long stretches and fails some
+module tb_formal_dma_wr (
+    input  logic clk,
+    output logic goal_met
+);
+  import wk_pkg::*;
+
+  localparam int Entries = MaxWritesOutstanding;
+  localparam int EntryWidth = $clog2(Entries);
+  localparam int TagWidth = 3;
+  localparam int FillWidth = $clog2(Entries + 1);
+  localparam int MaxLen = 256;
+  localparam int Window = 4096;
+
+  wk_axi_if axi ();
+  wk_dma_rd_if rd_port[NumRdClients] ();
+  wk_dma_wr_if wr_port[NumWrClients] ();
+
+  logic rst_n = 1'b0;
+  logic [AbandonWidth-1:0] wr_abandoned;
+
+  wk_dma u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .axi         (axi),
+      .rd_desc     (rd_port[RdDesc]),
+      .rd_record   (rd_port[RdRecord]),
+      .rd_llr      (rd_port[RdLlr]),
+      .rd_payload  (rd_port[RdPayload]),
+      .wr_cpl      (wr_port[WrCpl]),
+      .wr_output   (wr_port[WrOutput]),
+      .wr_record   (wr_port[WrRecord]),
+      .wr_encoded  (wr_port[WrEncoded]),
+      .wr_abandoned(wr_abandoned)
+  );
+
+  logic [NumWrClients-1:0] req_valid = '0;
+  logic [NumWrClients-1:0] req_ready;
+  logic [NumWrClients-1:0][AddrWidth-1:0] req_addr = '0;
+  logic [NumWrClients-1:0][XferLenWidth-1:0] req_len = '0;
+  logic [NumWrClients-1:0] abort = '0;
+  logic [NumWrClients-1:0] dat_valid = '0;
+  logic [NumWrClients-1:0] dat_ready;
+  logic [NumWrClients-1:0][AxiDataWidth-1:0] dat_data = '0;
+  logic [NumWrClients-1:0][BeatCountWidth-1:0] dat_count = '0;
+  logic [NumWrClients-1:0] dat_last = '0;
+  logic [NumWrClients-1:0] done;
+  logic [NumWrClients-1:0] done_error;
+  logic [NumWrClients-1:0] axi_beat;
+
+  for (genvar client = 0; client < NumWrClients; client++) begin : g_client
+    assign wr_port[client].req_valid = req_valid[client];
+    assign wr_port[client].req_addr = req_addr[client];
+    assign wr_port[client].req_len = req_len[client];
+    assign wr_port[client].abort = abort[client];
+    assign wr_port[client].dat_valid = dat_valid[client];
+    assign wr_port[client].dat_data = dat_data[client];
+    assign wr_port[client].dat_count = dat_count[client];
+    assign wr_port[client].dat_last = dat_last[client];
+    assign req_ready[client] = wr_port[client].req_ready;
+    assign dat_ready[client] = wr_port[client].dat_ready;
+    assign done[client] = wr_port[client].done;
+    assign done_error[client] = wr_port[client].done_error;
+    assign axi_beat[client] = wr_port[client].axi_beat;
+  end
+
+  for (genvar client = 0; client < NumRdClients; client++) begin : g_reader
+    assign rd_port[client].req_valid = 1'b0;
+    assign rd_port[client].req_addr = '0;
+    assign rd_port[client].req_len = '0;
+    assign rd_port[client].abort = 1'b0;
+    assign rd_port[client].dat_ready = 1'b1;
+  end
+
+  assign axi.arready = 1'b1;
+  assign axi.rvalid = 1'b0;
+  assign axi.rid = '0;
+  assign axi.rdata = '0;
+  assign axi.rresp = AxiRespOkay;
+  assign axi.rlast = 1'b0;
+
+  // Model and responder
+  logic aw_take = 1'b0;
+  logic w_take = 1'b0;
+  logic b_take = 1'b0;
+  logic [EntryWidth-1:0] b_pick = '0;
+  logic b_fail = 1'b0;
+  logic b_decode = 1'b0;
+
+  logic [Entries-1:0] entry_valid;
+  logic [Entries-1:0][AxiIdWidth-1:0] entry_id;
+  logic [Entries-1:0][TagWidth-1:0] entry_tag;
+  logic [Entries-1:0] entry_aw_done;
+  logic [Entries-1:0] entry_w_done;
+  logic [FillWidth-1:0] fill;
+  logic [NumWrClients-1:0] live;
+  logic [NumWrClients-1:0][TagWidth-1:0] tag;
+  logic [TagWidth-1:0] next_tag;
+  logic tag_free;
+  logic [NumWrClients-1:0] dat_open;
+  logic [NumWrClients-1:0][AxiDataWidth-1:0] dat_expect;
+  logic [NumWrClients-1:0][BeatCountWidth-1:0] dat_count_expect;
+  logic [NumWrClients-1:0] dat_last_expect;
+  logic [NumWrClients-1:0][AddrWidth-1:0] dat_addr;
+  logic aw_new;
+  logic aw_room;
+  logic aw_fresh;
+  logic aw_in_request;
+  logic aw_beside_stale;
+  logic w_fire;
+  logic w_known;
+  logic [$clog2(NumWrClients)-1:0] w_client;
+  logic [TagWidth-1:0] w_tag;
+  logic [AddrWidth-$clog2(BeatBytes)-1:0] w_beat;
+  logic w_last_ok;
+  logic w_strb_ok;
+  logic w_bytes_ok;
+  logic w_stale;
+  logic b_fire;
+  logic b_known;
+  logic b_stale;
+  logic [NumWrClients-1:0] done_ok;
+  logic [NumWrClients-1:0] done_error_ok;
+  logic [NumWrClients-1:0] axi_beat_ok;
+  logic abandoned_ok;
+  logic [NumWrClients-1:0] done_beside_stale;
+  logic [NumWrClients-1:0] two_burst_done;
+  logic [NumWrClients-1:0] error_done;
+
+  wk_dma_wr_track #(
+      .Entries(Entries)
+  ) u_track (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid        (req_valid),
+      .req_ready        (req_ready),
+      .req_addr         (req_addr),
+      .req_len          (req_len),
+      .abort            (abort),
+      .dat_valid        (dat_valid),
+      .dat_ready        (dat_ready),
+      .dat_count        (dat_count),
+      .done             (done),
+      .done_error       (done_error),
+      .axi_beat         (axi_beat),
+      .abandoned        (wr_abandoned),
+      .awvalid          (axi.awvalid),
+      .awready          (axi.awready),
+      .awid             (axi.awid),
+      .awaddr           (axi.awaddr),
+      .awlen            (axi.awlen),
+      .wvalid           (axi.wvalid),
+      .wready           (axi.wready),
+      .wdata            (axi.wdata),
+      .wstrb            (axi.wstrb),
+      .wlast            (axi.wlast),
+      .bvalid           (axi.bvalid),
+      .bready           (axi.bready),
+      .bid              (axi.bid),
+      .bresp            (axi.bresp),
+      .entry_valid      (entry_valid),
+      .entry_id         (entry_id),
+      .entry_tag        (entry_tag),
+      .entry_aw_done    (entry_aw_done),
+      .entry_w_done     (entry_w_done),
+      .fill             (fill),
+      .live             (live),
+      .tag              (tag),
+      .next_tag         (next_tag),
+      .tag_free         (tag_free),
+      .dat_open         (dat_open),
+      .dat_expect       (dat_expect),
+      .dat_count_expect (dat_count_expect),
+      .dat_last_expect  (dat_last_expect),
+      .dat_addr         (dat_addr),
+      .aw_new           (aw_new),
+      .aw_room          (aw_room),
+      .aw_fresh         (aw_fresh),
+      .aw_in_request    (aw_in_request),
+      .aw_beside_stale  (aw_beside_stale),
+      .w_fire           (w_fire),
+      .w_known          (w_known),
+      .w_client         (w_client),
+      .w_tag            (w_tag),
+      .w_beat           (w_beat),
+      .w_last_ok        (w_last_ok),
+      .w_strb_ok        (w_strb_ok),
+      .w_bytes_ok       (w_bytes_ok),
+      .w_stale          (w_stale),
+      .b_fire           (b_fire),
+      .b_known          (b_known),
+      .b_stale          (b_stale),
+      .done_ok          (done_ok),
+      .done_error_ok    (done_error_ok),
+      .axi_beat_ok      (axi_beat_ok),
+      .abandoned_ok     (abandoned_ok),
+      .done_beside_stale(done_beside_stale),
+      .two_burst_done   (two_burst_done),
+      .error_done       (error_done)
+  );
+
+  wk_dma_wr_responder #(
+      .Entries(Entries)
+  ) u_responder (
+      .aw_take      (aw_take),
+      .w_take       (w_take),
+      .b_take       (b_take),
+      .b_pick       (b_pick),
+      .b_fail       (b_fail),
+      .b_decode     (b_decode),
+      .bready       (axi.bready),
+      .entry_valid  (entry_valid),
+      .entry_id     (entry_id),
+      .entry_aw_done(entry_aw_done),
+      .entry_w_done (entry_w_done),
+      .awready      (axi.awready),
+      .wready       (axi.wready),
+      .bvalid       (axi.bvalid),
+      .bid          (axi.bid),
+      .bresp        (axi.bresp)
+  );
+
+  int dones = 0;
+  int error_dones = 0;
+  int two_bursts = 0;
+  int stale_beats = 0;
+  int stale_responses = 0;
+  int beside_stale = 0;
+  int done_beside = 0;
+  int beats_out = 0;
+
+  initial begin
+    int abort_percent;
+    int hold_percent;
+    int data_percent;
+    int stall;
+    abort_percent = 1;
+    hold_percent = 30;
+    data_percent = 70;
+    stall = 0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    forever begin
+      @(posedge clk);
+
+      // What the edge did
+      if (rst_n) begin
+        if (w_fire) beats_out++;
+        if (w_fire && w_stale) stale_beats++;
+        if (b_fire && b_stale) stale_responses++;
+        if (aw_new && aw_beside_stale) beside_stale++;
+        for (int client = 0; client < NumWrClients; client++) begin
+          if (done[client]) dones++;
+          if (error_done[client]) error_dones++;
+          if (two_burst_done[client]) two_bursts++;
+          if (done_beside_stale[client]) done_beside++;
+        end
+      end
+
+      // Next cycle
+      #1;
+      if ($urandom_range(1023) == 0) begin
+        abort_percent = $urandom_range(2);
+        hold_percent  = $urandom_range(60);
+        data_percent  = $urandom_range(100, 30);
+      end
+      rst_n = ($urandom_range(19999) != 0);
+
+      // One new request a cycle, on a tag that nothing holds
+      req_valid = '0;
+      if (tag_free && $urandom_range(1) == 0) begin
+        int client;
+        client = $urandom_range(NumWrClients - 1);
+        req_valid[client] = 1'b1;
+        req_addr[client] = AddrWidth'($urandom_range(Window - 1));
+        req_len[client] = XferLenWidth'($urandom_range(MaxLen, 1));
+      end
+
+      // The owed bytes, with garbage in the lanes past the end
+      for (int client = 0; client < NumWrClients; client++) begin
+        abort[client] = ($urandom_range(199) < abort_percent);
+        dat_valid[client] = dat_open[client] && ($urandom_range(99) < data_percent);
+        dat_count[client] = dat_count_expect[client];
+        dat_last[client] = dat_last_expect[client];
+        for (int lane = 0; lane < BeatBytes; lane++) begin
+          dat_data[client][8*lane+:8] = (lane < int'(dat_count_expect[client]))
+              ? dat_expect[client][8*lane+:8] : 8'($urandom);
+        end
+      end
+
+      // Responses stall now and then for up to a few hundred cycles
+      if (stall > 0) begin
+        stall--;
+      end else if ($urandom_range(999) == 0) begin
+        stall = $urandom_range(400, 20);
+      end
+      aw_take  = ($urandom_range(99) >= hold_percent);
+      w_take   = ($urandom_range(99) >= hold_percent);
+      b_take   = (stall == 0) && ($urandom_range(99) >= hold_percent);
+      b_pick   = EntryWidth'($urandom);
+      b_fail   = ($urandom_range(79) == 0);
+      b_decode = ($urandom_range(1) == 0);
+    end
+  end
+
+  final begin
+    $display("dma writes: %0d W beats, %0d requests done, %0d with an error, %0d of two bursts",
+             beats_out, dones, error_dones, two_bursts);
+    $display("dma writes: %0d W beats and %0d responses of aborted requests", stale_beats,
+             stale_responses);
+    $display("dma writes: %0d bursts beside a draining ID, %0d requests done beside one",
+             beside_stale, done_beside);
+  end
+
+  assign goal_met = (beats_out > 10000) && (dones > 1000) && (error_dones > 100)
+      && (two_bursts > 100) && (stale_beats > 100) && (stale_responses > 100)
+      && (beside_stale > 100) && (done_beside > 10);
 endmodule

@@ -1,5 +1,9 @@
 // Checker bindings of the units under proof, for the SVA harness
-bind wk_fifo wk_fifo_sva #(
+
+// The FIFO checker assumes that its two marked values are each pushed once
+// per flush, which only the FIFO harness guarantees, so it is bound there and
+// not to the FIFOs inside the DMA.
+bind tb_formal_fifo wk_fifo_sva #(
     .Width    (Width),
     .Depth    (Depth),
     .FirstTag (Width'(5)),
@@ -81,4 +85,39 @@ bind wk_dma wk_dma_rd_sva #(
     .rid      (axi.rid),
     .rresp    (axi.rresp),
     .rlast    (axi.rlast)
+);
+
+bind wk_dma wk_dma_wr_sva #(
+    .Entries(MaxWritesOutstanding)
+) u_dma_wr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid({wr_encoded.req_valid, wr_record.req_valid, wr_output.req_valid, wr_cpl.req_valid}),
+    .req_ready({wr_encoded.req_ready, wr_record.req_ready, wr_output.req_ready, wr_cpl.req_ready}),
+    .req_addr({wr_encoded.req_addr, wr_record.req_addr, wr_output.req_addr, wr_cpl.req_addr}),
+    .req_len({wr_encoded.req_len, wr_record.req_len, wr_output.req_len, wr_cpl.req_len}),
+    .abort({wr_encoded.abort, wr_record.abort, wr_output.abort, wr_cpl.abort}),
+    .dat_valid({wr_encoded.dat_valid, wr_record.dat_valid, wr_output.dat_valid, wr_cpl.dat_valid}),
+    .dat_ready({wr_encoded.dat_ready, wr_record.dat_ready, wr_output.dat_ready, wr_cpl.dat_ready}),
+    .dat_count({wr_encoded.dat_count, wr_record.dat_count, wr_output.dat_count, wr_cpl.dat_count}),
+    .done({wr_encoded.done, wr_record.done, wr_output.done, wr_cpl.done}),
+    .done_error({
+      wr_encoded.done_error, wr_record.done_error, wr_output.done_error, wr_cpl.done_error
+    }),
+    .axi_beat({wr_encoded.axi_beat, wr_record.axi_beat, wr_output.axi_beat, wr_cpl.axi_beat}),
+    .abandoned(wr_abandoned),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid(axi.awid),
+    .awaddr(axi.awaddr),
+    .awlen(axi.awlen),
+    .wvalid(axi.wvalid),
+    .wready(axi.wready),
+    .wdata(axi.wdata),
+    .wstrb(axi.wstrb),
+    .wlast(axi.wlast),
+    .bvalid(axi.bvalid),
+    .bready(axi.bready),
+    .bid(axi.bid),
+    .bresp(axi.bresp)
 );
