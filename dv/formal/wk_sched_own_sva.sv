@@ -61,6 +61,8 @@ module wk_sched_own_sva
   localparam logic [3:0] CtxFetch = 4'd1;
   localparam logic [3:0] CtxStaged = 4'd2;
   localparam logic [3:0] CtxLoad = 4'd3;
+  localparam logic [3:0] CtxDecode = 4'd5;
+  localparam logic [3:0] CtxOutput = 4'd6;
   localparam logic [3:0] CtxWriteback = 4'd7;
   localparam logic [3:0] CtxEncode = 4'd8;
   localparam logic [2:0] BufFree = 3'd0;
@@ -301,4 +303,13 @@ module wk_sched_own_sva
       else $error("payload buffers %0d and %0d both hold context %0d", s, t, enc_slot_ctx[s]);
     end
   end
+
+  // The decoder releases a job's buffer before its result, so a result never meets a context
+  // that still holds a buffer other than for its write-back
+  a_result_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_result_valid && !ctx_abort_dec[dec_result_ctx] &&
+      ctx_state[dec_result_ctx] inside {CtxDecode, CtxOutput} |->
+      !ctx_has_buf[dec_result_ctx] || buf_state[ctx_buf[dec_result_ctx]] == BufWriteback)
+  else $error("decode result for context %0d before its buffer was released", dec_result_ctx);
 endmodule

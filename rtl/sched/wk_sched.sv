@@ -531,7 +531,9 @@ module wk_sched
         end
       end
 
-      // Decode result. The record waits for a write-back that is pending or running.
+      // Decode result. The record waits for a write-back that is pending or running. The
+      // decoder releases the buffer before it sends the result, so the buffer is already free
+      // or kept for the write-back here.
       if (dec.result_valid && !ctx_abort_dec[dec.result_ctx] &&
           (ctx_state[dec.result_ctx] inside {CtxDecode, CtxOutput})) begin
         ctx_state[dec.result_ctx] <= CtxWriteback;
@@ -543,11 +545,6 @@ module wk_sched
         ctx_result[dec.result_ctx].crc_rem <= dec.result_crc_rem;
         if (!(dec.result_status inside {StatusOk, StatusCrcFail})) begin
           ctx_stopped[dec.result_ctx] <= 1'b1;
-        end
-        if (ctx_has_buf[dec.result_ctx] && buf_state[ctx_buf[dec.result_ctx]] != BufWriteback &&
-            !(dec.released && dec.released_ctx == dec.result_ctx)) begin
-          ctx_has_buf[dec.result_ctx] <= 1'b0;
-          buf_state[ctx_buf[dec.result_ctx]] <= BufFree;
         end
       end
 
@@ -735,7 +732,8 @@ module wk_sched
 
       // A finished context is freed once its record is handed over and no unit holds it
       for (int i = 0; i < NumCtx; i++) begin
-        if (ctx_state[i] == CtxRecord && !ctx_rec_valid[i] && !ctx_units[i] && !cpl_offered[i]) begin
+        if (ctx_state[i] == CtxRecord && !ctx_rec_valid[i] && !ctx_units[i] &&
+            !cpl_offered[i]) begin
           ctx_state[i] <= CtxFree;
         end
       end
