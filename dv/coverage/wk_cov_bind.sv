@@ -80,5 +80,33 @@ bind wk_fec wk_cov_points u_cov_points (
     .enc_result_valid(enc.result_valid),
     .enc_result_ready(enc.result_ready),
     .enc_result_status(enc.result_status),
-    .enc_busy(enc.slot_busy != '0)
+    .enc_busy(enc.slot_busy != '0),
+    .rd_state(u_softbuf.u_read.state),
+    .rd_abort(sb.rd_abort),
+    .rec_req_ready(rd_record.req_ready),
+    .rr_state(u_rate_recovery.state),
+    .rr_abort_seen(u_rate_recovery.abort_seen),
+    .wb_state(u_softbuf.u_write.state),
+    .wb_stopping(u_softbuf.u_write.stopping),
+    .ro_valid(sb.ro_valid),
+    .ro_ready(sb.ro_ready),
+    .ro_accepted(u_softbuf.u_write.ro_accepted),
+    .wb_req_valid(wr_record.req_valid),
+    .wb_req_ready(wr_record.req_ready),
+    // A loaded job (CtxReady, code 4) flushed before the decoder is offered it
+    .ready_flushed(|(u_sched.ctx_flush & {
+      u_sched.ctx_state[7] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd7),
+      u_sched.ctx_state[6] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd6),
+      u_sched.ctx_state[5] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd5),
+      u_sched.ctx_state[4] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd4),
+      u_sched.ctx_state[3] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd3),
+      u_sched.ctx_state[2] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd2),
+      u_sched.ctx_state[1] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd1),
+      u_sched.ctx_state[0] == 4'd4 && !(dec.start_valid && dec.job.ctx == 3'd0)
+    })),
+    // Record-write timeout of a job still in CtxOutput (code 6)
+    .wb_timeout_draining(u_sched.wb_wdog_hit && u_sched.ctx_state[u_sched.wb_ctx] == 4'd6 &&
+                         !u_sched.ctx_abort_dec[u_sched.wb_ctx] && !u_sched.wb_dec_result),
+    .fetch_state(u_sched.u_fetch.state),
+    .fetch_qreset(qctl.qreset_req[u_sched.u_fetch.qid])
 );

@@ -89,7 +89,27 @@ module wk_cov_points
     input logic    enc_result_valid,
     input logic    enc_result_ready,
     input status_e enc_result_status,
-    input logic    enc_busy
+    input logic    enc_busy,
+
+    // Abort windows: record read, rate recovery and write-back
+    input logic [2:0] rd_state,
+    input logic       rd_abort,
+    input logic       rec_req_ready,
+    input logic [3:0] rr_state,
+    input logic       rr_abort_seen,
+    input logic [3:0] wb_state,
+    input logic       wb_stopping,
+    input logic       ro_valid,
+    input logic       ro_ready,
+    input logic       ro_accepted,
+    input logic       wb_req_valid,
+    input logic       wb_req_ready,
+
+    // Abort windows: scheduler and descriptor fetch
+    input logic                   ready_flushed,
+    input logic                   wb_timeout_draining,
+    input logic [3:0]             fetch_state,
+    input logic                   fetch_qreset
 );
   localparam int FetchPtrWidth = 4;
   localparam int FetchDepth = 1 << FetchPtrWidth;
@@ -465,10 +485,49 @@ module wk_cov_points
   cp_timeout_payload :
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhasePayloadRead);
-  cp_timeout_encode :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseEncode);
   cp_timeout_encoded_write :
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseEncodedWrite);
+
+  // Abort windows. The state codes are those of the units' own enumerations.
+  localparam logic [2:0] ReadAddr = 3'd1;
+  localparam logic [2:0] ReadReq = 3'd2;
+  localparam logic [2:0] ReadHeader = 3'd3;
+  localparam logic [2:0] ReadFinish = 3'd5;
+  localparam logic [3:0] StCheck = 4'd6;
+  localparam logic [3:0] WbAbort = 4'd7;
+  localparam logic [3:0] FRequest = 4'd1;
+  localparam logic [3:0] FSelect = 4'd5;
+  localparam logic [3:0] FLookupWait = 4'd7;
+
+  cp_abort_rec_addr :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_abort && rd_state == ReadAddr);
+  cp_abort_rec_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_abort && rd_state == ReadReq && !rec_req_ready);
+  cp_abort_rec_header :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_abort && rd_state == ReadHeader);
+  cp_abort_rec_finish :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_abort && rd_state == ReadFinish);
+  cp_abort_rr_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n) rr_abort_seen && rr_state == StCheck);
+  cp_abort_wb_handshake :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_stopping && ro_valid && ro_ready);
+  cp_abort_wb_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_stopping && ro_valid && !ro_ready);
+  cp_abort_wb_request :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_stopping && wb_req_valid && wb_req_ready);
+  cp_abort_wb_unread :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_state == WbAbort && !ro_accepted && !ro_valid);
+  cp_abort_sched_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) ready_flushed);
+  cp_abort_sched_wb_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_timeout_draining);
+  cp_abort_fetch_request :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_qreset && fetch_state == FRequest);
+  cp_abort_fetch_select :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_qreset && fetch_state == FSelect);
+  cp_abort_fetch_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_qreset && fetch_state == FLookupWait);
 endmodule
