@@ -764,6 +764,7 @@ task test_queue_reset();
   read_check(qreg(0, QrDqSize), 32'h1FFF, 8, "DQ_SIZE kept");
   read_check(qreg(0, QrIntMask), 32'hF, 32'h7, "INT_MASK kept");
   read_check(qreg(0, QrIntCause), 32'hF, 32'h8, "INT_CAUSE.RESET_DONE");
+  read_check(RegWrDrain, 32'hF, 32'h0, "WR_DRAIN after a reset with no output write open");
   check(records_written_since(0, reset_cycle) == 0, $sformatf(
         "%0d records of queue 0 written after its reset", records_written_since(0, reset_cycle)));
   reg_write(qreg(0, QrStatus), 32'h4);
