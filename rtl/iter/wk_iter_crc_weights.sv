@@ -106,8 +106,7 @@ module wk_iter_crc_weights
       ready <= 1'b0;
       bit_index <= BitWidth'(LenWidth - 1);
     end else begin
-      unique case (state)
-        StIdle: ;
+      case (state)
         StPower: begin
           if (bit_index == '0) begin
             state <= StChain;
@@ -122,6 +121,7 @@ module wk_iter_crc_weights
           end
           lane <= lane - 1'b1;
         end
+        default: state <= StIdle;
       endcase
     end
   end

@@ -181,7 +181,7 @@ module wk_iter_ctrl
     pass_half_iters = half + 1'b1;
     pass_done = 1'b0;
     siso_abort = 1'b0;
-    unique case (state)
+    case (state)
       SeqIdle: begin
         if (accept) begin
           state_next = SeqJob;
@@ -226,6 +226,7 @@ module wk_iter_ctrl
           state_next = SeqIdle;
         end
       end
+      default: state_next = SeqIdle;
     endcase
 
     if (seq_hit && (state != SeqAbort)) begin
