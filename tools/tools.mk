@@ -125,6 +125,9 @@ PNR_EQ = $(PNR_WORK)/eq
 PNR_EQ_BUDGET_siso2 := 1200
 PNR_EQ_BUDGET_dma := 1200
 PNR_EQ_BUDGET_fec2 := 2400
+# The x of the reference must be matched (free) unless a unit names dont_care.
+# The SISO array at two decoders leaves the outputs of lanes 2 to 7 undriven.
+PNR_EQ_X_siso2 := dont_care
 pnr-eq:
 	rm -rf $(PNR_EQ)
 	mkdir -p $(PNR_EQ)/in
@@ -133,7 +136,7 @@ pnr-eq:
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_UNIT))) \
 		$(addprefix --lib ,$(SYN_STA_LIBS)) -o $(PNR_EQ)/in/ref.v \
 		--findings $(PNR_EQ)/in/findings.txt -f $(SYN_F)
-	cd $(PNR_EQ) && EQ_BUDGET_S=$(PNR_EQ_BUDGET_$(PNR_UNIT)) \
+	cd $(PNR_EQ) && EQ_BUDGET_S=$(PNR_EQ_BUDGET_$(PNR_UNIT)) EQ_GOLDEN_X=$(or $(PNR_EQ_X_$(PNR_UNIT)),free) \
 		$(CURDIR)/tools/eq_job.sh $(PNR_TOP) $(SYN_STA_LIBS) > job.yaml
 	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml
 
