@@ -5,21 +5,24 @@ module wk_dma_client_checker (
     wk_dma_rd_if.dma rd,
     wk_dma_wr_if.dma wr
 );
-  int failures = 0;
+  int   failures = 0;
 
   // The first edge has no past sample to judge by
   logic past_valid = 1'b0;
   always @(posedge clk) past_valid <= 1'b1;
 
   // Quiet in reset
-  assert property (@(posedge clk) past_valid && !$past(rst_n) |-> !rd.req_ready && !rd.dat_valid && !rd.busy)
+  logic rd_quiet;
+  logic wr_quiet;
+  assign rd_quiet = !rd.req_ready && !rd.dat_valid && !rd.busy;
+  assign wr_quiet = !wr.req_ready && !wr.dat_ready && !wr.done && !wr.busy;
+
+  assert property (@(posedge clk) past_valid && !$past(rst_n) |-> rd_quiet)
   else begin
     failures++;
     $error("read stream active in reset");
   end
-  assert property (@(posedge clk) past_valid && !$past(
-      rst_n
-  ) |-> !wr.req_ready && !wr.dat_ready && !wr.done && !wr.busy)
+  assert property (@(posedge clk) past_valid && !$past(rst_n) |-> wr_quiet)
   else begin
     failures++;
     $error("write stream active in reset");

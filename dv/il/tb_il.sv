@@ -241,24 +241,26 @@ module tb_il
               automatic int exp_apr = hi_apr_zero ? 0 : ext[hi_rd_copy][pos];
               automatic int exp_oth = dec[hi_rd_copy][pos];
               // Extrinsic left by a job of another size is not defined
-              if (int'(smem.rd_sys[lane][step]) != exp_sys || int'(smem.rd_par[lane][step]) != exp_par ||
+              if (int'(smem.rd_sys[lane][step]) != exp_sys ||
+                  int'(smem.rd_par[lane][step]) != exp_par ||
                   (exp_apr >= 0 && int'(smem.rd_apr[lane][step]) != exp_apr) ||
                   (exp_oth >= 0 && int'(smem.rd_oth[lane][step]) != exp_oth)) begin
-                fail($sformatf(
-                     "pair %0d lane %0d step %0d pos %0d: sys %0d/%0d par %0d/%0d apr %0d/%0d oth %0d/%0d",
-                     pending[3].pair,
-                     lane,
-                     step,
-                     pos,
-                     smem.rd_sys[lane][step],
-                     exp_sys,
-                     smem.rd_par[lane][step],
-                     exp_par,
-                     smem.rd_apr[lane][step],
-                     exp_apr,
-                     smem.rd_oth[lane][step],
-                     exp_oth
-                     ));
+                fail({
+                     $sformatf(
+                         "pair %0d lane %0d step %0d pos %0d: ", pending[3].pair, lane, step, pos
+                     ),
+                     $sformatf(
+                         "sys %0d/%0d par %0d/%0d apr %0d/%0d oth %0d/%0d",
+                         smem.rd_sys[lane][step],
+                         exp_sys,
+                         smem.rd_par[lane][step],
+                         exp_par,
+                         smem.rd_apr[lane][step],
+                         exp_apr,
+                         smem.rd_oth[lane][step],
+                         exp_oth
+                     )
+                     });
               end
             end
           end
@@ -299,8 +301,8 @@ module tb_il
           automatic int pair = request % 65536;
           for (int lane = 0; lane < NumSiso; lane++) begin
             for (int step = 0; step < 2; step++) begin
-              if (dec[copy][lane * hi_len + 2 * pair + step] >= 0 &&
-                  int'(mctl.pl_data[lane][step]) != dec[copy][lane * hi_len + 2 * pair + step]) begin
+              automatic int expected = dec[copy][lane*hi_len+2*pair+step];
+              if (expected >= 0 && int'(mctl.pl_data[lane][step]) != expected) begin
                 fail($sformatf("plane copy %0d pair %0d lane %0d step %0d", copy, pair, lane, step
                      ));
               end

@@ -92,5 +92,6 @@ module wk_softbuf_checker
 
   // Write beats only while a record write request runs
   a_wr_beat_in_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.dat_valid && rec_wr.dat_ready |-> rec_wr.busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr.dat_valid && rec_wr.dat_ready |-> rec_wr.busy);
 endmodule

@@ -1,21 +1,21 @@
 // Synchronous FIFO in flops with a registered read side
 module wk_fifo #(
-    parameter int Width = 8,
-    parameter int Depth = 4
+    parameter  int Width      = 8,
+    parameter  int Depth      = 4,
+    localparam int CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             flush,
-    input  logic             push_valid,
-    output logic             push_ready,
-    input  logic [Width-1:0] push_data,
-    output logic             pop_valid,
-    input  logic             pop_ready,
-    output logic [Width-1:0] pop_data,
-    output logic [$clog2(Depth+1)-1:0] count
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  flush,
+    input  logic                  push_valid,
+    output logic                  push_ready,
+    input  logic [     Width-1:0] push_data,
+    output logic                  pop_valid,
+    input  logic                  pop_ready,
+    output logic [     Width-1:0] pop_data,
+    output logic [CountWidth-1:0] count
 );
   localparam int PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int CountWidth = $clog2(Depth + 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
 

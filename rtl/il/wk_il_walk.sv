@@ -1,10 +1,10 @@
-// Step walk of one access direction: permutation, bank routing and conflict check.
-// We step 2P*s in segment and offset form in the SISO order (sub-windows ascending with
-// pairs descending inside for reads, ascending pairs for writes) and add the Q terms to
-// get both positions of window 0. Every lane then sits at the same offset, rotated by
-// P*d segments. A second walk in plain positions modulo K checks that every lane is routed
-// to the segment its position lies in, and a step that fails is flagged and split like a
-// collision. Routes queue in a short FIFO whose head serves the next transfer.
+// Step walk of one access direction, giving each step its permutation, bank routes and
+// conflict check. We step 2P*s in segment and offset form in the SISO order (sub-windows
+// ascending with pairs descending inside for reads, ascending pairs for writes) and add the
+// Q terms to get both positions of window 0, and every lane then sits at the same offset,
+// rotated by P*d segments. A second walk in plain positions modulo K checks that each lane
+// is routed to the segment its position lies in, and a step that fails is flagged and split
+// like a collision. Routes queue in a short FIFO whose head serves the next transfer.
 module wk_il_walk
   import wk_pkg::*;
 #(

@@ -238,8 +238,8 @@ module wk_queue_state
         dq_tail <= '0;
         cq_prod <= '0;
         cq_cons <= '0;
-        enable  <= 1'b0;
-        error   <= 1'b0;
+        enable <= 1'b0;
+        error <= 1'b0;
       end
     end
   end

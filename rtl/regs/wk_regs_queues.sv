@@ -124,7 +124,7 @@ module wk_regs_queues
   // Read stage two: page select, registered in the slave. Pages past the last read 0.
   logic [2**PageWidth-1:0][AxiLiteDataWidth-1:0] page_pad;
   assign page_pad = $bits(page_pad)'(page_data_q);
-  assign rd_data  = page_pad[rd_page_q];
+  assign rd_data = page_pad[rd_page_q];
   assign rd_mapped = rd_mapped_q;
 
   assign global_idle = qctl.idle && (inflight == '0);

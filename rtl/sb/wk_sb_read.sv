@@ -110,7 +110,7 @@ module wk_sb_read
   // Beats pass straight through while the CRC queue has room for a copy
   assign rec_rd.dat_ready = (state == ReadHeader) ||
       ((state == ReadPayload) && sb.rd_ready && fifo_ready);
-  assign sb.rd_valid = (state == ReadPayload) && rec_rd.dat_valid && !rec_rd.dat_error && fifo_ready;
+  assign sb.rd_valid = state == ReadPayload && rec_rd.dat_valid && !rec_rd.dat_error && fifo_ready;
   assign sb.rd_data = rec_rd.dat_data;
   assign sb.rd_count = rec_rd.dat_count;
 

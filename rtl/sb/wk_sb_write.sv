@@ -1,6 +1,6 @@
 // Write-back of one HARQ record. Rate recovery reads the input buffer back in
-// circular-buffer order and hands us eight bytes per word; we pack them into beats of
-// the payload write at record + 32 and run the CRC-32 beside it. The header goes out
+// circular-buffer order and hands us eight bytes per word, which we pack into beats of
+// the payload write at record + 32 while the CRC-32 runs beside it. The header goes out
 // last, once the payload write has all of its responses, so a write-back cut short
 // leaves a header that no longer matches the payload.
 module wk_sb_write

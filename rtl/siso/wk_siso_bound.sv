@@ -84,7 +84,7 @@ module wk_siso_bound
     end
   end
 
-  // Segment-end alpha per lane, code and bank; the last lane has no reader
+  // Segment-end alpha per lane, code and bank, except the last lane, which has no reader
   metric_vec_t [NumSiso-2:0][NumCodes-1:0][NumBanks-1:0] alpha_q;
 
   always_ff @(posedge clk) begin
