@@ -217,7 +217,7 @@ module wk_sched_formal
   assign load.waiting_phase = PhaseLlrRead;
 
   // Decoder: one job reads its buffer, a second may drain its output. Each job releases its
-  // buffer at most once and ends with a result or with the abort of its context.
+  // buffer once, before its result, and ends with a result or with the abort of its context.
   logic [1:0] dec_held;
   logic [1:0][CtxWidth-1:0] dec_ctx;
   logic [1:0] dec_freed;
@@ -248,7 +248,7 @@ module wk_sched_formal
   assign dec.released_crc_pass = dec_crc_pass;
   assign dec.released_half_iters = '0;
   assign dec.released_crc_rem = '0;
-  assign dec.result_valid = dec_result && dec_held[dec_result_pick];
+  assign dec.result_valid = dec_result && dec_held[dec_result_pick] && dec_freed[dec_result_pick];
   assign dec.result_ctx = dec_ctx[dec_result_pick];
   assign dec.result_status = status_e'(dec_status);
   assign dec.result_flags = '0;
