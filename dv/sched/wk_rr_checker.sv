@@ -79,7 +79,8 @@ module wk_rr_checker
   a_quiet_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !llr_valid && !tail_valid);
 
-  // Record bytes: bounded queue, taken only when there, arriving only while combining
+  // Record bytes: bounded queue, taken only when there, accepted only in the walk of a
+  // combining load
   a_rec_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_count <= QueueCountWidth'(unsigned'(QueueBytes)));
@@ -88,9 +89,9 @@ module wk_rr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_take |-> QueueCountWidth'(chunk_npos) <= rec_count);
 
-  a_rec_only_combining :
+  a_rec_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && rec_ready && running |-> combine && !readout);
+      rec_valid && rec_ready |-> running && combine && !readout);
 
   // A read-out writes no LLR and ends no load, and walks only filled halves
   a_readout_no_writes :

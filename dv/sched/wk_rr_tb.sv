@@ -46,21 +46,10 @@ module wk_rr_tb;
       .sb    (sb.rr)
   );
 
-  // No record and no read-out here: the soft-buffer side stays idle (dv/sb covers it)
+  // No read-out here: that side of the soft-buffer manager stays idle (dv/sb covers it)
   assign llr_rb.data_valid = 1'b0;
   assign llr_rb.data = '0;
   assign llr_rb.tail = '0;
-  assign sb.hdr_valid = 1'b0;
-  assign sb.hdr_ok = 1'b0;
-  assign sb.rd_valid = 1'b0;
-  assign sb.rd_data = '0;
-  assign sb.rd_count = '0;
-  assign sb.rd_done = 1'b0;
-  assign sb.rd_error = 1'b0;
-  assign sb.rd_crc_ok = 1'b0;
-  assign sb.rd_busy = 1'b0;
-  assign sb.rd_pending = 1'b0;
-  assign sb.rd_beat = 1'b0;
   assign sb.ro_valid = 1'b0;
   assign sb.ro_buf = 1'b0;
   assign sb.ro_k = '0;
@@ -146,6 +135,73 @@ module wk_rr_tb;
     end
   end
 
+  // Record read model: a good header right after the start, then the stored bytes in beats
+  // after rec_latency cycles, then a good CRC verdict. A short latency offers the first
+  // beat before the walk has started.
+  bit combine_next = 1'b0;
+  int rec_latency = 30;
+  int rec_ncb;
+  int rec_sent;
+  int rec_wait;
+  int rec_taken;
+  int rec_early_holds;
+  bit rec_active = 1'b0;
+  bit rec_header = 1'b0;
+
+  assign sb.rd_busy = rec_active;
+  assign sb.rd_pending = rec_active && rec_taken < rec_ncb;
+  assign sb.rd_beat = sb.rd_valid && sb.rd_ready;
+  assign sb.rd_error = 1'b0;
+
+  always @(posedge clk) begin
+    sb.hdr_valid <= 1'b0;
+    sb.rd_done   <= 1'b0;
+    if (!rst_n || sb.rd_abort) begin
+      rec_active  <= 1'b0;
+      rec_header  <= 1'b0;
+      sb.rd_valid <= 1'b0;
+    end else if (sb.rd_start) begin
+      rec_active <= 1'b1;
+      rec_header <= 1'b1;
+      rec_sent <= 0;
+      rec_taken <= 0;
+      rec_early_holds <= 0;
+      rec_wait <= rec_latency;
+      sb.rd_valid <= 1'b0;
+    end else if (rec_active) begin
+      if (rec_header) begin
+        sb.hdr_valid <= 1'b1;
+        sb.hdr_ok <= 1'b1;
+        rec_header <= 1'b0;
+      end
+      if (sb.rd_valid && !sb.rd_ready && rec_taken == 0) begin
+        rec_early_holds <= rec_early_holds + 1;
+      end
+      if (sb.rd_valid && sb.rd_ready) begin
+        sb.rd_valid <= 1'b0;
+        rec_taken   <= rec_taken + int'(sb.rd_count);
+      end
+      if (rec_wait > 0) begin
+        rec_wait <= rec_wait - 1;
+      end else if (rec_sent < rec_ncb && (!sb.rd_valid || sb.rd_ready)) begin
+        if ($urandom_range(99) >= gap_percent) begin
+          int count;
+          count = (rec_ncb - rec_sent < BeatBytes) ? rec_ncb - rec_sent : BeatBytes;
+          sb.rd_valid <= 1'b1;
+          sb.rd_count <= BeatCountWidth'(count);
+          sb.rd_data  <= '0;
+          for (int i = 0; i < count; i++) sb.rd_data[8*i+:8] <= stored[rec_sent+i];
+          rec_sent <= rec_sent + count;
+        end
+      end
+      if (rec_taken == rec_ncb && !sb.rd_valid) begin
+        sb.rd_done   <= 1'b1;
+        sb.rd_crc_ok <= 1'b1;
+        rec_active   <= 1'b0;
+      end
+    end
+  end
+
   // LLR buffer model
   int word_count[3][MaxSegLen];
   logic [LlrWidth-1:0] word_data[3][MaxSegLen][NumSiso];
@@ -193,6 +249,7 @@ module wk_rr_tb;
     load.job.e <= EWidth'(e);
     load.job.rv <= 2'(rv);
     load.job.in_addr <= AddrWidth'(addr);
+    load.job.combine <= combine_next;
     load.buf_sel <= buf_sel;
     load.start_valid <= 1'b1;
     expect_buf = buf_sel;
@@ -236,7 +293,11 @@ module wk_rr_tb;
       burst[n] = byte'($urandom);
       mem[addr+n] = burst[n];
     end
-    wk_dpi_derate(k, rv, e, burst, stored, 0, cb);
+    rec_ncb = 3 * k + NumTail;
+    if (combine_next) begin
+      for (int p = 0; p < rec_ncb; p++) stored[p] = byte'($urandom);
+    end
+    wk_dpi_derate(k, rv, e, burst, stored, int'(combine_next), cb);
     cb_k = k;
     clear_model();
     run_load(k, e, rv, addr, buf_sel, -1, cycles, status);
@@ -266,14 +327,19 @@ module wk_rr_tb;
       if (tail_count[m] != 1 || int'($signed(tail_data[m])) != expected_llr(3, m)) errors++;
     end
     check(status == StatusOk && errors == 0 && writes_after_done == 0, $sformatf(
-          "load K=%0d E=%0d rv=%0d: status %0d, %0d errors, %0d late writes",
+          "load K=%0d E=%0d rv=%0d combine %0d: status %0d, %0d errors, %0d late writes",
           k,
           e,
           rv,
+          combine_next,
           status,
           errors,
           writes_after_done
           ));
+    if (combine_next) begin
+      check(rec_taken == rec_ncb && !rec_active, $sformatf(
+            "combining load K=%0d took %0d of %0d record bytes", k, rec_taken, rec_ncb));
+    end
   endtask
 
   initial begin
@@ -340,6 +406,20 @@ module wk_rr_tb;
     stall = 1'b0;
     check(!llr_rd.busy, "abort during a stall drains the stream");
     load_and_check(256, 400, 3, 1'b0, cycles);
+
+    // Combining loads, the record offered late as from memory and then at once. The early
+    // record must wait at the stream until the walk runs, not be taken and lost.
+    combine_next = 1'b1;
+    load_and_check(1024, 3000, 1, 1'b0, cycles);
+    load_and_check(6144, 9000, 2, 1'b1, cycles);
+    rec_latency = 0;
+    load_and_check(512, 1000, 0, 1'b0, cycles);
+    check(rec_early_holds > 0, $sformatf(
+          "early record beat held %0d cycles before the walk", rec_early_holds));
+    load_and_check(4160, 3 * 4160 + 12, 3, 1'b1, cycles);
+    check(rec_early_holds > 0, "early record beat held before the walk at K=4160");
+    rec_latency  = 30;
+    combine_next = 1'b0;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

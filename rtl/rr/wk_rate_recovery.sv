@@ -502,11 +502,13 @@ module wk_rate_recovery
       .count     (queue_count)
   );
 
-  // Record byte queue, every position of a chunk takes one record byte
+  // Record byte queue, every position of a chunk takes one record byte. The record stream
+  // is held outside the walk of a combining load, so that a beat which comes in early waits
+  // in the read instead of being taken and lost.
   logic rec_beat;
 
-  assign sb.rd_ready = (state != StRun) || (rec_count <= QueueRoom);
-  assign rec_beat = sb.rd_valid && sb.rd_ready && (state == StRun) && combine;
+  assign sb.rd_ready = (state == StRun) && combine && (rec_count <= QueueRoom);
+  assign rec_beat = sb.rd_valid && sb.rd_ready;
   assign rec_beat_bytes = rec_beat ? XferLenWidth'(sb.rd_count) : '0;
   assign rec_all_in = (rec_left == '0);
   assign chunk_npos = (chunk_region == 2'd1) ? CountWidth'({chunk_rows, 1'b0}) : chunk_rows;
