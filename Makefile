@@ -13,18 +13,32 @@ TOP ?= wk_fec
 RTL_F := rtl/wk_fec.f
 LINT_CFG := rtl/lint.vlt
 
-# Simulation: SystemVerilog testbenches with the C model over DPI
+# Simulation: SystemVerilog testbenches with the C model over DPI. The model's per-cycle C++
+# and the run-time library build at -O1. Its start-up C++ builds unoptimized, because it runs
+# once and took most of the compile time of the large builds at -O1.
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC) \
-	-CFLAGS -O1 -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 # Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
-KNOWN_FAILURES := r56_rv3_alone cp_timeout_encode M41
+KNOWN_FAILURES := r56_rv3_alone M41
 comma := ,
 empty :=
 space := $(empty) $(empty)
 export WK_KNOWN := $(subst $(space),$(comma),$(strip $(KNOWN_FAILURES)))
+
+# Compiler cache for the simulator builds when ccache is installed. The cache sits in the
+# build folder, so a clean clone starts cold, and a mutant copy keeps the cache of the make
+# that started it. Paths are hashed relative to the tree, so the copies hit it too. The two
+# sloppiness settings are the ones ccache asks for with precompiled headers.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_MAXSIZE ?= 20G
+endif
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -44,34 +58,49 @@ model-%: dv/protocol/%.m
 	timeout 300 $(BUILD)/protocol/$* | tee $(BUILD)/protocol/$*.log | grep -v "^\s*thread\|further liveness"
 	grep -q "No error found" $(BUILD)/protocol/$*.log
 
+# A stage's own sub-make joins the job server of the make that called it, and only runs
+# its own number of jobs when it was called alone
+sub_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(1))
+
 # Deliberate test bugs, each applied to a copy of the tree (dv/mutants/README.rst)
-MUTANT_JOBS ?= 4
-# Survivors shown equivalent, with the reason in dv/mutants/README.rst
+MUTANT_JOBS ?= $(NPROC)
+MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_IDS = $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
+# Survivors shown equivalent by hand, with the reason in dv/mutants/README.rst
 MUTANT_WAIVED := M03 M06
+
+# Every row leaves a result line, and a row without one fails the count below
 mutants:
-	mkdir -p $(BUILD)
-	tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
-		xargs -P $(MUTANT_JOBS) -I{} env ONLY={} BUILD=$(CURDIR)/$(BUILD) dv/mutants/run.sh \
-		> $(BUILD)/mutants.raw || true
+	rm -rf $(MUTANT_BUILD)/results
+	mkdir -p $(MUTANT_BUILD)/results
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) \
+		$(addprefix mutant-,$(MUTANT_IDS)) || true
+	for id in $(MUTANT_IDS); do cat $(MUTANT_BUILD)/results/$$id.txt 2>/dev/null || true; done \
+		> $(BUILD)/mutants.raw
 	grep "^M" $(BUILD)/mutants.raw | sort | tee $(BUILD)/mutants.log
 	test $$(grep -c "^M" $(BUILD)/mutants.log) -eq $$(tail -n +2 dv/mutants/mutants.tsv | wc -l)
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
 	! grep "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log | \
-		grep -v "^\($(subst $(space),\|,$(MUTANT_WAIVED) $(filter M%,$(KNOWN_FAILURES)))\):"
+		grep -v "^\($(subst $(space),\|,$(strip $(MUTANT_WAIVED) $(filter M%,$(KNOWN_FAILURES))))\):"
 
+mutant-%:
+	mkdir -p $(MUTANT_BUILD)/results
+	ONLY=$* BUILD=$(CURDIR)/$(BUILD) dv/mutants/run.sh > $(MUTANT_BUILD)/results/$*.txt 2>&1 || true
 
-.PHONY: all ci lint test elab clean model mutants
+.PHONY: all ci ci-stages lint test elab clean model mutants
 all: lint test elab
 
-# Stages in order; the tests build side by side
-CI_JOBS ?= 4
+# CI runs every stage side by side under one job server, the long ones first. The tests
+# whose runs the coverage stage repeats take their verdict from there, so the top level is
+# built and run once. With -k every stage finishes and reports before make fails.
+CI_JOBS ?= $(NPROC)
+CI_TESTS = $(filter-out $(COV_REPEATS),$(UNIT_TESTS) $(TOP_TESTS))
 ci:
-	$(MAKE) lint
-	$(MAKE) -j $(CI_JOBS) --output-sync=target test
-	$(MAKE) elab
-	$(MAKE) formal
-	$(MAKE) coverage
-	$(MAKE) mutants
+	start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-stages || status=$$?; \
+	echo "ci took $$(( $$(date +%s) - start )) s"; exit $$status
+
+ci-stages: coverage mutants formal $(CI_TESTS) lint elab
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)

@@ -5,7 +5,7 @@ COV_DIR := dv/coverage
 COV_MIN ?= 90
 COV_TIMEOUT ?= 1200
 COV_JOBS ?= 2
-COV_PARALLEL ?= $(shell echo $$(( $(NPROC) / $(COV_JOBS) > 0 ? $(NPROC) / $(COV_JOBS) : 1 )))
+COV_TOP_JOBS ?= $(NPROC)
 COV_EXCLUDE := $(COV_DIR)/exclusions.txt
 COV_POINTS := $(COV_DIR)/wk_cov_points.sv
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -45,6 +45,8 @@ $(COV_BUILD)/rr_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_rr) -GNumSiso=$*)
 $(COV_BUILD)/siso_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_siso) -GNumSiso=$*)
+# The top level heads the longest chain of make ci, so its builds compile in more pieces
+$(COV_BUILD)/top_n%/Vtb: COV_JOBS = $(COV_TOP_JOBS)
 $(COV_BUILD)/top_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_top) -GNumSiso=$*)
 $(COV_BUILD)/dma/Vtb: $(COV_DEPS)
@@ -66,8 +68,14 @@ COV_ARGS_regs = +verilator+error+limit+1
 COV_ARGS_siso_n8 = +verilator+error+limit+10000
 COV_ARGS_siso_n2 = +verilator+error+limit+10000
 COV_UNIT_RUNS := deccore_n8 deccore_n2 sva il_n8 il_n2 smoke regs sched rr_n8 rr_n2 siso_n8 siso_n2
-COV_RUNS = $(COV_UNIT_RUNS) $(addprefix dma_,$(DMA_SEEDS)) \
-	$(addprefix top_,$(subst :,_,$(TOP_CI_RUNS)))
+COV_TOP_RUNS = $(addprefix top_,$(subst :,_,$(TOP_CI_RUNS)))
+COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS) $(addprefix dma_,$(DMA_SEEDS))
+
+# Tests whose every run is a coverage run above with the same arguments and a pass check at
+# least as strict, so CI takes their verdict from the coverage stage instead of building and
+# running them again. A test that gains a run the lists above lack must leave this list.
+# test-dma stays out because its own time limit is shorter.
+COV_REPEATS := test-top test-deccore test-formal-sva test-il test-regs test-sched test-siso
 
 # Each run leaves its log, its coverage file and a result line: PASS or FAIL, run, reason
 cov_result = if [ $(2) ]; then echo "PASS $(1)"; else echo "FAIL $(1) ($(3))"; fi \
@@ -75,37 +83,56 @@ cov_result = if [ $(2) ]; then echo "PASS $(1)"; else echo "FAIL $(1) ($(3))"; f
 cov_exec = rc=0; timeout $(COV_TIMEOUT) $(1) +verilator+coverage+file+$(COV_BUILD)/dat/$(2).dat \
 	> $(COV_BUILD)/runs/$(2).log 2>&1 || rc=$$?; echo $$rc > $(COV_BUILD)/runs/$(2).rc
 
-cov-run-%:
+cov-run-%: $(COV_BUILD)/%/Vtb | $(COV_BUILD)/runs
 	@$(call cov_exec,$(COV_BUILD)/$*/Vtb $(COV_ARGS_$*),$*)
 	@rc=$$(cat $(COV_BUILD)/runs/$*.rc); \
 	$(call cov_result,$*,"$$rc" = 0,exit $$rc)
 
-cov-run-dma_%:
+cov-run-dma_%: $(COV_BUILD)/dma/Vtb | $(COV_BUILD)/runs
 	@$(call cov_exec,$(COV_BUILD)/dma/Vtb +verilator+seed+$* +verilator+error+limit+1000,dma_$*)
 	@rc=$$(cat $(COV_BUILD)/runs/dma_$*.rc); \
 	if tail -n 20 $(COV_BUILD)/runs/dma_$*.log | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
 		line=1; else line=0; fi; \
 	$(call cov_result,dma_$*,"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
 
-# Top runs are top_NAME_SEED_DECODERS, and test names contain underscores
-cov-run-top_%:
-	@name=$$(echo $* | sed -E 's/_[0-9]+_[0-9]+$$//'); \
-	seed=$$(echo $* | sed -E 's/.*_([0-9]+)_[0-9]+$$/\1/'); \
-	decoders=$$(echo $* | sed -E 's/.*_//'); \
+# Top runs are top_NAME_SEED_DECODERS, and test names contain underscores. Each run waits
+# only for the build of its own width.
+define cov_top_run
+	@name=$$(echo $(1) | sed -E 's/_[0-9]+_[0-9]+$$//'); \
+	seed=$$(echo $(1) | sed -E 's/.*_([0-9]+)_[0-9]+$$/\1/'); \
+	decoders=$$(echo $(1) | sed -E 's/.*_//'); \
 	$(call cov_exec,$(COV_BUILD)/top_n$$decoders/Vtb +test=$$name +seed=$$seed \
-		+verilator+rand+reset+2 +verilator+seed+$$seed,top_$*); \
-	rc=$$(cat $(COV_BUILD)/runs/top_$*.rc); \
-	if grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $(COV_BUILD)/runs/top_$*.log; then \
+		+verilator+rand+reset+2 +verilator+seed+$$seed,top_$(1)); \
+	rc=$$(cat $(COV_BUILD)/runs/top_$(1).rc); \
+	if grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $(COV_BUILD)/runs/top_$(1).log; then \
 		line=1; else line=0; fi; \
-	$(call cov_result,top_$*,"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
+	$(call cov_result,top_$(1),"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
+endef
 
-.PHONY: coverage cov-bins cov-runs cov-report
+cov-run-top_%_8: $(COV_BUILD)/top_n8/Vtb | $(COV_BUILD)/runs
+	$(call cov_top_run,$*_8)
+
+cov-run-top_%_2: $(COV_BUILD)/top_n2/Vtb | $(COV_BUILD)/runs
+	$(call cov_top_run,$*_2)
+
+.PHONY: coverage cov-bins cov-runs cov-runs-top cov-runs-units cov-report
 cov-bins: $(COV_BINS)
 
-cov-runs:
-	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/runs
+$(COV_BUILD)/runs:
 	mkdir -p $(COV_BUILD)/dat $(COV_BUILD)/runs
-	$(MAKE) --no-print-directory -j $(NPROC) $(addprefix cov-run-,$(COV_RUNS))
+
+# Each run waits only for its own build. The top runs and the others go to two sub-makes
+# side by side, because one make starts its goals in list order and would hold the top runs
+# back until every unit build had started. The lists expand in the recipes because the top
+# and DMA runs come from rules read after this file.
+cov-runs:
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(NPROC)) cov-runs-top cov-runs-units
+
+cov-runs-top:
+	$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(COV_TOP_RUNS))
+
+cov-runs-units:
+	$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(filter-out $(COV_TOP_RUNS),$(COV_RUNS)))
 
 # Every run must leave a result and a coverage file, or the report fails
 cov-report:
@@ -128,10 +155,11 @@ cov-report:
 	if grep -q '^FAIL' $(COV_BUILD)/runs.txt; then echo "coverage: a run failed"; rc=1; fi; \
 	exit $$rc
 
-# Builds side by side, COV_JOBS compile jobs each, then every run, then the report
+# Builds and runs side by side, COV_JOBS compile jobs to a build, then the report. Under
+# make ci the runs share its job server.
 coverage:
 	@start=$$(date +%s); status=0; \
-	{ $(MAKE) --no-print-directory -j $(COV_PARALLEL) cov-bins && \
-	  $(MAKE) --no-print-directory cov-runs && \
-	  $(MAKE) --no-print-directory cov-report; } || status=$$?; \
+	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/runs; \
+	$(MAKE) --no-print-directory cov-runs || status=$$?; \
+	$(MAKE) --no-print-directory cov-report || status=$$?; \
 	echo "coverage run took $$(( $$(date +%s) - start )) s"; exit $$status

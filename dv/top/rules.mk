@@ -2,7 +2,8 @@
 TOP_DIR := dv/top
 TOP_BUILD := $(BUILD)/top
 TOP_SV := dv/model/wk_model_dpi_pkg.sv $(TOP_DIR)/wk_top_pkg.sv $(TOP_DIR)/wk_top_enc_pkg.sv \
-	$(TOP_DIR)/wk_top_axi_mem.sv $(TOP_DIR)/wk_top_if.sv $(TOP_DIR)/wk_top_checker.sv \
+	$(TOP_DIR)/wk_top_axi_mem.sv $(TOP_DIR)/wk_top_if.sv $(TOP_DIR)/wk_top_probe_if.sv \
+	$(TOP_DIR)/wk_top_checker.sv \
 	$(TOP_DIR)/wk_top_env_pkg.sv $(TOP_DIR)/tb_top.sv $(shell cat dv/checkers.f)
 TOP_C := $(TOP_DIR)/wk_top_dpi.c $(TOP_DIR)/wk_top_enc_dpi.c $(MODEL_SRC)
 TOP_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2
@@ -21,7 +22,15 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	harq_ir:41:8 harq_corner:42:8 harq_torn:43:8 harq_seq:44:8 harq_back_to_back:45:8 \
 	harq_dr3:46:8 harq_errors:47:8 harq_resets:48:8 harq_walk:49:8 harq_corner:50:2 \
 	harq_back_to_back_plain:51:8 \
-	cover_fetch:61:8 cover_reset:62:8
+	cover_fetch:61:8 cover_reset:62:8 \
+	abort_record_read:81:8 abort_rr_verdict:82:8 abort_writeback:83:8 abort_sched:84:8 \
+	abort_fetch:85:8 abort_sched_drain:86:8 \
+	encode_order_read_error:71:8 encode_order_write_error:72:8 encode_order_read_error_swapped:73:8 \
+	encode_order_write_error_swapped:74:8 encode_order_read_error_other_buffer:75:8 \
+	encode_order_write_error_other_buffer:76:8 encode_order_random:77:8 encode_order_random:78:8 \
+	encode_order_read_error:79:2 \
+	config_wdog_lowered:101:8 config_reset_drain:102:8 config_block_enable:103:8 config_ring_writes:104:8 \
+	config_coal:105:8 config_wdog_lowered:106:2 config_reset_drain:107:2
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8
 
@@ -37,10 +46,12 @@ $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top: $(TOP_BUILD)/obj%/Vtb_top: 
 
 top-build: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
 
-# Runs two at a time, then prints one line per run and the totals. A failing test named in
-# KNOWN_FAILURES is reported as KNOWN and does not fail the target.
+# Runs TOP_JOBS at a time, then prints one line per run and the totals. A failing test named
+# in KNOWN_FAILURES is reported as KNOWN and does not fail the target.
+TOP_JOBS ?= $(NPROC)
 define top_run
-	@printf '%s\n' $(1) | xargs -P 2 -I{} sh -c 'IFS=:; set -- $$1; \
+	@printf '%s\n' $(1) | tr : - | sed 's|^|$(TOP_BUILD)/|; s|$$|.rc|' | xargs rm -f
+	@printf '%s\n' $(1) | xargs -P $(TOP_JOBS) -I{} sh -c 'IFS=:; set -- $$1; \
 		$(TOP_BUILD)/obj$$3/Vtb_top +test=$$1 +seed=$$2 +verilator+rand+reset+2 \
 		+verilator+seed+$$2 > $(TOP_BUILD)/$$1-$$2-$$3.log 2>&1; \
 		echo $$? > $(TOP_BUILD)/$$1-$$2-$$3.rc' _ {}
