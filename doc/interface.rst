@@ -224,7 +224,10 @@ the queue has fewer than four jobs in flight and fewer than DQ_SIZE, so that
 the ring entries of its jobs in flight are all different. Among eligible
 queues the arbiter takes STRICT queues first, lowest index first, and shares
 the rest by weighted round robin, where queue q gets up to WEIGHT consecutive
-fetches before the turn passes to the next eligible queue.
+fetches before the turn passes to the next eligible queue. The block reads
+one descriptor at a time, so a descriptor read that waits for its response
+holds the fetches of every queue until its data arrive, it fails or its
+watchdog expires.
 
 Descriptor
 ----------
