@@ -14,8 +14,10 @@ top-level build as well, so every top-level run also checks every unit's
 assertions.
 
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
-proved formally and the DMA reads to a bound (see Formal proofs), forty one-line RTL faults are run
-against the tests (``make mutants``), and ``make coverage`` measures line and
+proved formally, and the DMA reads and writes and the scheduler's buffer
+ownership to a bound (see Formal proofs). Forty one-line RTL faults are run
+against the tests (``make mutants``), the survivor M41 is proved equivalent
+(``make mutants-equiv``), and ``make coverage`` measures line and
 branch coverage over the same runs as ``make test`` together with the cover
 points of this plan.
 
@@ -50,8 +52,8 @@ reported as KNOWN and does not fail the run.
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
        results, watchdog in each phase, long decode, HARQ interlock, queue
-       reset), and rate recovery against the model's de-rate-matching with
-       eight and two decoders
+       reset), and rate recovery against the model's de-rate-matching and
+       combining with eight and two decoders
    * - ``make test-il``
      - ``tb_il``
      - table defaults and 300 commits, contention-free and serialized jobs,
@@ -72,11 +74,12 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 39 runs with eight decoders and 7 with two (smoke, random,
+     - 59 runs with eight decoders and 9 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
-       harq runs, cover_fetch, cover_reset)
+       encode_order runs, the harq runs, cover_fetch, cover_reset, the abort
+       runs, the config runs)
    * - ``make test-sb``
      - ``tb_sb``
      - rate recovery and the soft-buffer manager against the model's record
@@ -90,7 +93,10 @@ reported as KNOWN and does not fail the run.
        against the model's encoder, rate matching and packing: K=256, 320,
        8192 and random, all redundancy versions, unaligned buffers, entries
        that are not contention-free, read and write errors, aborts in every
-       phase, reset in traffic
+       phase, reset in traffic, a failed younger job beside a K=8192 job with
+       slowed output writes, pairs of jobs with errors and aborts in either
+       payload buffer, results held until both buffers have finished, and
+       both buffers finishing in one cycle
 
 ``make test`` also repeats some tests in the second simulator (see the tools
 README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144
@@ -181,12 +187,20 @@ Errors and fault timing
    burst, SLVERR on an output burst, an LLR error behind a long decode, held
    LLR responses, DECERR on a record write), random_errors (seeds 23 and 24),
    ``make test-deccore`` (k512_write_error, k256_after_error), ``make
-   test-sched`` (rate recovery read error on a late beat).
+   test-sched`` (rate recovery read error on a late beat). The encode_order
+   runs of ``make test-top`` put a payload read error, and separately an
+   encoded-output write error, on a younger encode of one queue while an
+   older K=8192 encode of another queue gets its output write responses
+   1,200 cycles apart, also with the queues swapped, with a lead encode so
+   that the younger job takes the other payload buffer, with two decoders,
+   and as a random mix (seeds 77 and 78).
 :Checks: the top-level test measures every fault's record against 4,000
    cycles, to CQ_PROD when no older job of the queue is pending and to the
    record in its slot otherwise, and checks that other jobs complete
-   normally. ``a_record_owed`` and ``a_record_key`` check that the scheduler
-   hands over only records it owes.
+   normally. The encode_order runs also check the older job's output against
+   the model and that its widest gap between write responses stays under
+   WDOG_LIMIT. ``a_record_owed`` and ``a_record_key`` check that the
+   scheduler hands over only records it owes.
 :Cover points: ``cp_status_dma_read_error``, ``cp_status_dma_write_error``,
    ``cp_read_error_descriptor``, ``cp_read_error_llr``,
    ``cp_write_error_output``, ``cp_cause_error``.
@@ -198,8 +212,11 @@ Watchdog
    jobs queued on every queue, none times out), errors, late_response and
    write_pending, cover_fetch (a descriptor response held for three
    windows), ``make test-sched`` (the watchdog in each phase with a short
-   window, and a long decode with jobs waiting).
-:Checks: ``a_load_wdog``, ``a_out_wdog`` and ``a_fetch_wdog`` (the count
+   window, and a long decode with jobs waiting), config_wdog_lowered
+   (WDOG_LIMIT lowered below three windows that have counted past it, raised
+   and set to 0 in open windows).
+:Checks: ``a_expire_limit`` and ``a_expire_at_limit`` (a window expires at
+   the limit, or at once past a lowered one), ``a_load_wdog``, ``a_out_wdog`` and ``a_fetch_wdog`` (the count
    moves only while the job waits on its own responses), WRITES_PENDING and
    WR_DRAIN in the top-level scoreboard.
 :Cover points: ``cp_status_timeout``, ``cp_timeout_descriptor``,
@@ -215,14 +232,49 @@ Queue reset and global reset
    traffic, access in the first cycle after it), cover_fetch (a reset while
    the queue's descriptor read is held) and cover_reset (resets with records
    waiting on a full ring, with one job loaded and one staged behind a long
-   decode, and while a load waits on a held LLR response), ``make test-dma``
+   decode, and while a load waits on a held LLR response), the abort runs
+   (abort_record_read: a reset while the record address is computed and
+   while the record request waits for an ID, headers held past the watchdog;
+   abort_rr_verdict: resets while the record read finishes its CRC-32 and
+   while rate recovery waits for the verdict; abort_writeback: a reset
+   meeting the read-out handshake and the payload request, and withdrawing a
+   read-out offer; abort_sched: a reset of a loaded job before the decoder
+   takes it; abort_sched_drain: a record-write timeout while the same job's
+   output still drains; abort_fetch: a reset while the descriptor request
+   waits for an ID, in the field checks and in the table lookup), and
+   config_reset_drain (a reset with the queue's output writes held, WR_DRAIN
+   counting them down to 0), ``make test-dma``
    (reset in traffic), ``make test-deccore`` (k512_abort_decode,
    k1024_abort_drain).
 :Checks: no record of a reset queue after the reset (top-level scoreboard),
-   the register values after RESET_DONE, ``a_reset_quiet`` of every checker.
+   the register values and WR_DRAIN after RESET_DONE, ``a_reset_quiet`` of
+   every checker. Each abort run waits for the design's state through a
+   probe, times the abort from it and fails when the abort lands outside
+   its window. It then checks the faulted job's record, the HARQ record in
+   memory, the next job of the queue and process and the other queues
+   against the model.
 :Cover points: ``cp_qreset_job_in_flight``, ``cp_qreset_aborts_load``,
    ``cp_qreset_aborts_decode``, ``cp_cause_reset_done``,
-   ``cp_global_reset_busy``.
+   ``cp_global_reset_busy``, and one point per abort window:
+   ``cp_abort_rec_addr``, ``cp_abort_rec_pending``, ``cp_abort_rec_header``,
+   ``cp_abort_rec_finish``, ``cp_abort_rr_verdict``,
+   ``cp_abort_wb_handshake``, ``cp_abort_wb_request``,
+   ``cp_abort_wb_withdraw``, ``cp_abort_wb_unread``,
+   ``cp_abort_sched_ready``, ``cp_abort_sched_wb_timeout``,
+   ``cp_abort_fetch_request``, ``cp_abort_fetch_select``,
+   ``cp_abort_fetch_wait``.
+
+Configuration changes in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-top`` config_block_enable (the block's ENABLE cleared
+   with jobs in flight on three queues), config_ring_writes (DQ_TAIL and
+   CQ_CONS writes at or above the ring size, ring base and size writes while
+   enabled, CQ_BASE moved with jobs in flight, a smaller ring), config_coal
+   (COAL_COUNT and COAL_TIMER lowered, raised and cleared while counting),
+   and the WDOG_LIMIT and reset runs above.
+:Checks: the outcomes of the interface specification (Where requests meet)
+   at the ports, and every job against the model.
 
 Interrupts
 ~~~~~~~~~~
@@ -240,12 +292,16 @@ Rate recovery
 
 :Tests: ``make test-sched`` with ``wk_rr_tb`` (every size with a random rv and
    E, the largest E at rv 3, the load time of a K=6144 burst, a read error,
-   aborts in mid-walk and while the memory stalls), ``make test-top`` corner
+   aborts in mid-walk and while the memory stalls, combining loads with the
+   record offered late and with it offered before the walk starts, checked
+   against the model and for every record byte taken), ``make test-top`` corner
    (the example K=256, rv=3, E=308 of the code definition, a wrap with rv=2,
    saturated bytes including -128).
 :Checks: the circular buffer against the model, ``wk_rr_checker``
    (``a_claim_once``, ``a_done_pulse``, ``a_fill_free_half``,
-   ``a_queue_bound``, ``a_quiet_idle``, ``a_req_hold``, ``a_take_present``).
+   ``a_queue_bound``, ``a_quiet_idle``, ``a_req_hold``, ``a_take_present``,
+   and ``a_rec_in_walk``: no record payload beat is accepted outside the walk
+   of a combining load).
 :Cover points: ``cp_load_rv0`` to ``cp_load_rv3``, ``cp_load_wrapped``
    (k0 + E beyond Ncb).
 
@@ -314,6 +370,24 @@ HARQ
    staged, or loads, before the previous flagged job of its PID has handed
    over its record), ``cp_read_error_record``, ``cp_write_error_record``,
    ``cp_timeout_record_read``, ``cp_timeout_record_write``.
+:Checks: ``wk_sched_own_sva`` (``a_wb_hold``, ``a_wb_readout``,
+   ``a_interlock_pair``) and the scheduler proofs of ``make formal``.
+
+Input buffers and job contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-sched``, the decode and HARQ runs of ``make test-top``,
+   and its second-simulator runs.
+:Checks: ``wk_sched_checker`` (``a_one_owner``, ``a_state_order``,
+   ``a_writeback_owner``), ``wk_sched_own_sva`` (``a_own_one``,
+   ``a_own_holder``, ``a_own_grant``, ``a_free_before_grant``,
+   ``a_taken_by_grant``, ``a_free_idle``, ``a_load_owner``,
+   ``a_decode_owner``, ``a_decode_offer``, ``a_wb_hold``, ``a_wb_readout``,
+   ``a_wb_offer``, ``a_ctx_held``, ``a_result_released``), and the bounded
+   proofs ``sched:bmc_short`` (15 steps) and ``sched:bmc_full`` (22 steps)
+   with ``sched:cover_short`` of ``make formal``.
+:Cover points: ``cp_load_during_decode``, ``cp_writeback_started``,
+   ``cp_interlock_wait``.
 
 Encode jobs
 ~~~~~~~~~~~
@@ -322,8 +396,13 @@ Encode jobs
 :Cover points: ``cp_encode_ok`` (an encoder result with OK),
    ``cp_encode_with_decode`` (an encode job held by the encoder while the
    decoder is busy), ``cp_read_error_payload``, ``cp_write_error_encoded``,
-   ``cp_timeout_payload``, ``cp_timeout_encode``,
-   ``cp_timeout_encoded_write``.
+   ``cp_timeout_payload``, ``cp_timeout_encoded_write``. The encode phase
+   has no watchdog window, so there is no timeout point for it.
+:Checks: ``wk_enc_checker`` (each payload buffer's result offered as soon
+   as its job ends, the older first when both have ended), and in
+   ``wk_sched_own_sva`` ``a_enc_held``, ``a_enc_offer``, ``a_enc_two``,
+   ``a_slot_ctx``, ``a_slot_one``, with the scheduler proofs of ``make
+   formal``.
 
 Design review
 -------------
@@ -359,8 +438,8 @@ that the top-level runs reach the case as well.
      - ``make test-deccore`` (stops on each decoder)
      - ``cp_stop_odd_h``, ``cp_stop_even_h``
    * - DR-7
-     - model span check, saturated cases of ``make test-siso`` and ``make
-       test-deccore``
+     - ``make test-model``, the span search of ``make ber``, saturated cases
+       of ``make test-siso`` and ``make test-deccore``
      - none
    * - DR-8
      - ``make test-top`` errors and random_errors
@@ -405,9 +484,9 @@ function's counts show they run.
 Results
 ~~~~~~~
 
-One ``make coverage NPROC=2 COV_PARALLEL=2`` run with every build redone, two
-builds side by side with two compile jobs each, and all 61 runs passing. It
-took 549 seconds.
+One ``make coverage`` inside a ``make ci`` of a clean clone on eight cores,
+with every build redone and all 83 runs passing, reached every cover point.
+The coverage stage took 588 seconds there, beside the other stages.
 
 .. list-table::
    :header-rows: 1
@@ -423,13 +502,13 @@ took 549 seconds.
      - 100.0% (74/74)
      - 100.0% (116/116)
    * - ``rtl/enc``
-     - 97.2% (105/108)
-     - 100.0% (160/160)
+     - 97.4% (112/115)
+     - 99.4% (161/162)
    * - ``rtl/il``
      - 98.0% (100/102)
      - 97.2% (105/108)
    * - ``rtl/iter``
-     - 99.0% (104/105)
+     - 99.1% (105/106)
      - 100.0% (134/134)
    * - ``rtl/mem``
      - 100.0% (37/37)
@@ -438,46 +517,38 @@ took 549 seconds.
      - 100.0% (139/139)
      - 99.3% (147/148)
    * - ``rtl/rr``
-     - 96.9% (124/128)
-     - 92.5% (222/240)
+     - 100.0% (125/125)
+     - 96.9% (219/226)
    * - ``rtl/sb``
-     - 83.3% (50/60)
-     - 90.3% (112/124)
+     - 96.3% (52/54)
+     - 98.4% (120/122)
    * - ``rtl/sched``
-     - 95.7% (90/94)
-     - 93.8% (165/176)
+     - 100.0% (94/94)
+     - 96.6% (168/174)
    * - ``rtl/siso``
      - 100.0% (62/62)
      - 100.0% (88/88)
    * - total
-     - 97.4% (890/914)
-     - 96.7% (1337/1382)
+     - 99.1% (905/913)
+     - 98.5% (1346/1366)
 
-Fifteen exclusions remove 25 points. 82 of the 83 cover points are hit. The
-target fails on the one below and on three exclusions of
-``wk_rate_recovery.sv`` (lines 178, 274 and 135-136), which no longer match
-a point since that file changed and must be placed again on its new lines.
+Eighteen exclusions remove 49 points, and all 96 cover points are hit.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - cover point
-     - why
-   * - ``cp_timeout_encode``
-     - The encoder raises ``slot_waiting`` only while its load or output
-       engine waits (Units and their interfaces, Encoder), so no wait of the
-       encode engine can reach the watchdog. No test reaches TIMEOUT with
-       phase 9.
+Every cover point of the plan is hit. The encode phase has no watchdog
+window (interface specification, Errors, watchdog and fault timing), so the
+plan has no timeout point for it, and the scheduler's release of a buffer at
+the decode result was removed, because the decoder always releases the
+buffer first (``a_result_released``).
 
 Uncovered logic
 ~~~~~~~~~~~~~~~
 
-These points were not reached by any run and are not shown unreachable, so
-they are left in the figure for the test owners.
+These points were not reached by any run and are left in the figure for the
+test owners. Five rows say the point is unreachable and why, from a reading
+of the RTL rather than a proof. The others are not shown unreachable.
 
 .. list-table::
    :header-rows: 1
@@ -485,43 +556,94 @@ they are left in the figure for the test owners.
 
    * - place
      - case
-   * - ``wk_sched.sv`` fetch outcome (fin_drop), ``wk_sched_fetch.sv``
-       FRequest, FAbort and FSelect reset arms
-     - a queue reset while a descriptor read is in flight
-   * - ``wk_sched.sv`` queue-reset flush of CtxReady, CtxLoad and CtxRecord
-       jobs
-     - a queue reset with a job loaded and waiting for the decoder, one
-       loading, one whose record waits, and one whose record is offered in
-       the same cycle
-   * - ``wk_sched.sv`` load end and abort done with a record owed
-     - a drain that ends before the stopped job's record is handed over
-   * - ``wk_sched.sv`` load start held, ``wk_sched_fetch.sv`` FRequest held
-       and FLookupWait without ``lk_done``
-     - a neighbour that holds ``start_ready``, ``req_ready`` or ``lk_done``
-       low, which the interface rules allow
-   * - ``wk_sched.sv`` released while not decoding, result with the buffer
-       still held
-     - a release that meets an abort, a result before the release
-   * - ``wk_sched.sv`` SB_DISCARDED from a load
-     - needs the soft-buffer manager
-   * - ``wk_iter_drain.sv`` abort of a filled job
-     - an abort of a job that waits in the output store behind another
-       job's drain
-   * - ``wk_il_walk.sv`` WalkWait
-     - an interleaved half-iteration that starts before the set-up is ready
+   * - ``wk_sched.sv`` buffer release for a job that is not in CtxDecode or
+       has a decoder abort outstanding
+     - A decoder release that arrives after the scheduler has sent the job's
+       decoder abort and before ``abort_done``.
+   * - ``wk_sched.sv`` write-back start held
+     - Unreachable because ``start_valid`` is raised only while no write-back
+       is active, and the write unit then always sits in WbIdle, which it
+       leaves only on a start and reenters in the edge that raises ``done``.
+   * - ``wk_sched.sv`` record write timeout of a job whose decoder abort is
+       outstanding
+     - The record write watchdog expiring before the decoder has answered an
+       abort of the same job.
+   * - ``wk_sched.sv`` queue-reset flush with the record on offer, and of a
+       CtxReady job whose decode start is on the port
+     - A queue reset in the cycle the job's completion record is offered, or
+       while the decoder holds off the start of a loaded job of that queue.
+   * - ``wk_sched_fetch.sv`` FLookupWait without ``lk_done``
+     - Unreachable because the interleaver table answers every lookup in the
+       first FLookupWait cycle, and the scheduler's testbench answers the
+       same way.
+   * - ``wk_rate_recovery.sv`` end of a plain load with the record reader busy
+     - Unreachable because the reader runs only for a combining load, and
+       ``combine`` drops only once the reader is idle, after a header
+       mismatch (which ends the read in the same cycle) or a restart (which
+       follows the read's done). Every load also ends with the reader idle.
+   * - ``wk_rate_recovery.sv`` StCheck before the record's verdict
+     - A combining load whose walk and store finish before the record reader
+       reports done, which takes the record's CRC check to end after the last
+       combined LLR is stored.
+   * - ``wk_rate_recovery.sv`` LLR read error after a failure, record read
+       error after an abort or a failure
+     - A load that gets a second LLR error beat, or a record read error that
+       arrives after an LLR read error or in the cycle after an abort of the
+       load, before the reader has its abort.
+   * - ``wk_rate_recovery.sv`` LLR request held
+     - An LLR request while both ID slots of the read client are retired,
+       which takes two aborted loads in a row with bursts still on AXI.
+   * - ``wk_rr_walk.sv`` chunk cut at a column end
+     - A chunk that the end of a sub-block column cuts shorter than both the
+       chunk width and the rest of its segment.
+   * - ``wk_sb_read.sv`` abort in ReadPayload
+     - An abort of a combining load, or an LLR read error in it, while the
+       record's payload is still being read.
+   * - ``wk_sb_write.sv`` header request held in WbHdrReq
+     - A header write that the record write client refuses, which takes both
+       of its ID slots retired by aborted writes whose responses are still
+       owed.
+   * - ``wk_sb_write.sv`` WbDone before the read-out is released
+     - A write-back whose writes are all answered before the soft-buffer
+       read-out reports done, which the AXI write latency normally prevents.
+   * - ``wk_sb_write.sv`` default arm of the state case
+     - Unreachable because all nine write-back states are listed and the
+       state register takes no other value after reset.
+   * - ``wk_il_walk.sv`` WalkWait, entry and both exits
+     - An interleaved walk that starts before the set-up for a new K or
+       table entry is ready. The set-up starts with the job's first
+       half-iteration, which is never interleaved, so this takes a first
+       half-iteration that ends before the set-up does.
    * - ``wk_il_table.sv`` gcd with a zero operand
-     - a commit with P=0
-   * - ``wk_rate_recovery.sv`` abort during set-up, request held
-     - an abort in the first four cycles of a load, an LLR request while
-       both IDs of the client are retired
-   * - ``wk_rr_walk.sv`` column cut
-     - a chunk cut by the end of a sub-block column before the segment end
+     - A table commit with P=0, which the range check refuses anyway. K is
+       never zero and the reduction never makes an operand zero.
+   * - ``wk_iter_drain.sv`` abort of a filled job
+     - An abort of a job that waits in the filled slot behind another job's
+       drain.
+   * - ``wk_enc_load.sv`` default arm of the load state case
+     - Unreachable because the case runs only while ``busy``, which is set
+       and cleared in the same statements that leave and enter LoadIdle, the
+       one state the case does not list.
+   * - ``wk_enc_match.sv`` flush of the remainder after the last piece
+     - An encode whose last piece crosses a beat boundary, so its remainder
+       goes out in one more beat. No encode test had an output length that
+       ends this way.
+   * - ``wk_enc_perm.sv`` stop while busy
+     - A queue reset that names an encode job while the permutation engine
+       works on it.
+   * - ``wk_encoder.sv`` SlotResult while the port offers the other slot
+     - Both encode buffers ending in the same cycle, such as a payload read
+       error in one job's load as the other job's match ends. The scheduler
+       takes every result at once, so only a tie can hold a slot here.
    * - ``wk_irq_coal.sv`` record while the timer runs
-     - a second record before either COAL_COUNT or COAL_TIMER fires
+     - A second record written before either threshold fires, with
+       COAL_COUNT at 2 or more and COAL_TIMER non-zero.
 
 Not run or not built
 ~~~~~~~~~~~~~~~~~~~~
 
-The scheduler has no watchdog on the decode itself, so no run reports TIMEOUT
-with phase 8, and there is no cover point for it. A coverage run on eight
-cores, with four builds side by side, has not been timed.
+The specification gives the decode and encode phases no watchdog window, so
+phases 8 and 9 never appear in a record, and no run or cover point looks for
+them. The unit tests of the encoder and the soft-buffer manager
+(``make test-enc``, ``make test-sb``) are not coverage runs, so the
+``rtl/enc`` and ``rtl/sb`` figures count only what the other runs reach.
