@@ -32,6 +32,7 @@ define enc_run
 		else \
 			status=1; echo "FAIL enc $$name seed $$seed ($$log)"; \
 			grep -m 5 ERROR $$log || tail -n 5 $$log; \
+			if [ -n "$$WK_STOP_ON_FAIL" ]; then break; fi; \
 		fi; \
 	done; exit $$status
 endef

@@ -35,7 +35,8 @@ lines = open(path).read().split("\n")
 n = int(os.environ["LINE"]) - 1
 lines[n] = lines[n].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))' "$tree/$file"
-  if timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1; then
+  # A test target with several runs may stop at its first failing run (WK_STOP_ON_FAIL)
+  if WK_STOP_ON_FAIL=1 timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1; then
     echo "$id: SURVIVED ($test)"
     survived=$((survived + 1))
   elif ! grep -qE "passed, [0-9]+ failed|Assertion failed|%Fatal|watchdog|FAIL" "$tree/test.log"; then
