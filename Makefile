@@ -22,7 +22,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 # Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
-KNOWN_FAILURES := r56_rv3_alone M41
+KNOWN_FAILURES := r56_rv3_alone
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -66,14 +66,16 @@ sub_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(1))
 MUTANT_JOBS ?= $(NPROC)
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_IDS = $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
-# Survivors shown equivalent by hand, with the reason in dv/mutants/README.rst
+# Survivors shown equivalent by hand, with the reason in dv/mutants/README.rst. A survivor
+# in MUTANT_PROOFS (dv/mutants/rules.mk) passes only when its equivalence proof does.
 MUTANT_WAIVED := M03 M06
 
-# Every row leaves a result line, and a row without one fails the count below
+# Every row leaves a result line, and a row without one fails the count below. The
+# equivalence proofs run beside the rows.
 mutants:
-	rm -rf $(MUTANT_BUILD)/results
+	rm -rf $(MUTANT_BUILD)/results $(MUTANT_BUILD)/equiv/summary.txt
 	mkdir -p $(MUTANT_BUILD)/results
-	$(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) \
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) mutants-equiv \
 		$(addprefix mutant-,$(MUTANT_IDS)) || true
 	for id in $(MUTANT_IDS); do cat $(MUTANT_BUILD)/results/$$id.txt 2>/dev/null || true; done \
 		> $(BUILD)/mutants.raw
@@ -81,7 +83,11 @@ mutants:
 	test $$(grep -c "^M" $(BUILD)/mutants.log) -eq $$(tail -n +2 dv/mutants/mutants.tsv | wc -l)
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
 	! grep "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log | \
-		grep -v "^\($(subst $(space),\|,$(strip $(MUTANT_WAIVED) $(filter M%,$(KNOWN_FAILURES))))\):"
+		grep -v "^\($(subst $(space),\|,$(strip $(MUTANT_WAIVED) $(MUTANT_PROOFS) $(filter M%,$(KNOWN_FAILURES))))\):"
+	for id in $(MUTANT_PROOFS); do \
+		grep -q "^$$id: proved equivalent" $(MUTANT_BUILD)/equiv/summary.txt 2>/dev/null || \
+		{ echo "mutants: $$id has no passing equivalence proof ($(MUTANT_BUILD)/equiv)"; exit 1; }; \
+	done
 
 mutant-%:
 	mkdir -p $(MUTANT_BUILD)/results

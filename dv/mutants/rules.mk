@@ -4,13 +4,15 @@ MUTANT_PROOF_TIMEOUT ?= 3600
 
 .PHONY: mutants-equiv
 
-# Every row runs even when an earlier one fails
-mutants-equiv:
+# The scheduler is compared at the sizes of its formal proofs (four contexts), from the
+# package copy that make formal writes. Every row runs even when an earlier one fails.
+mutants-equiv: $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv
 	mkdir -p $(BUILD)/mutants/equiv
 	rm -f $(BUILD)/mutants/equiv/summary.txt
 	status=0; \
 	for row in $(MUTANT_PROOFS); do \
-	  BUILD=$(CURDIR)/$(BUILD) TIMEOUT=$(MUTANT_PROOF_TIMEOUT) dv/mutants/equiv/prove.sh $$row \
+	  BUILD=$(CURDIR)/$(BUILD) TIMEOUT=$(MUTANT_PROOF_TIMEOUT) \
+	    PKG=$(abspath $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv) dv/mutants/equiv/prove.sh $$row \
 	    | tee -a $(BUILD)/mutants/equiv/summary.txt || status=1; \
 	done; \
 	exit $$status

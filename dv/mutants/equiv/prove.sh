@@ -44,6 +44,11 @@ if ! grep -qxF "$file" "$here/files.f"; then
   exit 1
 fi
 sed "s|^|$PWD/|" "$here/files.f" > "$work/gold.f"
+if [[ -n ${PKG:-} ]]; then
+  # A package copy with smaller sizes, as the formal proofs of the same unit use
+  sed -i "s|^$PWD/rtl/pkg/wk_pkg.sv\$|$PKG|" "$work/gold.f"
+  grep -qxF "$PKG" "$work/gold.f" || { echo "$row: no package line to replace"; exit 1; }
+fi
 sed "s|^$PWD/$file\$|$PWD/$mutant|" "$work/gold.f" > "$work/gate.f"
 cp "$here/equiv.ys" "$here/blacklist" "$work/"
 
