@@ -27,19 +27,6 @@ Failing checks
        point. The requirements fix the sub-window at 32 steps. The burst
        decodes when combined with redundancy version 0. The code definition
        (Rate 5/6 from redundancy version 3 alone) gives the runs.
-   * - cover point ``cp_timeout_encode`` (coverage)
-     - The watchdog of an encode job in its encode phase never expires in
-       the tests. In that phase the encoder waits on nothing outside itself,
-       so only an internal fault could hold it. The watchdog stays as a guard
-       against a hang.
-   * - mutant M41 (``make mutants``)
-     - Survives. The fault sets the scheduler's oldest-first pick to the last
-       context instead of the first when no context is a candidate. Every
-       user of the pick either checks its valid bit or loads a payload
-       register that is loaded again, with a valid pick, in the cycle its
-       valid goes high, so we believe it is equivalent. This was read by
-       hand, not proved, and the two waivers the requirements allow are
-       taken by M03 and M06.
 
 Missed or unmeasured targets
 ----------------------------
@@ -59,14 +46,6 @@ Missed or unmeasured targets
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
        outside CI). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
-   * - whole block at two decoders, placed and routed
-     - Missed after two attempts: 401 router DRC violations with the
-       committed settings, and 288 with 4 um macro halos at 40% utilization,
-       all at the pin edge of one 128 x 64 register-file macro of the
-       interleaver table, whose power stripes start closer to its pins than
-       those of the smaller register files. No sign-off timing and no
-       equivalence check of the whole block exist (syn/README.rst). The SISO
-       array and the DMA route clean and are proved equal to their RTL.
 
 Weaknesses
 ----------
@@ -77,15 +56,6 @@ Weaknesses
 
    * - weakness
      - state
-   * - encode results in start order
-     - The encoder hands results back in start order, so a failed encode
-       job waits for an older encode in its other payload buffer, which may
-       belong to another queue. Behind a K=8192 encode a payload read error
-       reached the scheduler 3,089 to 3,195 cycles after the fault and a
-       write error 1,852 to 1,936 cycles after (``make test-enc``). The wait
-       is bounded only by the older job's own watchdog, so an older encode
-       whose writes are slow but never stall for a whole watchdog window can
-       push the failed job's record past 4,000 cycles.
    * - payload write error during a write-back
      - The write client reports an error only at the end of its request, so
        the read-out runs to its end before the write-back reports
@@ -96,7 +66,41 @@ Weaknesses
        intact one, and the next job of the process combines with it without
        the failed job's burst (interface specification, HARQ records).
    * - formal proofs
-     - The scheduler's buffer ownership has no formal proof. The DMA's read
-       ID retirement and read byte order are proved to a bound of 16 steps
-       for one client and 13 for two, at reduced bus sizes, and its write
-       side has no proof (doc/formal.rst).
+     - The scheduler's buffer ownership is proved to bounds of 15 steps with
+       a short fetch model and 22 with the real fetch, at four contexts. The
+       DMA's reads are proved to 16 steps for one client and 13 for two, and
+       its writes to 11 to 17 steps (one watched byte to 13), at reduced bus
+       sizes with write requests of up to 16 bytes. None of them is
+       unbounded, and no liveness is proved (doc/formal.rst).
+   * - descriptor fetch of every queue behind one read
+     - The block fetches one descriptor at a time, so a descriptor read whose
+       response is held stops the fetches of every queue until it completes
+       or its watchdog expires (``make test-top``, config_wdog_lowered). With
+       WDOG_LIMIT at 0, which turns every watchdog off, such a read holds
+       them until a global reset, as it would hold its own job (interface
+       specification, Rings).
+   * - encoded-output writes in start order
+     - The encoder's output engine serves its two payload buffers in start
+       order, so a younger encode's output writes begin only after the older
+       one's have been issued. Its result no longer waits, so a fault is
+       reported within the bound (``make test-top``, encode_order runs).
+   * - scheduler size
+     - ``wk_sched.sv`` holds about 700 lines of logic, past the split at
+       about 600 lines of the house style. A split would move the context
+       table that the checker, probe and coverage binds name.
+   * - extra macro area of the register files
+     - The interleaver table and the encoder stores use two rows of 64 x 64
+       register files in place of one 128 x 64, because the platform's
+       128 x 64 model does not route clean. This costs about two thirds more
+       macro area for those arrays.
+   * - layout sign-off gaps
+     - The fast-corner timing of every layout skips one group of A-to-Y arcs
+       of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
+       and the linked slow library lacks, so paths through those arcs are
+       not timed at BC. The power grid misses 11 (DMA) and 19 (whole block
+       at two decoders) M4 to M5 vias along one stripe, and no IR-drop
+       analysis was run (syn/README.rst).
+   * - equivalence time of the SISO array
+     - One equivalence run of the SISO array at two decoders gave no answer
+       within its 1,200 s budget on a loaded machine, and the rerun proved
+       it in 26 s. The cause of the first result is not known.

@@ -16,8 +16,8 @@ assertions.
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
 proved formally, and the DMA reads and writes and the scheduler's buffer
 ownership to a bound (see Formal proofs). Forty one-line RTL faults are run
-against the tests (``make mutants``), the survivor M41 is proved equivalent
-(``make mutants-equiv``), and ``make coverage`` measures line and
+against the tests (``make mutants``), the survivor M41 is proved equivalent at
+four contexts (``make mutants-equiv``), and ``make coverage`` measures line and
 branch coverage over the same runs as ``make test`` together with the cover
 points of this plan.
 

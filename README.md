@@ -13,6 +13,10 @@ block. The code is an 8-state parallel concatenated code (RSC 15/13, CRC-24,
 almost regular permutation interleaver, circular-buffer rate matching) with
 K from 256 to 8,192 bits and rates from 1/3 to 5/6.
 
+This is release 1.0 (CAPS reads 0x10800408). It holds every unit of the
+block with its tests, proofs and layouts as listed below, and what it misses
+or does weakly is in `doc/known_issues.rst`.
+
 ```
             AXI4-Lite                                          irq[3:0]
                |                                                   ^
@@ -48,7 +52,7 @@ AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs  | |encode|load |decode
 
 The encoder reads the job's table entry for its interleaved pass.
 
-## What works on main
+## What release 1.0 contains
 
 - Decode jobs end to end through the real units, from a descriptor in ring
   memory to output bytes and a completion record, checked bit for bit against
@@ -63,21 +67,38 @@ The encoder reads the job's table entry for its interleaved pass.
 - Encode jobs through the real scheduler and DMA, interleaved with decodes,
   bit for bit against the model's encoder and rate matching, including a
   loopback through the model's channel into a decode job, errors and resets in
-  every phase (`make test-top`, `make test-enc`).
+  every phase. Each encoder payload buffer returns its job's result as soon as
+  the job ends, so a failed encode never waits for an older one (`make
+  test-top`, `make test-enc`).
 - The decoder core (SISO array, memories, crossbars, address generator,
   iteration control) against the model at K from 256 to 8,192, early
   termination on and off, both stopping decoders, saturated and erased bursts,
   entries that are not contention-free (`make test-deccore`, `make test-siso`).
 - Descriptor validation, DMA read and write errors, the watchdog and the
   4,000-cycle fault bound, queue reset in mid-job, global reset in
-  mid-traffic, interrupt coalescing, strict and weighted arbitration and the
-  full register map (`make test-top`, 46 runs on fixed seeds with HARQ and
-  encode jobs mixed into the random traffic).
+  mid-traffic, interrupt coalescing, strict and weighted arbitration, the
+  full register map, aborts timed by the design's own state in the early and
+  late windows of every job phase, and configuration changes in flight
+  (`make test-top`, 68 runs on fixed seeds with HARQ and encode jobs mixed
+  into the random traffic).
+- Formal proofs of the FIFO, the completion slots and the fetch arbiter
+  (unbounded), and of the DMA reads and writes and the scheduler's buffer
+  ownership and process interlock (bounded), each property also as an
+  assertion in both simulators (`make formal`, `doc/formal.rst`).
+- Layout of the SISO array, the DMA and the whole block at two decoders,
+  each routed clean, timed at both corners and proved equal to its RTL
+  (`make pnr`, `syn/README.rst`).
 
 What fails, is missed or is weak is listed in `doc/known_issues.rst`: among
-others the whole-block layout at two decoders, which does not route clean.
+others the 4,000-cycle fault figures, which hold for the full build and not
+for the two-decoder layout build, and the rate-5/6 burst of redundancy
+version 3 alone, which does not decode.
 
 ## Measured results
+
+Every figure below was measured on the RTL of this release with the make
+target it names. The error-rate gaps come from the reference model alone,
+which has not changed since they were measured (commit 9db57cd).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -88,15 +109,15 @@ others the whole-block layout at two decoders, which does not route clean.
 | encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
 | clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +431 ps | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +414 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,273 / +1,578 ps, +54 / +11 ps | `make pnr PNR_UNIT=siso2` |
-| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +349 / +1,289 ps, +33 / +9 ps | `make pnr PNR_UNIT=dma` |
-| whole block at two decoders, placed and routed: router DRC violations | 0 | 401 (288 in a second attempt), so not timed | `make pnr PNR_UNIT=fec2` |
-| routed SISO array and DMA proved equal to their RTL | proof | proved, both | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma` |
-| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass, 0 of 22,306 cycles | `make gate-top` |
+| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +745 / +1,333 ps, +19 / +14 ps | `make pnr PNR_UNIT=dma` |
+| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +348 / +851 ps, +50 / +11 ps, 0 | `make pnr PNR_UNIT=fec2` |
+| routed SISO array, DMA and whole block at two decoders proved equal to their RTL | proof | proved, all three (26 s, 27 s and 201 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
+| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (19 of 19 checks), 0 of 22,306 cycles | `make gate-top` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
-| line and branch coverage of rtl/ | 90% | 98.3% and 97.6%, 82 of 83 cover points | `make coverage` |
-| mutants killed | every row, at most 2 waived | 37 of 40 killed, 2 waived as equivalent, 1 survivor listed | `make mutants` |
+| line and branch coverage of rtl/ | 90% | 99.1% and 98.5%, 96 of 96 cover points | `make coverage` |
+| mutants killed | every row, at most 2 waived | 37 of 40 killed, 2 waived as equivalent, 1 proved equivalent (M41, at four contexts) | `make mutants`, `make mutants-equiv` |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
@@ -105,7 +126,7 @@ the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
 ## Use
 
 ```
-make ci        # what CI runs: lint, test, elab, formal, coverage and mutants
+make ci        # every stage below side by side on all cores, as CI runs it
 make lint      # Verilator -Wall and slang on both builds
 make test      # unit and top-level tests, in two simulators
 make elab      # synthesis read of the whole design: latches, loops, drivers
@@ -120,10 +141,21 @@ make ber       # fixed point against floating point on every core, outside CI
 make model     # protocol models, outside CI
 ```
 
+`make ci` runs lint, elab, formal, coverage, mutants and the tests under one
+`make -k -j` job server (`CI_JOBS`, all cores by default), with each
+target's output kept together, so every stage reports before the run fails.
+The top-level, decoder-core, interleaver, register, scheduler, SISO and
+formal-harness tests take their verdicts from the coverage runs, which repeat
+each of their runs with the same arguments, so those builds and runs happen
+once. The other tests run as in `make test`. `make mutants` also runs the
+equivalence proof of mutant M41 (`make mutants-equiv`).
+
 The build needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3, a C
 compiler, and the synthesis tool and second simulator named in
-`tools/README.rst`. `make model` also needs the Debian package rumur. The two parameters of `wk_fec` are `NumSiso` (8,
-or 2 for the reduced layout build) and the package's `KMax` (8,192).
+`tools/README.rst`. Simulator builds go through ccache when it is installed
+(CI installs it). `make model` also needs the Debian package rumur. The two
+parameters of `wk_fec` are `NumSiso` (8, or 2 for the reduced layout build)
+and the package's `KMax` (8,192).
 
 ## Documents
 
@@ -136,5 +168,5 @@ or 2 for the reduced layout build) and the package's `KMax` (8,192).
 - `doc/verification.rst`: the test plan, cover points and coverage.
 - `doc/ber.rst`: fixed point against floating point.
 - `doc/formal.rst`: the formal proofs.
-- `doc/known_issues.rst`: failing checks, missed targets and missing features.
+- `doc/known_issues.rst`: failing checks, missed targets and weaknesses.
 - `sw/include/wk_fec_regs.h`: the register header.
