@@ -90,7 +90,9 @@ Results
 -------
 
 All runs below used eight iterations, LLR scale 4 and the default table as it
-stands, with two workers at K=1024 and four at K=6144.
+stands, with two workers at K=1024 and four at K=6144. They were made on the
+reference model of commit 9db57cd, which release 1.0 carries unchanged, and
+were not repeated for the release.
 
 ======  ======  =====  ==========  ==========  ========  ============================================
 K       E       rate   fixed (dB)  float (dB)  gap (dB)  command
