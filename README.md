@@ -78,7 +78,8 @@ The encoder reads the job's table entry for its interleaved pass.
   4,000-cycle fault bound, queue reset in mid-job, global reset in
   mid-traffic, interrupt coalescing, strict and weighted arbitration, the
   full register map, aborts timed by the design's own state in the early and
-  late windows of every job phase, and configuration changes in flight
+  late windows of the record read, rate recovery, write-back, scheduler and
+  descriptor fetch, and configuration changes in flight
   (`make test-top`, 68 runs on fixed seeds with HARQ and encode jobs mixed
   into the random traffic).
 - Formal proofs of the FIFO, the completion slots and the fetch arbiter
@@ -87,7 +88,7 @@ The encoder reads the job's table entry for its interleaved pass.
   assertion in both simulators (`make formal`, `doc/formal.rst`).
 - Layout of the SISO array, the DMA and the whole block at two decoders,
   each routed clean, timed at both corners and proved equal to its RTL
-  (`make pnr`, `syn/README.rst`).
+  (`make pnr`, `syn/README.rst`), with the sign-off gaps of the known issues.
 
 What fails, is missed or is weak is listed in `doc/known_issues.rst`: among
 others the 4,000-cycle fault figures, which hold for the full build and not
