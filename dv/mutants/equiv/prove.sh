@@ -49,7 +49,12 @@ if [[ -n ${PKG:-} ]]; then
   sed -i "s|^$PWD/rtl/pkg/wk_pkg.sv\$|$PKG|" "$work/gold.f"
   grep -qxF "$PKG" "$work/gold.f" || { echo "$row: no package line to replace"; exit 1; }
 fi
-sed "s|^$PWD/$file\$|$PWD/$mutant|" "$work/gold.f" > "$work/gate.f"
+case $mutant in
+  /*) mutant_path=$mutant ;;
+  *) mutant_path=$PWD/$mutant ;;
+esac
+sed "s|^$PWD/$file\$|$mutant_path|" "$work/gold.f" > "$work/gate.f"
+grep -qxF "$mutant_path" "$work/gate.f" || { echo "$row: no line of $file to replace"; exit 1; }
 cp "$here/equiv.ys" "$here/blacklist" "$work/"
 
 start=$(date +%s)
