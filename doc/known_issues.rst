@@ -46,6 +46,14 @@ Missed or unmeasured targets
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
        outside CI). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
+   * - ``make ci`` in half an hour
+     - ``make ci`` on a clean clone took 2,043 s (34 minutes) on this
+       machine's eight cores, against the requirements' aim of half an hour.
+       Its stages run side by side under one job server. The longest single
+       job is the equivalence proof of mutant M41 (about 20 minutes of one
+       core), which gets its core only after the first builds. Starting it
+       first did not help in a second try, because the builds oversubscribe
+       the cores and the proof then ran at about half speed.
 
 Weaknesses
 ----------
