@@ -393,3 +393,201 @@ started.
 
 The 32-step sub-window of the requirements stands, and the case stays in the
 known issues. Other block sizes were not swept with this target.
+
+Double-binary tail-biting code
+==============================
+
+A descriptor's CODE bit selects the double-binary tail-biting code in place of
+the binary code above, for an encode job or a decode job. The block bits, the
+CRC-24, the payload byte order, the LLR conventions and the stopping rules are
+those of the binary code. This section gives what differs. It is the
+definition the reference model follows, with worked examples from the model at
+K=256 and K=576 at the end.
+
+Couples and component code
+--------------------------
+
+The K block bits form N = K/2 couples (A[j], B[j]) = (c[2j], c[2j+1]),
+j = 0 to N-1. Both component encoders are the same 8-state double-binary
+circular recursive systematic code. With the state (a1, a2, a3) and the state
+number S = 4*a1 + 2*a2 + a3 as for the binary code, a couple (A, B) gives
+
+====================  ==========================
+quantity              value
+====================  ==========================
+feedback bit a        A xor B xor a1 xor a3
+redundancy Y          a xor a2 xor a3
+redundancy W          a xor a3
+next state            (a, a1 xor B, a2 xor B)
+====================  ==========================
+
+where a1, a2 and a3 are the bits before the step. The feedback is the binary
+code's 15 and Y its forward 13, and W adds the forward polynomial 11. Every
+state has four different successors, one per couple value, and with A = B = 0
+the state runs through all seven non-zero states with period 7.
+
+Circulation state
+-----------------
+
+Each encoder starts and ends in the same state, its circulation state Sc. The
+encoder first runs over the N couples from state 0 and reaches S0. Because the
+code is linear, Sc = (I + M^N)^-1 S0, where M is the zero-input step. M^7 = I,
+so Sc depends only on N mod 7 and S0:
+
+=========  ==  ==  ==  ==  ==  ==  ==  ==
+N mod 7    S0=0 1  2   3   4   5   6   7
+=========  ==  ==  ==  ==  ==  ==  ==  ==
+1          0   6   4   2   7   1   3   5
+2          0   3   7   4   5   6   2   1
+3          0   5   3   6   2   7   1   4
+4          0   4   1   5   6   2   7   3
+5          0   2   5   7   1   3   4   6
+6          0   7   6   1   3   4   5   2
+=========  ==  ==  ==  ==  ==  ==  ==  ==
+
+When N mod 7 = 0, I + M^N is singular and there is no circulation state, so a
+double-binary job whose K is a multiple of 448 is refused (interface
+specification, Descriptor). There are no tail bits.
+
+An encoder that starts in state 0 instead of Sc produces the same Y and W
+streams except for the zero-input response of Sc, which it can add
+afterwards: couple j then flips Y and W by the outputs of state M^j Sc with
+A = B = 0, a pattern that repeats every 7 couples.
+
+Couple interleaver
+------------------
+
+The interleaver permutes couples:
+
+    pi(j) = (P*j + Q[j mod 4]) mod N
+
+with 1 <= P < N and 0 <= Q[r] < N. Encoder 2 takes at step j the couple
+pi(j), with A and B swapped when j is odd:
+
+    (A'[j], B'[j]) = (A[pi(j)], B[pi(j)]) for even j, (B[pi(j)], A[pi(j)]) for odd j.
+
+The parameters come from a second bank of 128 entries, the double-binary bank,
+at entry K/64-1 as for the binary bank. An entry is a bijection exactly when
+gcd(P, N) = 1 and r -> (P*r + Q[r]) mod 4 permutes 0..3, by the argument of
+the binary code with N in place of K. The window property holds with
+L' = N/8 = K/16 couples per window, because 4 divides L':
+
+    pi(d*L' + t) = (pi(t) + L'*((P*d) mod 8)) mod N.
+
+A trellis step reads one couple per window, whose A and B lie at the same
+offset of the even and odd sub-banks of one segment. Every double-binary
+bijection is therefore contention-free, and its CF bit equals its OK bit.
+L' is even, so j and j mod L' have the same parity, and the swap is the same
+for the eight windows in every step. The minimum spread over couples is
+reported against sqrt(2N).
+
+Rate matching
+-------------
+
+The three streams of K bits are s[k] = c[k], p1[2j] = Y1[j], p1[2j+1] = W1[j],
+p2[2j] = Y2[j] and p2[2j+1] = W2[j]. They go through the sub-block interleaver
+of the binary code, and the circular buffer holds Ncb = 3K positions laid out
+as for the binary code without the tail region. Redundancy version rv starts
+at k0 = rv*Ncb/4 = 3*rv*K/4, and E runs from ceil(6K/5) to 3K. The decoder
+inputs are Ls[k], Lp1[k] and Lp2[k] read back through the sub-block
+interleaver as for the binary code.
+
+Fixed-point decoder
+-------------------
+
+Half-iterations, extrinsic planes, decisions, CRC(h), agreement and the
+stopping rule are those of the binary decoder. A trellis step is one couple.
+
+Inputs of a step
+  Decoder 1 at step j has LA = Ls[2j], LB = Ls[2j+1], LY = Lp1[2j] and
+  LW = Lp1[2j+1]. Decoder 2 at step j reads couple c = pi(j): LA = Ls[2c] and
+  LB = Ls[2c+1], exchanged when j is odd, LY = Lp2[2j] and LW = Lp2[2j+1].
+
+Symbol extrinsics and a-priori values
+  The extrinsic of a couple is kept as three 8-bit values, one per couple
+  value xy = 01, 10 and 11 (x the value of A, y of B), each the log ratio of
+  that value against 00, positive when xy is the more likely. Decoder 1 reads
+  the values of copy A at couple j, and decoder 2 those of copy B at couple
+  pi(j), with the values of 01 and 10 exchanged when j is odd. The stored
+  value e becomes the a-priori value
+  ``La(xy) = clip(sign(e) * floor((3*|e| + 2)/4), R)``, where clip limits
+  to [-R, R]. La is 0 in h=0. R = 31 (see the span bound below).
+
+Branch metric
+  A transition with couple value xy and redundancy (Y, W) has
+
+      gamma(xy, Y, W) = G(xy) + (Y == 0 ? LY : 0) + (W == 0 ? LW : 0)
+
+  with G(00) = LA + LB, G(01) = LA + La(01), G(10) = LB + La(10) and
+  G(11) = La(11). This equals the binary form, where each bit adds its LLR
+  when it is 0, plus La(xy) for xy other than 00.
+
+State metrics
+  Alpha and beta are 10-bit values modulo 1024 with the binary code's modulo
+  compare. One step computes
+
+      alpha[j+1](s) = MAX over the four transitions s' -> s of
+                      (alpha[j](s') + gamma[j])
+
+      beta[j](s) = MAX over the four transitions s -> s' of
+                   (gamma[j] + beta[j+1](s'))
+
+Output of a step
+  With the normalized metrics an(s) = signed10(alpha[j](s) - alpha[j](0)) and
+  bn(s) = signed10(beta[j+1](s) - beta[j+1](0)), and exact integers,
+
+      M(xy) = max over the transitions s -> s' with couple value xy of
+              an(s) + gamma[j](xy, Y, W) + bn(s')
+
+  The symbol value is Lambda(xy) = M(xy) - M(00), and the extrinsic is the
+  symbol value less its a-priori and systematic parts:
+
+      Le(01) = Lambda(01) - La(01) + LB
+      Le(10) = Lambda(10) - La(10) + LA
+      Le(11) = Lambda(11) - La(11) + LA + LB
+
+  each saturated to [-127, 127] when written. The hard decisions are
+  A = 1 when max(M(10), M(11)) > max(M(00), M(01)) and B = 1 when
+  max(M(01), M(11)) > max(M(00), M(10)), and 0 otherwise. Decoder 1 writes
+  the three values and both decisions to copy B at couple j. Decoder 2 writes
+  them to copy A at couple pi(j), exchanging the values of 01 and 10 and the
+  two decisions when j is odd, so both copies hold natural couples.
+
+Span bound
+  The four candidates of one compare must differ by less than 512. Within a
+  step the 16 branch metrics differ by at most 2*31 + 2*31 + 2R, and the
+  candidate spans depend on R. The model's exhaustive search over reachable
+  metric vectors with LLRs at +-31 and a-priori values at +-R (``make
+  span-db``) gives the largest span for each R it can decide, and R is the
+  largest value it proves keeps every span under 512. The model checks the
+  span of every compare of every decode it runs, as for the binary code.
+
+State relabelling
+  The hardware keeps the double-binary metrics in the state slots of the
+  binary radix-4 wiring. Slot h holds double-binary state phi(h) with
+  phi = (0, 1, 7, 6, 3, 2, 4, 5) for h = 0 to 7. Then the radix-4 path p
+  from slot h ends in the slot of the double-binary transition from phi(h)
+  with couple value f(p), f = (00, 11, 10, 01) for p = 0 to 3, for every h.
+  Every slot keeps its four predecessors, and the add-compare-select loop is
+  shared. Only the branch metric that each candidate adds is selected by the
+  code, and the four path maxima of the output stage give M(f(p)). Slot 0
+  holds state 0, so normalization is unchanged.
+
+Windows and the boundary ring
+  Decoder d owns couples d*L' to d*L' + L' - 1, L' = K/16, split into
+  sub-windows of 32 couples, the last one having L' mod 32 couples when that
+  is not zero (always a multiple of 4). The boundary table of the binary code
+  holds with these sub-windows, except at the ends of the block, which close
+  into a ring:
+
+  ==================================  ==========================================
+  boundary                            start value
+  ==================================  ==========================================
+  alpha at couple 0 (decoder 0)       uniform in iteration 0, else the alpha[N]
+                                      that decoder 7 reached in iteration i-1
+  beta at couple N (decoder 7, last   uniform in iteration 0, else the beta[0]
+  sub-window)                         that decoder 0 computed in iteration i-1
+  ==================================  ==========================================
+
+  Boundaries come from the two-bank storage, so iteration i reads what
+  iteration i-1 wrote, and no tail beta is computed.

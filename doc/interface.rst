@@ -100,7 +100,8 @@ offset   name           access  reset       fields
 0x018    SB_BASE_HI     RW      0           [15:0] soft-buffer base address bits 47:32
 0x01C    SB_STRIDE      RW      0           [31:0] bytes between HARQ records, bits 4:0
                                             ignored
-0x020    TBL_INDEX      RW      0           [6:0] table entry for staging and read-back
+0x020    TBL_INDEX      RW      0           [6:0] table entry for staging and read-back,
+                                            [7] BANK: 0 binary, 1 double-binary
 0x024    TBL_P          RW      0           [12:0] staged P
 0x028    TBL_Q01        RW      0           [12:0] staged Q[0], [28:16] staged Q[1]
 0x02C    TBL_Q23        RW      0           [12:0] staged Q[2], [28:16] staged Q[3]
@@ -123,7 +124,12 @@ The interleaver table resets to the default table. A commit copies the staged
 P and Q into the validator, which sets BUSY for up to 40 cycles while it
 checks the bijection and contention-free conditions of the code definition
 for K = 64 x (TBL_INDEX + 1), and then writes the entry with its OK and CF
-bits. A commit written while BUSY is ignored. The staging registers can be
+bits. TBL_INDEX.BANK selects the bank that a commit writes and that the
+read-back registers show. An entry of the double-binary bank is checked for
+N = K/2 couples, and its CF bit equals its OK bit (code definition,
+Double-binary tail-biting code). Both banks reset to their default tables. A
+commit to one bank while jobs of either bank are queued or running changes no
+accepted job, as below. A commit written while BUSY is ignored. The staging registers can be
 rewritten at once, because the validator has its own copy. A job copies its
 entry when it is validated, so a later commit never changes a job that was
 already accepted, and a job validated in the cycle in which a commit writes
@@ -242,11 +248,12 @@ word   bits     field        meaning
 0      9        HARQ         decode: write the record back if the decode fails
 0      10       NDI          new-data flag of the packet, kept in the record
 0      11       EARLY_TERM   decode: early termination on
+0      12       CODE         0 binary code, 1 double-binary tail-biting code
 0      20:16    MAX_ITER     decode: iteration limit, 1 to 16
 0      27:24    RV           redundancy version, 0 to 3
 1      13:0     K            block size in bits, 256 to 8192, multiple of 64
 1      31:16    TAG          returned in the completion
-2      14:0     E            burst length in positions, ceil(6K/5) to 3K+12
+2      14:0     E            burst length in positions, ceil(6K/5) to Ncb
 3      7:0      PID          HARQ process, 0 to 255
 3      31:16    SEQ          packet sequence number, kept in the record
 4      31:0     IN_ADDR      input buffer, bits 31:0 (any byte alignment)
@@ -267,19 +274,26 @@ the first one that fails. A job that fails validation moves no data. Only a
 descriptor that passes every check has its table entry looked up, so
 DESC_INVALID takes precedence over TABLE_INVALID.
 
-====  ==========  ===================================================================
-code  field       fails when
-====  ==========  ===================================================================
-1     OPCODE      not 1 or 2
-2     K           below 256, above 8192 or not a multiple of 64
-3     E           below ceil(6K/5) or above 3K+12
-4     RV          above 3
-5     MAX_ITER    decode job with 0 or above 16
-6     HARQ        COMBINE or HARQ set on an encode job, or set on a decode job while
-                  SB_STRIDE is below 32768
-7     RESERVED    a reserved bit is set
-8     ADDRESS     an input or output buffer runs past 2^48 - 1
-====  ==========  ===================================================================
+====  ===========  ===================================================================
+code  field        fails when
+====  ===========  ===================================================================
+1     OPCODE       not 1 or 2
+2     K            below 256, above 8192 or not a multiple of 64
+3     E            below ceil(6K/5) or above Ncb (3K+12 binary, 3K double-binary)
+4     RV           above 3
+5     MAX_ITER     decode job with 0 or above 16
+6     HARQ         COMBINE or HARQ set on an encode job, or set on a decode job while
+                   SB_STRIDE is below 32768
+7     RESERVED     a reserved bit is set
+8     ADDRESS      an input or output buffer runs past 2^48 - 1
+9     CIRCULATION  double-binary job whose K is a multiple of 448, which has no
+                   circulation state
+====  ===========  ===================================================================
+
+The CODE bit applies to encode and decode jobs alike. A double-binary job
+takes its table entry from the double-binary bank, and its circular buffer,
+HARQ record and encoded output use Ncb = 3K (code definition, Double-binary
+tail-biting code). Everything else in this page holds for both codes.
 
 Completion record
 -----------------
@@ -348,7 +362,8 @@ HARQ records
 
 The record of process p lives at SB_BASE + p x SB_STRIDE, computed modulo
 2^48 and not checked, so firmware must place all 256 records below 2^48. It
-holds a 32-byte header followed by Ncb = 3K+12 LLR bytes in circular-buffer
+holds a 32-byte header followed by Ncb LLR bytes (3K+12, or 3K for the
+double-binary code) in circular-buffer
 order.
 
 =======  =====  ========  =========================================================
@@ -356,7 +371,7 @@ offset   bytes  field     meaning
 =======  =====  ========  =========================================================
 0        4      MAGIC     0x31425357 (bytes "WSB1")
 4        1      PID       process
-5        1      FLAGS     [0] NDI
+5        1      FLAGS     [0] NDI, [1] CODE (1 for a double-binary record)
 6        2      K         block size
 8        2      SEQ       packet sequence number
 10       18     \-        zero
@@ -368,8 +383,8 @@ polynomial 0x04C11DB7, initial value and final XOR 0xFFFFFFFF. The block
 writes the zero bytes and the upper FLAGS bits as zero, and on reading checks
 them only through the CRC-32.
 
-A decode job with COMBINE set reads the header first. When MAGIC, PID, K, NDI
-or SEQ differ from the job's, the record is refused at once. Otherwise the
+A decode job with COMBINE set reads the header first. When MAGIC, PID, K, NDI,
+CODE or SEQ differ from the job's, the record is refused at once. Otherwise the
 LLRs are combined and the CRC-32 is checked at the end of the walk, and a
 mismatch makes the job walk again with the burst alone. A refused record gives
 SB_DISCARDED. An error response on the record read is no refusal. It ends the

@@ -51,6 +51,7 @@ typedef struct {
   wk_entry entry;
   int max_iter;      /* 1 to 16 */
   int early_term;
+  int code;          /* WK_CODE_BINARY or WK_CODE_DB */
 } wk_dec_cfg;
 
 typedef struct {
@@ -120,6 +121,54 @@ int wk_record_check(const uint8_t *record, int pid, int ndi, int k, int seq);
    accepted; returns 1 when the record was refused (SB_DISCARDED) */
 int wk_record_load(int k, int rv, int e, const int8_t *burst, int combine, const uint8_t *record,
                    int pid, int ndi, int seq, int8_t *cb);
+
+/* Double-binary tail-biting code (code definition, Double-binary tail-biting code).
+   Functions that take a code accept WK_CODE_BINARY and WK_CODE_DB; with
+   WK_CODE_BINARY they give exactly the binary functions above. */
+enum { WK_CODE_BINARY = 0, WK_CODE_DB = 1 };
+#define WK_NCB_DB(k) (3 * (k))
+#define WK_NCB_CODE(code, k) ((code) == WK_CODE_DB ? WK_NCB_DB(k) : WK_NCB(k))
+#define WK_DB_APR_CLIP 31
+
+/* Double-binary bank: default entry, check over N = k/2 couples (returns 1 for a bijection in
+   range, which is always contention-free), couple interleaver and swap of encoder 2's input */
+int wk_db_tbl_default(int index, wk_entry *entry);
+int wk_db_tbl_check(int k, const wk_entry *entry, int *min_spread);
+int wk_db_pi(int k, const wk_entry *entry, int j);
+int wk_db_swap(int j);
+/* Circulation state from N mod 7 (1 to 6) and S0; -1 for N mod 7 = 0 */
+int wk_db_circulation(int n_mod7, int s0);
+/* Encoder of either code: payload to WK_NCB_CODE(code, k) bits in circular-buffer order */
+void wk_encode_code(int code, int k, const wk_entry *entry, const uint8_t *payload,
+                    uint8_t *cbits);
+void wk_rate_match_code(int code, int k, int rv, int e, const uint8_t *cbits, uint8_t *bits);
+void wk_derate_code(int code, int k, int rv, int e, const int8_t *burst, const int8_t *stored,
+                    int8_t *cb);
+void wk_derate_float_code(int code, int k, int rv, int e, const double *burst, double *cb);
+/* Decoder input position i of a stream (0 Ls, 1 Lp1, 2 Lp2) */
+int wk_stream_llr_code(int code, int k, const int8_t *cb, int stream, int i);
+
+/* The fixed-point decoder takes the code in wk_dec_cfg.code (zero is the binary code).
+   Step-level access for a double-binary decoder: t = 2j + e addresses member e of step j
+   in the half-iteration's own step order (e = 0 for A, Y, the value of 10 and the A
+   decision; e = 1 for B, W, the value of 01 and the B decision), and the value of 11
+   has fields of its own addressed by the step j. WK_IN_APR fields return the stored
+   values as the decoder reads them, after the exchange of odd steps. */
+enum { WK_IN_APR11 = 4 };
+enum { WK_OUT_EXT11 = 2 };
+
+/* Floating-point symbol log-MAP decoder of the double-binary code, no early stop */
+int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                       uint8_t *payload);
+
+/* HARQ records of either code; the header carries the code in FLAGS bit 1 */
+void wk_record_header_code(int code, int pid, int ndi, int k, int seq, uint8_t *header);
+uint32_t wk_record_crc_code(int code, int k, const uint8_t *record);
+void wk_record_build_code(int code, int pid, int ndi, int k, int seq, const int8_t *cb,
+                          uint8_t *record);
+int wk_record_check_code(int code, const uint8_t *record, int pid, int ndi, int k, int seq);
+int wk_record_load_code(int code, int k, int rv, int e, const int8_t *burst, int combine,
+                        const uint8_t *record, int pid, int ndi, int seq, int8_t *cb);
 
 #ifdef __cplusplus
 }

@@ -10,6 +10,7 @@ interface wk_mem_ctl_if #(
   logic hi_start;
   logic buf_sel;
   logic interleaved;
+  code_e code;
   logic rd_copy;
   logic apr_zero;
   logic serialize;
@@ -26,6 +27,7 @@ interface wk_mem_ctl_if #(
   logic [NumSiso-1:0][1:0] pl_data;
 
   modport ctrl(
+      output code,
       output prepare,
       output hi_start,
       output buf_sel,
@@ -45,6 +47,7 @@ interface wk_mem_ctl_if #(
   );
 
   modport mem(
+      input code,
       input hi_start,
       input buf_sel,
       input interleaved,
@@ -62,6 +65,7 @@ interface wk_mem_ctl_if #(
   );
 
   modport agen(
+      input code,
       input prepare,
       input hi_start,
       input interleaved,

@@ -5,6 +5,7 @@ interface wk_siso_ctl_if;
   logic job_start;
   logic hi_start;
   logic hi_interleaved;
+  code_e code;
   logic [3:0] hi_iter;
   logic [SegLenWidth-1:0] seg_len;
   logic hi_done;
@@ -12,6 +13,7 @@ interface wk_siso_ctl_if;
   logic busy;
 
   modport ctrl(
+      output code,
       output job_start,
       output hi_start,
       output hi_interleaved,
@@ -23,6 +25,7 @@ interface wk_siso_ctl_if;
   );
 
   modport siso(
+      input code,
       input job_start,
       input hi_start,
       input hi_interleaved,

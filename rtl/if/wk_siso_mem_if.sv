@@ -14,17 +14,21 @@ interface wk_siso_mem_if #(
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] rd_sys;
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] rd_par;
   logic [NumSiso-1:0][1:0][ExtWidth-1:0] rd_apr;
+  logic [NumSiso-1:0][ExtWidth-1:0] rd_apr11;
   logic [NumSiso-1:0][1:0] rd_oth;
 
   logic wr_valid;
   logic [PairWidth-1:0] wr_pair;
   logic [NumSiso-1:0][1:0][ExtWidth-1:0] wr_ext;
+  logic [NumSiso-1:0][ExtWidth-1:0] wr_ext11;
   logic [NumSiso-1:0][1:0] wr_dec;
   logic [NumSiso-1:0][1:0] wr_oth;
 
   logic [NumTail-1:0][LlrWidth-1:0] tail_llr;
 
   modport siso(
+      output wr_ext11,
+      input rd_apr11,
       input stall,
       output rd_valid,
       output rd_pair,
@@ -42,6 +46,8 @@ interface wk_siso_mem_if #(
   );
 
   modport mem(
+      input wr_ext11,
+      output rd_apr11,
       output stall,
       input rd_valid,
       input rd_pair,

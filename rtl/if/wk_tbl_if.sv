@@ -3,16 +3,19 @@ interface wk_tbl_if;
   import wk_pkg::*;
 
   logic commit_valid;
+  logic commit_bank;
   logic [TableIndexWidth-1:0] commit_index;
   il_entry_t commit_entry;
   logic commit_busy;
 
   logic [TableIndexWidth-1:0] rb_index;
+  logic rb_bank;
   il_entry_t rb_entry;
   logic rb_ok;
   logic rb_cf;
 
   logic lk_valid;
+  logic lk_bank;
   logic [TableIndexWidth-1:0] lk_index;
   logic lk_done;
   il_entry_t lk_entry;
@@ -20,6 +23,8 @@ interface wk_tbl_if;
   logic lk_cf;
 
   modport regs(
+      output rb_bank,
+      output commit_bank,
       output commit_valid,
       output commit_index,
       output commit_entry,
@@ -31,6 +36,7 @@ interface wk_tbl_if;
   );
 
   modport sched(
+      output lk_bank,
       output lk_valid,
       output lk_index,
       input lk_done,
@@ -40,6 +46,9 @@ interface wk_tbl_if;
   );
 
   modport agen(
+      input lk_bank,
+      input rb_bank,
+      input commit_bank,
       input commit_valid,
       input commit_index,
       input commit_entry,

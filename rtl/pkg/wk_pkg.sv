@@ -23,6 +23,12 @@ package wk_pkg;
   localparam int SubWindowSteps = 32;
   localparam int SubWindowPairs = SubWindowSteps / 2;
 
+  // Double-binary code: a-priori clip of the symbol values, and the K period without a
+  // circulation state
+  localparam int DbAprClip = 31;
+  localparam int DbSubWindowSteps = 32;
+  localparam int DbNoCirculationK = 448;
+
   // Fault handling limits
   localparam int FaultBoundCycles = 4000;
   localparam int ConflictBudget = 64000;
@@ -127,8 +133,27 @@ package wk_pkg;
     FieldIterations = 8'h05,
     FieldHarq = 8'h06,
     FieldReserved = 8'h07,
-    FieldAddress = 8'h08
+    FieldAddress = 8'h08,
+    FieldCirculation = 8'h09
   } field_e;
+
+  // Code of a job, from the descriptor's CODE bit
+  typedef enum logic {
+    CodeBinary = 1'b0,
+    CodeDoubleBinary = 1'b1
+  } code_e;
+
+  // Circulation state of the double-binary code from N mod 7 (1 to 6) and S0
+  function automatic logic [2:0] circulation_state(logic [2:0] n_mod7, logic [2:0] s0);
+    logic [5:0][7:0][2:0] table_sc;
+    table_sc[0] = {3'd5, 3'd3, 3'd1, 3'd7, 3'd2, 3'd4, 3'd6, 3'd0};
+    table_sc[1] = {3'd1, 3'd2, 3'd6, 3'd5, 3'd4, 3'd7, 3'd3, 3'd0};
+    table_sc[2] = {3'd4, 3'd1, 3'd7, 3'd2, 3'd6, 3'd3, 3'd5, 3'd0};
+    table_sc[3] = {3'd3, 3'd7, 3'd2, 3'd6, 3'd5, 3'd1, 3'd4, 3'd0};
+    table_sc[4] = {3'd6, 3'd4, 3'd3, 3'd1, 3'd7, 3'd5, 3'd2, 3'd0};
+    table_sc[5] = {3'd2, 3'd5, 3'd4, 3'd3, 3'd1, 3'd6, 3'd7, 3'd0};
+    return (n_mod7 == 3'd0 || n_mod7 == 3'd7) ? 3'd0 : table_sc[n_mod7-3'd1][s0];
+  endfunction
 
   // Detail codes of DMA errors and TIMEOUT
   typedef enum logic [7:0] {
@@ -170,7 +195,8 @@ package wk_pkg;
     logic [3:0] rv;
     logic [2:0] w0_rsvd_mid;
     logic [4:0] max_iter;
-    logic [3:0] w0_rsvd_lo;
+    logic [2:0] w0_rsvd_lo;
+    logic code;
     logic early_term;
     logic ndi;
     logic harq;
@@ -199,6 +225,7 @@ package wk_pkg;
     logic [RingIndexWidth-1:0] index;
     logic [15:0] tag;
     opcode_e opcode;
+    code_e code;
     logic combine;
     logic harq;
     logic ndi;
