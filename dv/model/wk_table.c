@@ -71,3 +71,16 @@ int wk_tbl_check(int k, const wk_entry *entry, int *contention_free, int *min_sp
   if (min_spread) *min_spread = wk_spread(k, entry, 0);
   return ok;
 }
+
+/* Double-binary tail-biting code: the bank's entries permute the N = K/2 couples. Every
+   bijection is contention-free (code definition, Couple interleaver). */
+int wk_db_pi(int k, const wk_entry *entry, int j) { return wk_pi(k / 2, entry, j); }
+
+int wk_db_swap(int j) { return j & 1; }
+
+int wk_db_tbl_check(int k, const wk_entry *entry, int *min_spread) {
+  int n = k / 2;
+  int ok = in_range(n, entry) && wk_entry_bijective(n, entry);
+  if (min_spread) *min_spread = wk_spread(n, entry, 0);
+  return ok;
+}
