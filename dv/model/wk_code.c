@@ -106,9 +106,7 @@ void wk_encode(int k, const wk_entry *entry, const uint8_t *payload, uint8_t *cb
 }
 
 void wk_rate_match(int k, int rv, int e, const uint8_t *cbits, uint8_t *bits) {
-  int ncb = WK_NCB(k);
-  int k0 = rv * (ncb / 4);
-  for (int n = 0; n < e; n++) bits[n] = cbits[(k0 + n) % ncb];
+  wk_rate_match_code(WK_CODE_BINARY, k, rv, e, cbits, bits);
 }
 
 void wk_pack_bits(int nbits, const uint8_t *bits, uint8_t *bytes) {
@@ -120,14 +118,7 @@ void wk_pack_bits(int nbits, const uint8_t *bits, uint8_t *bytes) {
 static int sat(int x, int limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
 
 void wk_derate(int k, int rv, int e, const int8_t *burst, const int8_t *stored, int8_t *cb) {
-  int ncb = WK_NCB(k);
-  int k0 = rv * (ncb / 4);
-  for (int p = 0; p < ncb; p++) cb[p] = stored ? (int8_t)sat(stored[p], WK_LLR_MAX) : 0;
-  for (int n = 0; n < e; n++) {
-    int p = (k0 + n) % ncb;
-    int value = sat(burst[n], WK_LLR_MAX);
-    cb[p] = (int8_t)(stored ? sat(cb[p] + value, WK_LLR_MAX) : value);
-  }
+  wk_derate_code(WK_CODE_BINARY, k, rv, e, burst, stored, cb);
 }
 
 int wk_stream_llr(int k, const int8_t *cb, int stream, int i) {
@@ -190,4 +181,131 @@ void wk_awgn(uint64_t seed, double es_n0_db, double scale, int e, const uint8_t 
       }
     }
   }
+}
+
+/* Double-binary tail-biting code */
+
+/* Couple value ab = 2A + B from state S = 4*a1 + 2*a2 + a3 */
+int wk_db_next_state(int state, int ab) {
+  int a1 = (state >> 2) & 1, a2 = (state >> 1) & 1, a3 = state & 1;
+  int x = (ab >> 1) & 1, y = ab & 1;
+  int a = x ^ y ^ a1 ^ a3;
+  return 4 * a + 2 * (a1 ^ y) + (a2 ^ y);
+}
+
+/* Redundancy as 2Y + W */
+int wk_db_redundancy(int state, int ab) {
+  int a1 = (state >> 2) & 1, a2 = (state >> 1) & 1, a3 = state & 1;
+  int a = ((ab >> 1) ^ ab ^ a1 ^ a3) & 1;
+  return 2 * (a ^ a2 ^ a3) + (a ^ a3);
+}
+
+/* Sc = (I + M^N)^-1 S0 for N mod 7 = 1..6, rows indexed by S0 */
+static const int8_t circulation_table[6][8] = {
+    {0, 6, 4, 2, 7, 1, 3, 5},
+    {0, 3, 7, 4, 5, 6, 2, 1},
+    {0, 5, 3, 6, 2, 7, 1, 4},
+    {0, 4, 1, 5, 6, 2, 7, 3},
+    {0, 2, 5, 7, 1, 3, 4, 6},
+    {0, 7, 6, 1, 3, 4, 5, 2},
+};
+
+int wk_db_circulation(int n_mod7, int s0) {
+  if (n_mod7 < 1 || n_mod7 > 6 || s0 < 0 || s0 > 7) return -1;
+  return circulation_table[n_mod7 - 1][s0];
+}
+
+/* Component encoder: a pass from state 0 gives S0, and a second pass from Sc writes Y and W.
+   Without a circulation state (n mod 7 = 0, a job that is refused) the second pass starts in
+   state 0, so that the model still gives a defined result. */
+static int db_rsc(int n, const uint8_t *ab, uint8_t *stream, int *s0_out, int *sc_out) {
+  int state = 0;
+  for (int j = 0; j < n; j++) state = wk_db_next_state(state, ab[j]);
+  int s0 = state, sc = wk_db_circulation(n % 7, s0);
+  if (sc < 0) sc = 0;
+  state = sc;
+  for (int j = 0; j < n; j++) {
+    int yw = wk_db_redundancy(state, ab[j]);
+    stream[2 * j] = (uint8_t)(yw >> 1);
+    stream[2 * j + 1] = (uint8_t)(yw & 1);
+    state = wk_db_next_state(state, ab[j]);
+  }
+  if (s0_out) *s0_out = s0;
+  if (sc_out) *sc_out = sc;
+  return state;
+}
+
+int wk_db_encode_streams(int k, const wk_entry *entry, const uint8_t *c, uint8_t *p1,
+                         uint8_t *p2, int *s0, int *sc) {
+  int n = k / 2;
+  uint8_t *ab = (uint8_t *)malloc(2 * (size_t)n);
+  uint8_t *ab2 = ab + n;
+  int s0_local[2], sc_local[2];
+  if (!s0) s0 = s0_local;
+  if (!sc) sc = sc_local;
+  for (int j = 0; j < n; j++) {
+    ab[j] = (uint8_t)(2 * c[2 * j] + c[2 * j + 1]);
+    int src = wk_db_pi(k, entry, j);
+    uint8_t a = c[2 * src], b = c[2 * src + 1];
+    ab2[j] = (uint8_t)(wk_db_swap(j) ? 2 * b + a : 2 * a + b);
+  }
+  int end1 = db_rsc(n, ab, p1, &s0[0], &sc[0]);
+  int end2 = db_rsc(n, ab2, p2, &s0[1], &sc[1]);
+  free(ab);
+  return end1 == sc[0] && end2 == sc[1];
+}
+
+void wk_encode_code(int code, int k, const wk_entry *entry, const uint8_t *payload,
+                    uint8_t *cbits) {
+  if (code != WK_CODE_DB) {
+    wk_encode(k, entry, payload, cbits);
+    return;
+  }
+  uint8_t *c = (uint8_t *)calloc(3, (size_t)k);
+  uint8_t *p1 = c + k;
+  uint8_t *p2 = c + 2 * k;
+  wk_block_bits(k, payload, c);
+  wk_db_encode_streams(k, entry, c, p1, p2, NULL, NULL);
+  for (int j = 0; j < k; j++) {
+    int src = wk_subblock(k, j);
+    cbits[j] = c[src];
+    cbits[k + 2 * j] = p1[src];
+    cbits[k + 2 * j + 1] = p2[src];
+  }
+  free(c);
+}
+
+void wk_rate_match_code(int code, int k, int rv, int e, const uint8_t *cbits, uint8_t *bits) {
+  int ncb = WK_NCB_CODE(code, k);
+  int k0 = rv * (ncb / 4);
+  for (int n = 0; n < e; n++) bits[n] = cbits[(k0 + n) % ncb];
+}
+
+void wk_derate_code(int code, int k, int rv, int e, const int8_t *burst, const int8_t *stored,
+                    int8_t *cb) {
+  int ncb = WK_NCB_CODE(code, k);
+  int k0 = rv * (ncb / 4);
+  for (int p = 0; p < ncb; p++) cb[p] = stored ? (int8_t)sat(stored[p], WK_LLR_MAX) : 0;
+  for (int n = 0; n < e; n++) {
+    int p = (k0 + n) % ncb;
+    int value = sat(burst[n], WK_LLR_MAX);
+    cb[p] = (int8_t)(stored ? sat(cb[p] + value, WK_LLR_MAX) : value);
+  }
+}
+
+void wk_derate_float_code(int code, int k, int rv, int e, const double *burst, double *cb) {
+  if (code != WK_CODE_DB) {
+    wk_derate_float(k, rv, e, burst, cb);
+    return;
+  }
+  int ncb = WK_NCB_DB(k);
+  int k0 = rv * (ncb / 4);
+  for (int p = 0; p < ncb; p++) cb[p] = 0.0;
+  for (int n = 0; n < e; n++) cb[(k0 + n) % ncb] += burst[n];
+}
+
+/* The double-binary code has no stream 3 (tail): it reads as 0 */
+int wk_stream_llr_code(int code, int k, const int8_t *cb, int stream, int i) {
+  if (code == WK_CODE_DB && (stream < 0 || stream > 2)) return 0;
+  return wk_stream_llr(k, cb, stream, i);
 }

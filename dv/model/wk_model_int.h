@@ -38,6 +38,14 @@ int wk_entry_bijective(int k, const wk_entry *entry);
 int wk_entry_contention_free(int k, const wk_entry *entry);
 int wk_spread(int k, const wk_entry *entry, int bound);
 
+/* Double-binary trellis with couple value ab = 2A + B; the redundancy comes as 2Y + W */
+int wk_db_next_state(int state, int ab);
+int wk_db_redundancy(int state, int ab);
+/* Both encoders from the block bits: Y of couple j at 2j and W at 2j+1 of p1 and p2, and S0
+   and Sc of encoder 1 then encoder 2. Returns 1 when both end in their Sc. */
+int wk_db_encode_streams(int k, const wk_entry *entry, const uint8_t *c, uint8_t *p1,
+                         uint8_t *p2, int *s0, int *sc);
+
 #ifdef __cplusplus
 }
 #endif

@@ -75,3 +75,48 @@ int wk_record_load(int k, int rv, int e, const int8_t *burst, int combine, const
   wk_derate(k, rv, e, burst, (const int8_t *)(record + WK_SB_HEADER), cb);
   return 0;
 }
+
+/* Records of either code. FLAGS bit 1 carries the code, the LLR bytes run over the code's Ncb,
+   and a record of the other code is refused with the header. The binary functions above leave
+   bit 1 to the CRC-32, so they are kept as they are rather than made wrappers of these. */
+void wk_record_header_code(int code, int pid, int ndi, int k, int seq, uint8_t *header) {
+  wk_record_header(pid, ndi, k, seq, header);
+  if (code == WK_CODE_DB) header[WK_SB_OFFSET_FLAGS] |= 2u;
+}
+
+uint32_t wk_record_crc_code(int code, int k, const uint8_t *record) {
+  uint32_t crc = wk_crc32(record, WK_SB_OFFSET_CRC, 0);
+  return wk_crc32(record + WK_SB_HEADER, WK_NCB_CODE(code, k), crc);
+}
+
+void wk_record_build_code(int code, int pid, int ndi, int k, int seq, const int8_t *cb,
+                          uint8_t *record) {
+  wk_record_header_code(code, pid, ndi, k, seq, record);
+  memcpy(record + WK_SB_HEADER, cb, (size_t)WK_NCB_CODE(code, k));
+  put32(record + WK_SB_OFFSET_CRC, wk_record_crc_code(code, k, record));
+}
+
+int wk_record_check_code(int code, const uint8_t *record, int pid, int ndi, int k, int seq) {
+  unsigned flags = (unsigned)(ndi & 1) | (code == WK_CODE_DB ? 2u : 0u);
+  if (get32(record + WK_SB_OFFSET_MAGIC) != WK_SB_MAGIC ||
+      record[WK_SB_OFFSET_PID] != (uint8_t)pid || (record[WK_SB_OFFSET_FLAGS] & 3u) != flags ||
+      get16(record + WK_SB_OFFSET_K) != (unsigned)k ||
+      get16(record + WK_SB_OFFSET_SEQ) != ((unsigned)seq & 0xFFFFu))
+    return WK_RECORD_HEADER;
+  if (get32(record + WK_SB_OFFSET_CRC) != wk_record_crc_code(code, k, record)) return WK_RECORD_CRC;
+  return WK_RECORD_OK;
+}
+
+int wk_record_load_code(int code, int k, int rv, int e, const int8_t *burst, int combine,
+                        const uint8_t *record, int pid, int ndi, int seq, int8_t *cb) {
+  if (!combine) {
+    wk_derate_code(code, k, rv, e, burst, NULL, cb);
+    return 0;
+  }
+  if (wk_record_check_code(code, record, pid, ndi, k, seq) != WK_RECORD_OK) {
+    wk_derate_code(code, k, rv, e, burst, NULL, cb);
+    return 1;
+  }
+  wk_derate_code(code, k, rv, e, burst, (const int8_t *)(record + WK_SB_HEADER), cb);
+  return 0;
+}
