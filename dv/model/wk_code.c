@@ -294,11 +294,7 @@ void wk_derate_code(int code, int k, int rv, int e, const int8_t *burst, const i
 }
 
 void wk_derate_float_code(int code, int k, int rv, int e, const double *burst, double *cb) {
-  if (code != WK_CODE_DB) {
-    wk_derate_float(k, rv, e, burst, cb);
-    return;
-  }
-  int ncb = WK_NCB_DB(k);
+  int ncb = WK_NCB_CODE(code, k);
   int k0 = rv * (ncb / 4);
   for (int p = 0; p < ncb; p++) cb[p] = 0.0;
   for (int n = 0; n < e; n++) cb[(k0 + n) % ncb] += burst[n];
