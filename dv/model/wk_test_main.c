@@ -587,6 +587,390 @@ static void test_float(void) {
   check(pass && payload_match(k), "floating-point decoder at Es/N0 0 dB");
 }
 
+/* Double-binary code: encoder, table bank, rate matching and records */
+
+/* Step of the double-binary encoder written out from the code's table, kept apart from the
+   model's trellis so that each checks the other */
+static int db_step(int state, int a_bit, int b_bit, int *y, int *w) {
+  int a1 = (state >> 2) & 1, a2 = (state >> 1) & 1, a3 = state & 1;
+  int a = a_bit ^ b_bit ^ a1 ^ a3;
+  *y = a ^ a2 ^ a3;
+  *w = a ^ a3;
+  return 4 * a + 2 * (a1 ^ b_bit) + (a2 ^ b_bit);
+}
+
+static int db_zero_steps(int state, int steps) {
+  int y, w;
+  for (int j = 0; j < steps; j++) state = db_step(state, 0, 0, &y, &w);
+  return state;
+}
+
+static void test_db_trellis(void) {
+  int bad = 0;
+  for (int s = 0; s < 8; s++) {
+    int seen = 0;
+    for (int ab = 0; ab < 4; ab++) {
+      int y, w, next = db_step(s, ab >> 1, ab & 1, &y, &w);
+      bad += wk_db_next_state(s, ab) != next || wk_db_redundancy(s, ab) != 2 * y + w;
+      seen |= 1 << next;
+    }
+    bad += __builtin_popcount((unsigned)seen) != 4;
+    bad += db_zero_steps(s, 7) != s;
+  }
+  check(!bad, "double-binary trellis: four successors, M^7 = I (%d mismatches)", bad);
+  int state = 1, orbit = 0;
+  for (int j = 0; j < 7; j++) {
+    orbit |= 1 << state;
+    state = db_zero_steps(state, 1);
+  }
+  check(orbit == 0xFE && state == 1, "zero input runs through the seven non-zero states");
+
+  /* Circulation table against every candidate start state */
+  bad = 0;
+  for (int m = 1; m <= 6; m++)
+    for (int s0 = 0; s0 < 8; s0++) {
+      int found = -1, count = 0;
+      for (int sc = 0; sc < 8; sc++)
+        if ((db_zero_steps(sc, m) ^ sc) == s0) {
+          found = sc;
+          count++;
+        }
+      bad += count != 1 || wk_db_circulation(m, s0) != found;
+    }
+  check(!bad, "circulation table equals brute force for N mod 7 = 1 to 6 (%d mismatches)", bad);
+  int singular = 0;
+  for (int s0 = 0; s0 < 8; s0++) singular += wk_db_circulation(0, s0) == -1;
+  for (int sc = 1; sc < 8; sc++) singular += db_zero_steps(sc, 7) == sc;
+  check(singular == 15, "no circulation state for N mod 7 = 0");
+}
+
+/* Every encoder ends in its start state, with Y and W from an independent encoder */
+static void test_db_circulation(void) {
+  static uint8_t c[WK_K_MAX], p1[WK_K_MAX], p2[WK_K_MAX];
+  int bad = 0, tested = 0, residues = 0;
+  for (int k = WK_K_MIN; k <= WK_K_MAX; k += 64) {
+    int n = k / 2;
+    if (n % 7 == 0) continue;
+    residues |= 1 << (n % 7);
+    wk_entry entry;
+    wk_db_tbl_default(k / 64 - 1, &entry);
+    for (int pattern = 0; pattern < 3; pattern++) {
+      random_payload((uint64_t)k * 3 + (uint64_t)pattern, k);
+      if (pattern == 1) memset(payload, 0, sizeof payload);
+      if (pattern == 2) memset(payload, 0xFF, sizeof payload);
+      wk_block_bits(k, payload, c);
+      int s0[2], sc[2];
+      int ends = wk_db_encode_streams(k, &entry, c, p1, p2, s0, sc);
+      for (int code = 0; code < 2; code++) {
+        int state = 0, y, w;
+        for (int j = 0; j < n; j++) {
+          int src = code ? wk_db_pi(k, &entry, j) : j;
+          int a = c[2 * src], b = c[2 * src + 1];
+          if (code && (j & 1)) state = db_step(state, b, a, &y, &w);
+          else state = db_step(state, a, b, &y, &w);
+        }
+        bad += state != s0[code] || wk_db_circulation(n % 7, s0[code]) != sc[code];
+        const uint8_t *p = code ? p2 : p1;
+        state = sc[code];
+        for (int j = 0; j < n; j++) {
+          int src = code ? wk_db_pi(k, &entry, j) : j;
+          int a = c[2 * src], b = c[2 * src + 1];
+          if (code && (j & 1)) state = db_step(state, b, a, &y, &w);
+          else state = db_step(state, a, b, &y, &w);
+          bad += p[2 * j] != y || p[2 * j + 1] != w;
+        }
+        bad += state != sc[code];
+
+        /* From state 0 the streams differ by the zero-input response of Sc */
+        int zero = 0, response = sc[code], differs = 0;
+        for (int j = 0; j < n; j++) {
+          int src = code ? wk_db_pi(k, &entry, j) : j;
+          int a = c[2 * src], b = c[2 * src + 1], ry, rw;
+          if (code && (j & 1)) zero = db_step(zero, b, a, &y, &w);
+          else zero = db_step(zero, a, b, &y, &w);
+          response = db_step(response, 0, 0, &ry, &rw);
+          differs += (y ^ ry) != p[2 * j] || (w ^ rw) != p[2 * j + 1];
+        }
+        bad += differs;
+      }
+      bad += !ends;
+      tested++;
+    }
+  }
+  check(!bad && residues == 0x7E,
+        "double-binary encoders end in their start state at %d blocks of every K with N mod 7 "
+        "= 1 to 6 (%d mismatches)",
+        tested, bad);
+  static const int named[] = {256, 576, 1024, 6144, 8192};
+  for (int s = 0; s < 5; s++) {
+    int k = named[s], s0[2], sc[2];
+    wk_entry entry;
+    wk_db_tbl_default(k / 64 - 1, &entry);
+    random_payload((uint64_t)k, k);
+    wk_block_bits(k, payload, c);
+    int ends = wk_db_encode_streams(k, &entry, c, p1, p2, s0, sc);
+    check(ends, "K=%d N mod 7 = %d: S0 %d/%d, Sc %d/%d, both encoders end in Sc", k, k / 2 % 7,
+          s0[0], s0[1], sc[0], sc[1]);
+  }
+}
+
+/* Double-binary bank: range, bijection, spread against sqrt(2N) */
+static void test_db_table(void) {
+  wk_entry e = {1, {0, 1, 3, 0}};
+  int spread = 0;
+  check(wk_db_tbl_check(256, &e, NULL), "N=128 P=1 Q=(0,1,3,0) is a bijection (always CF)");
+  wk_entry wide_p = {128 + 15, {2, 18, 82, 34}};
+  wk_entry wide_q = {15, {2, 18, 128 + 82, 34}};
+  wk_entry negative_q = {15, {2, 18 - 128, 82, 34}};
+  wk_entry even_p = {14, {2, 18, 82, 34}};
+  wk_entry common = {5, {2, 18, 82, 34}};
+  wk_entry mod4 = {15, {2, 18, 80, 34}};
+  check(!wk_db_tbl_check(256, &wide_p, NULL), "double-binary K=256 P=143 refused (P >= N)");
+  check(!wk_db_tbl_check(256, &wide_q, NULL), "double-binary K=256 Q[2]=210 refused (Q >= N)");
+  check(!wk_db_tbl_check(256, &negative_q, NULL), "double-binary K=256 Q[1]=-110 refused");
+  check(!wk_db_tbl_check(256, &even_p, NULL), "double-binary even P refused");
+  check(!wk_db_tbl_check(320, &common, NULL), "double-binary K=320 P=5 refused (gcd with N=160)");
+  check(!wk_db_tbl_check(256, &mod4, NULL), "double-binary mod-4 map not a permutation refused");
+  check(wk_db_swap(0) == 0 && wk_db_swap(1) == 1 && wk_db_swap(6) == 0 && wk_db_swap(7) == 1,
+        "swap on odd j");
+
+  int bad = 0, below = 0, worst_k = 0, best_k = 0;
+  double worst = 1e9, best = 0;
+  for (int index = 0; index < WK_TABLE_ENTRIES; index++) {
+    check(wk_db_tbl_default(index, &e) == 0, "double-binary default entry %d readable", index);
+    if (index < 3) {
+      bad += e.p || e.q[0] || e.q[1] || e.q[2] || e.q[3];
+      continue;
+    }
+    int k = 64 * (index + 1), n = k / 2;
+    int ok = wk_db_tbl_check(k, &e, &spread);
+    static uint8_t hit[WK_K_MAX / 2];
+    memset(hit, 0, (size_t)n);
+    int dup = 0;
+    for (int j = 0; j < n; j++) {
+      int v = wk_db_pi(k, &e, j);
+      dup += v != wk_pi(n, &e, j) || hit[v]++;
+    }
+    int parity = e.q[0] & 1, one_parity = 1;
+    for (int r = 0; r < 4; r++) one_parity &= (e.q[r] & 1) == parity;
+    double bound = sqrt(2.0 * n);
+    int entry_bad = !ok || dup || !one_parity || entry_kind(n, &e) != ENTRY_DITHERED ||
+                    spread > bound;
+    if (entry_bad)
+      printf("FAIL double-binary entry K=%d valid %d duplicates %d one parity %d spread %d\n", k,
+             ok, dup, one_parity, spread);
+    bad += entry_bad;
+    below += spread < (int)floor(bound);
+    if (spread / bound < worst) {
+      worst = spread / bound;
+      worst_k = k;
+    }
+    if (spread / bound > best) {
+      best = spread / bound;
+      best_k = k;
+    }
+  }
+  check(!bad, "double-binary default entries: in range, permutations by enumeration (%d bad)",
+        bad);
+  printf("db table: 125 entries checked, spread/sqrt(2N) from %.3f (K=%d) to %.3f (K=%d), %d "
+         "under floor(sqrt(2N))\n",
+         worst, worst_k, best, best_k, below);
+
+  /* Spread against a direct pair search over couples */
+  static const int direct_sizes[] = {256, 576, 1024, 2048};
+  for (int s = 0; s < 4; s++) {
+    int k = direct_sizes[s], n = k / 2, direct = 1 << 30;
+    wk_db_tbl_default(k / 64 - 1, &e);
+    for (int i = 0; i < n; i++)
+      for (int j = i + 1; j < n; j++) {
+        int di = j - i < n - (j - i) ? j - i : n - (j - i);
+        int dp = abs(wk_db_pi(k, &e, i) - wk_db_pi(k, &e, j));
+        dp = dp < n - dp ? dp : n - dp;
+        if (di + dp < direct) direct = di + dp;
+      }
+    wk_db_tbl_check(k, &e, &spread);
+    check(spread == direct, "double-binary K=%d spread %d equals pair search %d (sqrt(2N) %.1f)",
+          k, spread, direct, sqrt((double)k));
+  }
+}
+
+/* Noiseless bursts of every rv land on the right buffer positions and streams */
+static void test_db_rate_matching(void) {
+  static const int sizes[] = {256, 320, 576, 1024, 6144, 8192};
+  static uint8_t c[WK_K_MAX], p1[WK_K_MAX], p2[WK_K_MAX];
+  static uint8_t covered[NCB_MAX];
+  static double llr_float[NCB_MAX], cb_float[NCB_MAX];
+  int wraps = 0;
+  for (int s = 0; s < 6; s++)
+    for (int rate = 0; rate < 3; rate++)
+      for (int rv = 0; rv < 4; rv++) {
+        int k = sizes[s], ncb = WK_NCB_DB(k);
+        int e = rate == 0 ? (6 * k + 4) / 5 : (rate == 1 ? 2 * k : ncb);
+        wk_entry entry;
+        wk_db_tbl_default(k / 64 - 1, &entry);
+        random_payload((uint64_t)(7 * k + rv + 100 * rate), k);
+        wk_encode_code(WK_CODE_DB, k, &entry, payload, cbits);
+        wk_block_bits(k, payload, c);
+        wk_db_encode_streams(k, &entry, c, p1, p2, NULL, NULL);
+
+        int bad = 0;
+        for (int j = 0; j < k; j++) {
+          int src = wk_subblock(k, j);
+          bad += cbits[j] != c[src] || cbits[k + 2 * j] != p1[src] ||
+                 cbits[k + 2 * j + 1] != p2[src];
+        }
+        wk_rate_match_code(WK_CODE_DB, k, rv, e, cbits, burst_bits);
+        for (int n = 0; n < e; n++) {
+          burst_llr[n] = burst_bits[n] ? -20 : 20;
+          llr_float[n] = burst_bits[n] ? -2.5 : 2.5;
+        }
+        wk_derate_code(WK_CODE_DB, k, rv, e, burst_llr, NULL, cb);
+        wk_derate_float_code(WK_CODE_DB, k, rv, e, llr_float, cb_float);
+
+        memset(covered, 0, (size_t)ncb);
+        int k0 = rv * 3 * k / 4;
+        wraps += k0 + e > ncb;
+        for (int n = 0; n < e; n++) covered[(k0 + n) % ncb] = 1;
+        for (int p = 0; p < ncb; p++) {
+          bad += cb[p] != (covered[p] ? (cbits[p] ? -20 : 20) : 0);
+          bad += cb_float[p] != (covered[p] ? (cbits[p] ? -2.5 : 2.5) : 0.0);
+        }
+        for (int i = 0; i < k; i++) {
+          int ls = wk_stream_llr_code(WK_CODE_DB, k, cb, 0, i);
+          int l1 = wk_stream_llr_code(WK_CODE_DB, k, cb, 1, i);
+          int l2 = wk_stream_llr_code(WK_CODE_DB, k, cb, 2, i);
+          bad += ls != 0 && (ls < 0) != c[i];
+          bad += l1 != 0 && (l1 < 0) != p1[i];
+          bad += l2 != 0 && (l2 < 0) != p2[i];
+        }
+        bad += wk_stream_llr_code(WK_CODE_DB, k, cb, 3, 0) != 0;
+
+        /* Combining onto the buffer of the same burst saturates at 31 */
+        memcpy(cb2, cb, (size_t)ncb);
+        wk_derate_code(WK_CODE_DB, k, rv, e, burst_llr, cb2, cb);
+        for (int p = 0; p < ncb; p++) bad += cb[p] != (covered[p] ? (cbits[p] ? -31 : 31) : 0);
+        check(!bad, "double-binary K=%d E=%d rv=%d%s: %d misplaced positions", k, e, rv,
+              k0 + e > ncb ? " (wraps)" : "", bad);
+      }
+  check(wraps >= 12, "double-binary bursts that wrap: %d", wraps);
+}
+
+/* WK_CODE_BINARY gives the binary functions' results */
+static void test_code_binary(void) {
+  static uint8_t cbits2[NCB_MAX], bits2[NCB_MAX];
+  static double llr_float[NCB_MAX], cbf[NCB_MAX], cbf2[NCB_MAX];
+  static const int sizes[] = {256, 1024, 8192};
+  int bad = 0;
+  for (int s = 0; s < 3; s++)
+    for (int rv = 0; rv < 4; rv++) {
+      int k = sizes[s], ncb = WK_NCB(k), e = rv & 1 ? ncb : (6 * k + 4) / 5;
+      wk_entry entry;
+      wk_tbl_default(k / 64 - 1, &entry);
+      random_payload((uint64_t)(k + 31 * rv), k);
+      wk_encode(k, &entry, payload, cbits);
+      wk_encode_code(WK_CODE_BINARY, k, &entry, payload, cbits2);
+      bad += memcmp(cbits, cbits2, (size_t)ncb) != 0;
+      wk_rate_match(k, rv, e, cbits, burst_bits);
+      wk_rate_match_code(WK_CODE_BINARY, k, rv, e, cbits, bits2);
+      bad += memcmp(burst_bits, bits2, (size_t)e) != 0;
+      wk_awgn((uint64_t)k, 1.0, 2.0, e, burst_bits, burst_llr, llr_float);
+      for (int p = 0; p < ncb; p++) cb2[p] = (int8_t)(p % 61 - 30);
+      wk_derate(k, rv, e, burst_llr, cb2, cb);
+      static int8_t cb3[NCB_MAX];
+      wk_derate_code(WK_CODE_BINARY, k, rv, e, burst_llr, cb2, cb3);
+      bad += memcmp(cb, cb3, (size_t)ncb) != 0;
+      wk_derate_float(k, rv, e, llr_float, cbf);
+      wk_derate_float_code(WK_CODE_BINARY, k, rv, e, llr_float, cbf2);
+      bad += memcmp(cbf, cbf2, sizeof(double) * (size_t)ncb) != 0;
+      for (int stream = 0; stream < 4; stream++)
+        for (int i = 0; i < (stream == 3 ? 12 : k); i++)
+          bad += wk_stream_llr(k, cb, stream, i) != wk_stream_llr_code(WK_CODE_BINARY, k, cb,
+                                                                      stream, i);
+      wk_record_build(5, rv & 1, k, 1000 + rv, cb, record);
+      wk_record_build_code(WK_CODE_BINARY, 5, rv & 1, k, 1000 + rv, cb, record2);
+      bad += memcmp(record, record2, (size_t)WK_SB_BYTES(k)) != 0;
+      bad += wk_record_crc(k, record) != wk_record_crc_code(WK_CODE_BINARY, k, record);
+      bad += wk_record_check_code(WK_CODE_BINARY, record, 5, rv & 1, k, 1000 + rv) !=
+             wk_record_check(record, 5, rv & 1, k, 1000 + rv);
+      record2[40] ^= 1;
+      bad += wk_record_check_code(WK_CODE_BINARY, record2, 5, rv & 1, k, 1000 + rv) !=
+             wk_record_check(record2, 5, rv & 1, k, 1000 + rv);
+      int d1 = wk_record_load(k, rv, e, burst_llr, 1, record, 5, rv & 1, 1000 + rv, cb);
+      int d2 = wk_record_load_code(WK_CODE_BINARY, k, rv, e, burst_llr, 1, record, 5, rv & 1,
+                                   1000 + rv, cb3);
+      bad += d1 != d2 || memcmp(cb, cb3, (size_t)ncb) != 0;
+    }
+  check(!bad, "binary code through the code functions equals the binary functions (%d "
+        "mismatches)", bad);
+}
+
+/* Double-binary records: FLAGS bit 1, Ncb = 3K, refusal across codes */
+static void test_db_records(void) {
+  int k = 1024, ncb = WK_NCB_DB(k), pid = 9, ndi = 1, seq = 0x1234;
+  for (int p = 0; p < ncb; p++) cb[p] = (int8_t)((p * 5) % 63 - 31);
+  memset(record, 0xA5, sizeof record);
+  wk_record_build_code(WK_CODE_DB, pid, ndi, k, seq, cb, record);
+  const uint8_t want[12] = {0x57, 0x53, 0x42, 0x31, 9, 3, 0x00, 0x04, 0x34, 0x12, 0, 0};
+  check(memcmp(record, want, sizeof want) == 0, "double-binary header: FLAGS = NDI | 2");
+  uint32_t crc = wk_crc32(record + 32, ncb, wk_crc32(record, 28, 0));
+  check(record[28] == (crc & 0xFF) && record[31] == (crc >> 24) &&
+            memcmp(record + 32, cb, (size_t)ncb) == 0 && record[32 + ncb] == 0xA5,
+        "double-binary record of 32 + 3K bytes with its CRC-32");
+  check(wk_record_check_code(WK_CODE_DB, record, pid, ndi, k, seq) == WK_RECORD_OK,
+        "double-binary record accepted");
+  check(wk_record_check_code(WK_CODE_BINARY, record, pid, ndi, k, seq) == WK_RECORD_HEADER,
+        "double-binary record refused by a binary job with the header");
+  check(wk_record_check_code(WK_CODE_DB, record, pid, !ndi, k, seq) == WK_RECORD_HEADER &&
+            wk_record_check_code(WK_CODE_DB, record, pid + 1, ndi, k, seq) == WK_RECORD_HEADER &&
+            wk_record_check_code(WK_CODE_DB, record, pid, ndi, k + 64, seq) == WK_RECORD_HEADER &&
+            wk_record_check_code(WK_CODE_DB, record, pid, ndi, k, seq + 1) == WK_RECORD_HEADER,
+        "double-binary record: NDI, PID, K and SEQ refused with the header");
+  memcpy(record2, record, sizeof record);
+  record2[32 + ncb - 1] ^= 4;
+  check(wk_record_check_code(WK_CODE_DB, record2, pid, ndi, k, seq) == WK_RECORD_CRC,
+        "double-binary record: last LLR byte changed gives a CRC mismatch");
+  memcpy(record2, record, sizeof record);
+  record2[WK_SB_OFFSET_FLAGS] |= 4;
+  check(wk_record_check_code(WK_CODE_DB, record2, pid, ndi, k, seq) == WK_RECORD_CRC,
+        "double-binary record: FLAGS bit 2 goes to the CRC");
+
+  wk_record_build_code(WK_CODE_BINARY, pid, ndi, k, seq, cb, record2);
+  check(wk_record_check_code(WK_CODE_DB, record2, pid, ndi, k, seq) == WK_RECORD_HEADER,
+        "binary record refused by a double-binary job with the header");
+
+  /* Load: combining, refusal across codes, and a burst that wraps */
+  static const int order[4] = {0, 2, 1, 3};
+  int e = (6 * k + 4) / 5, bad = 0;
+  wk_entry entry;
+  wk_db_tbl_default(k / 64 - 1, &entry);
+  random_payload(313, k);
+  wk_encode_code(WK_CODE_DB, k, &entry, payload, cbits);
+  wk_record_build_code(WK_CODE_DB, pid, ndi, k, seq, cb, record);
+  for (int n = 0; n < 4; n++) {
+    int rv = order[n];
+    wk_rate_match_code(WK_CODE_DB, k, rv, e, cbits, burst_bits);
+    wk_awgn(700 + (uint64_t)n, 1.0, 2.0, e, burst_bits, burst_llr, NULL);
+    int discarded =
+        wk_record_load_code(WK_CODE_DB, k, rv, e, burst_llr, 1, record, pid, ndi, seq, cb);
+    wk_derate_code(WK_CODE_DB, k, rv, e, burst_llr, (const int8_t *)record + 32, cb2);
+    bad += discarded || memcmp(cb, cb2, (size_t)ncb) != 0;
+    wk_record_build_code(WK_CODE_DB, pid, ndi, k, seq, cb, record);
+  }
+  check(!bad, "double-binary loads combine onto the record at rv 0, 2, 1, 3 (%d bad)", bad);
+
+  wk_record_build_code(WK_CODE_BINARY, pid, ndi, k, seq, cb, record2);
+  int discarded =
+      wk_record_load_code(WK_CODE_DB, k, 3, e, burst_llr, 1, record2, pid, ndi, seq, cb);
+  wk_derate_code(WK_CODE_DB, k, 3, e, burst_llr, NULL, cb2);
+  check(discarded && memcmp(cb, cb2, (size_t)ncb) == 0,
+        "binary record on a double-binary job: burst alone and SB_DISCARDED");
+  discarded = wk_record_load_code(WK_CODE_BINARY, k, 3, e, burst_llr, 1, record, pid, ndi, seq,
+                                  cb);
+  wk_derate(k, 3, e, burst_llr, NULL, cb2);
+  check(discarded && memcmp(cb, cb2, (size_t)WK_NCB(k)) == 0,
+        "double-binary record on a binary job: burst alone and SB_DISCARDED");
+}
+
 int main(void) {
   test_basics();
   test_positions();
@@ -599,6 +983,15 @@ int main(void) {
   test_saturation();
   test_table();
   test_float();
+
+  /* Double-binary code: encoder, table, rate matching and records */
+  test_db_trellis();
+  test_db_circulation();
+  test_db_table();
+  test_db_rate_matching();
+  test_code_binary();
+  test_db_records();
+
   if (known) printf("%d known failures, listed in the known issues\n", known);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
