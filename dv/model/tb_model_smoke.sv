@@ -19,6 +19,7 @@ module tb_model_smoke;
   byte no_store[NcbMax];
   byte cb[NcbMax];
   byte unsigned text[9];
+  byte unsigned record[NcbMax+32];
 
   always #5 clk = ~clk;
 
@@ -96,6 +97,52 @@ module tb_model_smoke;
     wk_dpi_dec_close(dec);
   endtask
 
+  // Double-binary encode side: burst, circulation states, de-rate-matching and records
+  task automatic run_db(input int k, input int rv, input int e);
+    int p, q0, q1, q2, q3, s0_1, sc_1, s0_2, sc_2, ends, ncb, k0, bad;
+    int code;
+    logic [2:0] n_mod7;
+    bit states_ok;
+
+    code = int'(CodeDoubleBinary);
+    ncb  = 3 * k;
+    k0   = rv * (ncb / 4);
+    for (int n = 0; n < (k - 24) / 8; n++) payload[n] = 8'($urandom);
+    void'(wk_dpi_db_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+
+    wk_dpi_encode_code(code, k, p, q0, q1, q2, q3, payload, cbits);
+    wk_dpi_encode_burst_code(code, k, p, q0, q1, q2, q3, rv, e, payload, bits);
+    bad = 0;
+    for (int n = 0; n < e; n++) if (bits[n] != cbits[(k0+n)%ncb]) bad++;
+    check(bad == 0, $sformatf("double-binary K=%0d rv=%0d burst: %0d bits differ", k, rv, bad));
+
+    ends = wk_dpi_db_encode_states(k, p, q0, q1, q2, q3, payload, s0_1, sc_1, s0_2, sc_2);
+    n_mod7 = 3'((k / 2) % 7);
+    states_ok = ends == 1 && sc_1 == int'(circulation_state(n_mod7, 3'(s0_1)));
+    states_ok &= sc_2 == int'(circulation_state(n_mod7, 3'(s0_2)));
+    check(states_ok, $sformatf(
+          "double-binary K=%0d: S0 %0d/%0d Sc %0d/%0d", k, s0_1, s0_2, sc_1, sc_2));
+
+    for (int n = 0; n < e; n++) llr[n] = bits[n] != 0 ? -8'sd20 : 8'sd20;
+    wk_dpi_derate_code(code, k, rv, e, llr, no_store, 0, cb);
+    bad = 0;
+    for (int n = 0; n < e; n++) if (cb[(k0+n)%ncb] != llr[n]) bad++;
+    check(bad == 0, $sformatf("double-binary K=%0d rv=%0d de-rate-matching", k, rv));
+    check(wk_dpi_stream_llr_code(code, k, cb, 3, 0) == 0, "double-binary code has no tail");
+
+    wk_dpi_record_build_code(code, 7, 1, k, 300, cb, record);
+    check(record[5] == 8'h03, "double-binary record FLAGS");
+    check(wk_dpi_record_check_code(code, record, 7, 1, k, 300) == RecordOk,
+          "double-binary record accepted");
+    check(wk_dpi_record_check_code(int'(CodeBinary), record, 7, 1, k, 300) == RecordHeader,
+          "double-binary record refused by a binary job");
+    check(wk_dpi_record_load_code(code, k, rv, e, llr, 1, record, 7, 1, 300, cb) == 0,
+          "double-binary record combined");
+    bad = 0;
+    for (int n = 0; n < e; n++) if (cb[(k0+n)%ncb] != (llr[n] < 0 ? -8'sd31 : 8'sd31)) bad++;
+    check(bad == 0, $sformatf("double-binary K=%0d combined buffer", k));
+  endtask
+
   initial begin
     repeat (2) @(posedge clk);
     run_case(1024, 3 * 1024 + 12, 0, 8, 64'd1);
@@ -118,6 +165,33 @@ module tb_model_smoke;
             int'(entry.q[2]) == q2 && int'(entry.q[3]) == q3,
           $sformatf("default table entry %0d", index));
     end
+
+    // Double-binary bank, circulation table and encode side
+    for (int index = 0; index < TableEntries; index++) begin
+      int p, q0, q1, q2, q3, spread;
+      il_entry_t entry;
+      void'(wk_dpi_db_tbl_default(index, p, q0, q1, q2, q3));
+      entry = wk_il_default_pkg::DbDefaultTable[index];
+      check(
+          int'(entry.p) == p && int'(entry.q[0]) == q0 && int'(entry.q[1]) == q1 &&
+            int'(entry.q[2]) == q2 && int'(entry.q[3]) == q3,
+          $sformatf("double-binary default table entry %0d", index));
+      if (index >= 3)
+        check(wk_dpi_db_tbl_check(KStep * (index + 1), p, q0, q1, q2, q3, spread) == 1, $sformatf(
+              "double-binary default entry %0d is a bijection", index));
+    end
+    for (int m = 1; m < 7; m++) begin
+      for (int s0 = 0; s0 < 8; s0++) begin
+        int sc;
+        sc = wk_dpi_db_circulation(m, s0);
+        check(int'(circulation_state(3'(m), 3'(s0))) == sc, $sformatf(
+              "circulation state N mod 7 = %0d, S0 = %0d", m, s0));
+      end
+    end
+    run_db(256, 0, (6 * 256 + 4) / 5);
+    run_db(576, 3, (6 * 576 + 4) / 5);
+    run_db(8192, 1, 3 * 8192);
+    @(posedge clk);
 
     text = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
     check(wk_dpi_crc32(text, 9, 0) == 32'hCBF4_3926, "CRC-32 check value");

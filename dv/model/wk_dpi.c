@@ -1,9 +1,11 @@
 /* DPI-C layer of the reference model */
 #include <stdint.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "svdpi.h"
 #include "wk_model.h"
+#include "wk_model_int.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -138,6 +140,100 @@ int wk_dpi_record_load(int k, int rv, int e, const svOpenArrayHandle burst, int 
                        const svOpenArrayHandle cb) {
   return wk_record_load(k, rv, e, (const int8_t *)svGetArrayPtr(burst), combine, bytes_of(record),
                         pid, ndi, seq, (int8_t *)svGetArrayPtr(cb));
+}
+
+/* Double-binary code and the code-selected encode side. Code 0 is the binary code, 1 the
+   double-binary code, as wk_pkg::code_e. */
+int wk_dpi_db_tbl_default(int index, int *p, int *q0, int *q1, int *q2, int *q3) {
+  wk_entry entry = make_entry(0, 0, 0, 0, 0);
+  int rc = wk_db_tbl_default(index, &entry);
+  *p = entry.p;
+  *q0 = entry.q[0];
+  *q1 = entry.q[1];
+  *q2 = entry.q[2];
+  *q3 = entry.q[3];
+  return rc;
+}
+
+int wk_dpi_db_tbl_check(int k, int p, int q0, int q1, int q2, int q3, int *min_spread) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  return wk_db_tbl_check(k, &entry, min_spread);
+}
+
+int wk_dpi_db_pi(int k, int p, int q0, int q1, int q2, int q3, int j) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  return wk_db_pi(k, &entry, j);
+}
+
+int wk_dpi_db_swap(int j) { return wk_db_swap(j); }
+int wk_dpi_db_circulation(int n_mod7, int s0) { return wk_db_circulation(n_mod7, s0); }
+
+/* S0 and Sc of encoders 1 and 2; returns 1 when both end in their Sc */
+int wk_dpi_db_encode_states(int k, int p, int q0, int q1, int q2, int q3,
+                            const svOpenArrayHandle payload, int *s0_1, int *sc_1, int *s0_2,
+                            int *sc_2) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  uint8_t *c = (uint8_t *)malloc(3 * (size_t)k);
+  int s0[2], sc[2];
+  wk_block_bits(k, bytes_of(payload), c);
+  int ends = wk_db_encode_streams(k, &entry, c, c + k, c + 2 * k, s0, sc);
+  free(c);
+  *s0_1 = s0[0];
+  *sc_1 = sc[0];
+  *s0_2 = s0[1];
+  *sc_2 = sc[1];
+  return ends;
+}
+
+void wk_dpi_encode_code(int code, int k, int p, int q0, int q1, int q2, int q3,
+                        const svOpenArrayHandle payload, const svOpenArrayHandle cbits) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  wk_encode_code(code, k, &entry, bytes_of(payload), bytes_of(cbits));
+}
+
+void wk_dpi_rate_match_code(int code, int k, int rv, int e, const svOpenArrayHandle cbits,
+                            const svOpenArrayHandle bits) {
+  wk_rate_match_code(code, k, rv, e, bytes_of(cbits), bytes_of(bits));
+}
+
+/* Encode and rate-match: the E burst bits of an encode job, one per byte */
+void wk_dpi_encode_burst_code(int code, int k, int p, int q0, int q1, int q2, int q3, int rv,
+                              int e, const svOpenArrayHandle payload,
+                              const svOpenArrayHandle bits) {
+  wk_entry entry = make_entry(p, q0, q1, q2, q3);
+  uint8_t *cbits = (uint8_t *)malloc((size_t)WK_NCB_CODE(code, k));
+  wk_encode_code(code, k, &entry, bytes_of(payload), cbits);
+  wk_rate_match_code(code, k, rv, e, cbits, bytes_of(bits));
+  free(cbits);
+}
+
+void wk_dpi_derate_code(int code, int k, int rv, int e, const svOpenArrayHandle burst,
+                        const svOpenArrayHandle stored, int combine, const svOpenArrayHandle cb) {
+  wk_derate_code(code, k, rv, e, (const int8_t *)svGetArrayPtr(burst),
+                 combine ? (const int8_t *)svGetArrayPtr(stored) : NULL,
+                 (int8_t *)svGetArrayPtr(cb));
+}
+
+int wk_dpi_stream_llr_code(int code, int k, const svOpenArrayHandle cb, int stream, int i) {
+  return wk_stream_llr_code(code, k, (const int8_t *)svGetArrayPtr(cb), stream, i);
+}
+
+void wk_dpi_record_build_code(int code, int pid, int ndi, int k, int seq,
+                              const svOpenArrayHandle cb, const svOpenArrayHandle record) {
+  wk_record_build_code(code, pid, ndi, k, seq, (const int8_t *)svGetArrayPtr(cb),
+                       bytes_of(record));
+}
+
+int wk_dpi_record_check_code(int code, const svOpenArrayHandle record, int pid, int ndi, int k,
+                             int seq) {
+  return wk_record_check_code(code, bytes_of(record), pid, ndi, k, seq);
+}
+
+int wk_dpi_record_load_code(int code, int k, int rv, int e, const svOpenArrayHandle burst,
+                            int combine, const svOpenArrayHandle record, int pid, int ndi,
+                            int seq, const svOpenArrayHandle cb) {
+  return wk_record_load_code(code, k, rv, e, (const int8_t *)svGetArrayPtr(burst), combine,
+                             bytes_of(record), pid, ndi, seq, (int8_t *)svGetArrayPtr(cb));
 }
 
 #ifdef __cplusplus

@@ -194,4 +194,131 @@ package wk_model_dpi_pkg;
     output byte cb[]
   );
 
+  // Double-binary code and the code-selected encode side: code 0 is the binary code and 1
+  // the double-binary code (wk_pkg::code_e). Arrays are sized for the binary Ncb, which is
+  // the larger one.
+  import "DPI-C" function int wk_dpi_db_tbl_default(
+    input  int index,
+    output int p,
+    output int q0,
+    output int q1,
+    output int q2,
+    output int q3
+  );
+  import "DPI-C" function int wk_dpi_db_tbl_check(
+    input  int k,
+    input  int p,
+    input  int q0,
+    input  int q1,
+    input  int q2,
+    input  int q3,
+    output int min_spread
+  );
+  import "DPI-C" function int wk_dpi_db_pi(
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int j
+  );
+  import "DPI-C" function int wk_dpi_db_swap(input int j);
+  import "DPI-C" function int wk_dpi_db_circulation(
+    input int n_mod7,
+    input int s0
+  );
+  import "DPI-C" function int wk_dpi_db_encode_states(
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input byte unsigned payload[],
+    output int s0_1,
+    output int sc_1,
+    output int s0_2,
+    output int sc_2
+  );
+  import "DPI-C" function void wk_dpi_encode_code(
+    input int code,
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input byte unsigned payload[],
+    output byte unsigned cbits[]
+  );
+  import "DPI-C" function void wk_dpi_rate_match_code(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte unsigned cbits[],
+    output byte unsigned bits[]
+  );
+  import "DPI-C" function void wk_dpi_encode_burst_code(
+    input int code,
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int rv,
+    input int e,
+    input byte unsigned payload[],
+    output byte unsigned bits[]
+  );
+  import "DPI-C" function void wk_dpi_derate_code(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input byte stored[],
+    input int combine,
+    output byte cb[]
+  );
+  import "DPI-C" function int wk_dpi_stream_llr_code(
+    input int code,
+    input int k,
+    input byte cb[],
+    input int stream,
+    input int i
+  );
+  import "DPI-C" function void wk_dpi_record_build_code(
+    input int code,
+    input int pid,
+    input int ndi,
+    input int k,
+    input int seq,
+    input byte cb[],
+    output byte unsigned record[]
+  );
+  import "DPI-C" function int wk_dpi_record_check_code(
+    input int code,
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int k,
+    input int seq
+  );
+  import "DPI-C" function int wk_dpi_record_load_code(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input int combine,
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int seq,
+    output byte cb[]
+  );
+
 endpackage
