@@ -591,3 +591,77 @@ Windows and the boundary ring
 
   Boundaries come from the two-bank storage, so iteration i reads what
   iteration i-1 wrote, and no tail beta is computed.
+
+Worked examples
+---------------
+
+The numbers below are printed by the reference model (``make model-examples``)
+from the default double-binary bank. The payload bytes count up from 0x00, so
+the first seven couples are zero, and what encoder 1 emits for them comes from
+its circulation state alone. Each encoder first runs over the block from state
+0 and reaches S0, then starts again from Sc and ends in Sc. The swap column is
+1 on odd steps, where encoder 2 takes B before A.
+
+For K=256, N = 128 and N mod 7 = 2. The payload is the 29 bytes 0x00, 0x01,
+..., 0x1C, and its CRC-24 is 0x89AA9F. Entry 3 of the double-binary bank is
+P=15, Q=(2, 18, 82, 34), with a minimum spread of 16 against sqrt(2N) = 16.0.
+Both encoders end in the state they start from:
+
+=======  ==  ==  ===================
+encoder  S0  Sc  state after N steps
+=======  ==  ==  ===================
+1        4   5   5
+2        2   7   7
+=======  ==  ==  ===================
+
+The first 8 couples, and the couple pi(j) that encoder 2 reads at step j:
+
+==  =  =  ==  ==  =====  ====  ==  ==  ==  ==
+j   A  B  Y1  W1  pi(j)  swap  A'  B'  Y2  W2
+==  =  =  ==  ==  =====  ====  ==  ==  ==  ==
+0   0  0  1   1   2      0     0   0   0   1
+1   0  0  1   0   33     1     0   0   1   0
+2   0  0  0   0   112    0     0   0   1   1
+3   0  0  1   1   79     1     1   1   1   0
+4   0  0  0   1   62     0     1   1   1   0
+5   0  0  0   1   93     1     1   0   0   1
+6   0  0  1   0   44     0     0   0   1   1
+7   0  1  0   0   11     1     0   1   0   1
+==  =  =  ==  ==  =====  ====  ==  ==  ==  ==
+
+Ncb = 768 and R = 8. Redundancy version 3 starts at k0 = 576, so a burst of E
+= 308 covers positions 576 to 767 and then 0 to 115. Its first position, 576 =
+K + 2*160, carries v_p1[160]. That is row 0 of column BR5(20) = 5, so the bit
+is p1[5] = W1[2] = 0.
+
+For K=576, N = 288 and N mod 7 = 1. The payload is the 69 bytes 0x00, 0x01,
+..., 0x44, and its CRC-24 is 0x28811D. Entry 8 of the double-binary bank is
+P=23, Q=(2, 26, 266, 98), with a minimum spread of 24 against sqrt(2N) = 24.0.
+Both encoders end in the state they start from:
+
+=======  ==  ==  ===================
+encoder  S0  Sc  state after N steps
+=======  ==  ==  ===================
+1        6   3   3
+2        5   1   1
+=======  ==  ==  ===================
+
+The first 8 couples, and the couple pi(j) that encoder 2 reads at step j:
+
+==  =  =  ==  ==  =====  ====  ==  ==  ==  ==
+j   A  B  Y1  W1  pi(j)  swap  A'  B'  Y2  W2
+==  =  =  ==  ==  =====  ====  ==  ==  ==  ==
+0   0  0  1   0   2      0     0   0   0   0
+1   0  0  1   1   49     1     0   0   1   1
+2   0  0  1   0   24     0     0   0   0   1
+3   0  0  0   0   167    1     1   0   1   0
+4   0  0  1   1   94     0     0   1   1   0
+5   0  0  0   1   141    1     0   1   0   0
+6   0  0  0   1   116    0     0   0   0   0
+7   0  1  0   1   259    1     0   0   1   1
+==  =  =  ==  ==  =====  ====  ==  ==  ==  ==
+
+Ncb = 1728 and R = 18. Redundancy version 3 starts at k0 = 1296, so a burst of
+E = 692 covers positions 1296 to 1727 and then 0 to 259. Its first position,
+1296 = K + 2*360, carries v_p1[360]. That is row 0 of column BR5(20) = 5, so
+the bit is p1[5] = W1[2] = 0.

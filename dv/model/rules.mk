@@ -8,7 +8,7 @@ MODEL_SMOKE_SV := rtl/pkg/wk_pkg.sv rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_
 MODEL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-j 2 --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/$(MODEL_DIR)
 
-.PHONY: test-model ber ber-window model-table
+.PHONY: test-model ber ber-window model-table model-examples
 UNIT_TESTS += test-model
 
 $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
@@ -20,10 +20,10 @@ $(MODEL_BUILD)/wk_ber: $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) $(MODEL_HDR)
 	$(CC) $(MODEL_CC_FLAGS) -o $@ $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) -lm
 
 $(MODEL_BUILD)/wk_tablegen: $(MODEL_DIR)/wk_tablegen_main.c $(MODEL_DIR)/wk_table.c \
-		$(MODEL_DIR)/wk_code.c $(MODEL_HDR)
+		$(MODEL_DIR)/wk_code.c $(MODEL_DIR)/wk_table_default.c $(MODEL_HDR)
 	mkdir -p $(MODEL_BUILD)
 	$(CC) $(MODEL_CC_FLAGS) -o $@ $(MODEL_DIR)/wk_tablegen_main.c $(MODEL_DIR)/wk_table.c \
-		$(MODEL_DIR)/wk_code.c -lm
+		$(MODEL_DIR)/wk_code.c $(MODEL_DIR)/wk_table_default.c -lm
 
 $(MODEL_BUILD)/smoke/Vtb_model_smoke: $(MODEL_SMOKE_SV) $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(MODEL_BUILD)/smoke
@@ -73,3 +73,7 @@ ber-window: $(MODEL_BUILD)/wk_ber
 model-table: $(MODEL_BUILD)/wk_tablegen
 	$(MODEL_BUILD)/wk_tablegen rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_table_default.inc \
 		| tee $(MODEL_BUILD)/tablegen.log
+
+# Prints the worked examples of the double-binary code, with the default table in the model
+model-examples: $(MODEL_BUILD)/wk_tablegen
+	$(MODEL_BUILD)/wk_tablegen --examples

@@ -226,9 +226,82 @@ static void generate(int worker, candidate result[BANKS][WK_TABLE_ENTRIES]) {
     }
 }
 
+/* Worked examples of the double-binary code for the code definition, as reStructuredText:
+   payload bytes 0, 1, 2, ..., the default entry, the states and the first couples */
+#define EXAMPLE_COUPLES 8
+
+static void example(int k) {
+  int n = k / 2, index = k / 64 - 1, bytes = (k - 24) / 8;
+  uint8_t payload[WK_K_MAX / 8];
+  static uint8_t c[WK_K_MAX], p1[WK_K_MAX], p2[WK_K_MAX], cbits[WK_NCB_DB(WK_K_MAX)];
+  for (int b = 0; b < bytes; b++) payload[b] = (uint8_t)b;
+  wk_entry entry;
+  wk_db_tbl_default(index, &entry);
+  wk_block_bits(k, payload, c);
+  uint32_t crc = 0;
+  for (int b = 0; b < 24; b++) crc = (crc << 1) | c[k - 24 + b];
+  int s0[2], sc[2], spread = 0;
+  int ends = wk_db_encode_streams(k, &entry, c, p1, p2, s0, sc);
+  wk_db_tbl_check(k, &entry, &spread);
+  wk_encode_code(WK_CODE_DB, k, &entry, payload, cbits);
+
+  printf("For K=%d, N = %d and N mod 7 = %d. The payload is the %d bytes 0x00, 0x01, ..., "
+         "0x%02X, and its CRC-24 is 0x%06X. Entry %d of the double-binary bank is P=%d, "
+         "Q=(%d, %d, %d, %d), with a minimum spread of %d against sqrt(2N) = %.1f. Both "
+         "encoders end in the state they start from:\n\n",
+         k, n, n % 7, bytes, bytes - 1, crc, index, entry.p, entry.q[0], entry.q[1], entry.q[2],
+         entry.q[3], spread, sqrt(2.0 * n));
+  printf("=======  ==  ==  ===================\n");
+  printf("encoder  S0  Sc  state after N steps\n");
+  printf("=======  ==  ==  ===================\n");
+  for (int code = 0; code < 2; code++) {
+    int state = sc[code];
+    for (int j = 0; j < n; j++) {
+      int src = code ? wk_db_pi(k, &entry, j) : j;
+      int a = c[2 * src], b = c[2 * src + 1];
+      int ab = code && wk_db_swap(j) ? 2 * b + a : 2 * a + b;
+      state = wk_db_next_state(state, ab);
+    }
+    printf("%d        %d   %d   %d\n", code + 1, s0[code], sc[code], state);
+  }
+  printf("=======  ==  ==  ===================\n\n");
+  if (!ends) printf("(an encoder did not end in its circulation state)\n\n");
+
+  printf("The first %d couples, and the couple pi(j) that encoder 2 reads at step j:\n\n",
+         EXAMPLE_COUPLES);
+  printf("==  =  =  ==  ==  =====  ====  ==  ==  ==  ==\n");
+  printf("j   A  B  Y1  W1  pi(j)  swap  A'  B'  Y2  W2\n");
+  printf("==  =  =  ==  ==  =====  ====  ==  ==  ==  ==\n");
+  for (int j = 0; j < EXAMPLE_COUPLES; j++) {
+    int src = wk_db_pi(k, &entry, j), swap = wk_db_swap(j);
+    int a2 = swap ? c[2 * src + 1] : c[2 * src], b2 = swap ? c[2 * src] : c[2 * src + 1];
+    printf("%-2d  %d  %d  %-2d  %-2d  %-5d  %-4d  %-2d  %-2d  %-2d  %d\n", j, c[2 * j],
+           c[2 * j + 1], p1[2 * j], p1[2 * j + 1], src, swap, a2, b2, p2[2 * j], p2[2 * j + 1]);
+  }
+  printf("==  =  =  ==  ==  =====  ====  ==  ==  ==  ==\n\n");
+
+  int ncb = WK_NCB_DB(k), rows = k / 32, e = (6 * k + 4) / 5, rv = 3;
+  int k0 = rv * (ncb / 4), end = k0 + e - ncb, column = ((k0 - k) / 2) / rows;
+  int first = wk_subblock(k, (k0 - k) / 2);
+  printf("Ncb = %d and R = %d. Redundancy version %d starts at k0 = %d, so a burst of E = %d "
+         "covers positions %d to %d and then 0 to %d. Its first position, %d = K + 2*%d, "
+         "carries v_p1[%d]. That is row %d of column BR5(%d) = %d, so the bit is p1[%d] = "
+         "%s1[%d] = %d.\n\n",
+         ncb, rows, rv, k0, e, k0, ncb - 1, end - 1, k0, (k0 - k) / 2, (k0 - k) / 2,
+         ((k0 - k) / 2) % rows, column, wk_br5(column), first, first & 1 ? "W" : "Y",
+         first / 2, cbits[k0]);
+}
+
+static int examples(void) {
+  example(256);
+  example(576);
+  return 0;
+}
+
 int main(int argc, char **argv) {
+  if (argc == 2 && strcmp(argv[1], "--examples") == 0) return examples();
   if (argc != 3) {
-    fprintf(stderr, "usage: %s SV_PACKAGE C_INCLUDE\n", argv[0]);
+    fprintf(stderr, "usage: %s SV_PACKAGE C_INCLUDE | --examples\n", argv[0]);
     return 2;
   }
   time_t begin = time(NULL);

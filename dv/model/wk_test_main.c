@@ -712,6 +712,21 @@ static void test_db_circulation(void) {
     check(ends, "K=%d N mod 7 = %d: S0 %d/%d, Sc %d/%d, both encoders end in Sc", k, k / 2 % 7,
           s0[0], s0[1], sc[0], sc[1]);
   }
+
+  /* States of the worked examples in the code definition, payload bytes 0, 1, 2, ... */
+  static const int example_k[2] = {256, 576}, example_states[2][4] = {{4, 2, 5, 7}, {6, 5, 3, 1}};
+  for (int x = 0; x < 2; x++) {
+    int k = example_k[x], s0[2], sc[2];
+    wk_entry entry;
+    wk_db_tbl_default(k / 64 - 1, &entry);
+    for (int b = 0; b < (k - 24) / 8; b++) payload[b] = (uint8_t)b;
+    wk_block_bits(k, payload, c);
+    wk_db_encode_streams(k, &entry, c, p1, p2, s0, sc);
+    const int *want = example_states[x];
+    check(s0[0] == want[0] && s0[1] == want[1] && sc[0] == want[2] && sc[1] == want[3],
+          "worked example K=%d: S0 %d/%d, Sc %d/%d as in the code definition", k, s0[0], s0[1],
+          sc[0], sc[1]);
+  }
 }
 
 /* Double-binary bank: range, bijection, spread against sqrt(2N) */
