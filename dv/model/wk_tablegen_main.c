@@ -26,15 +26,13 @@
 #define OFFSET 2
 #define WORKERS 2
 
-/* Double-binary bank (code definition, Double-binary tail-biting code): the same search over
-   N = K/2 couples, with the spread taken cyclically modulo N against sqrt(2N). A rate-5/6 burst
-   from rv 0 keeps Y of the couples 0 mod 4 first (parity positions 0 mod 8) in both codes, so
-   the same offset of 2 makes those steps of encoder 2 read couples 2 mod 4. Every double-binary
-   bijection is contention-free, so the search needs no parity rule, but its Q stay of one
-   parity anyway. Entries whose K is a multiple of 448 (N mod 7 = 0) have no circulation state
-   and no job ever uses them. They still get the searched entry, so that a commit of the
-   default or its read-back shows a valid bijection like every other entry, and so that the
-   validator's OK bit does not depend on N mod 7. */
+/* Double-binary bank: the same search over the N = K/2 couples, with the spread taken modulo N
+   against sqrt(2N). A rate-5/6 burst from rv 0 keeps Y of the couples 0 mod 4 first in both
+   codes, so the same offset of 2 moves those steps of encoder 2 to couples 2 mod 4. Every
+   double-binary bijection is contention-free, and the Q keep one parity only because the
+   search is shared. A K that is a multiple of 448 (N mod 7 = 0) has no circulation state and
+   no job uses its entry. It still gets the searched entry, so that committing the default or
+   reading it back shows a valid bijection like every other entry. */
 #define DB_OFFSET 2
 #define BANKS 2
 
