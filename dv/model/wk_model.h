@@ -162,8 +162,7 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
                        uint8_t *payload);
 
 /* HARQ records of either code; the header carries the code in FLAGS bit 1. A record of the
-   other code is refused with the header, also by a binary job, whereas wk_record_check leaves
-   FLAGS bit 1 to the CRC-32 as before. */
+   other code is refused with the header, also by a binary job (wk_record_check). */
 void wk_record_header_code(int code, int pid, int ndi, int k, int seq, uint8_t *header);
 uint32_t wk_record_crc_code(int code, int k, const uint8_t *record);
 void wk_record_build_code(int code, int pid, int ndi, int k, int seq, const int8_t *cb,

@@ -51,14 +51,7 @@ void wk_record_build(int pid, int ndi, int k, int seq, const int8_t *cb, uint8_t
 
 /* The header fields decide at once; the CRC only once the walk has read the LLRs */
 int wk_record_check(const uint8_t *record, int pid, int ndi, int k, int seq) {
-  if (get32(record + WK_SB_OFFSET_MAGIC) != WK_SB_MAGIC ||
-      record[WK_SB_OFFSET_PID] != (uint8_t)pid ||
-      (record[WK_SB_OFFSET_FLAGS] & 1) != (ndi & 1) ||
-      get16(record + WK_SB_OFFSET_K) != (unsigned)k ||
-      get16(record + WK_SB_OFFSET_SEQ) != ((unsigned)seq & 0xFFFFu))
-    return WK_RECORD_HEADER;
-  if (get32(record + WK_SB_OFFSET_CRC) != wk_record_crc(k, record)) return WK_RECORD_CRC;
-  return WK_RECORD_OK;
+  return wk_record_check_code(WK_CODE_BINARY, record, pid, ndi, k, seq);
 }
 
 /* Input buffer of a decode job; returns 1 when COMBINE was set and the record was refused */
@@ -77,8 +70,7 @@ int wk_record_load(int k, int rv, int e, const int8_t *burst, int combine, const
 }
 
 /* Records of either code. FLAGS bit 1 carries the code, the LLR bytes run over the code's Ncb,
-   and a record of the other code is refused with the header. The binary functions above leave
-   bit 1 to the CRC-32, so they are kept as they are rather than made wrappers of these. */
+   and a record of the other code is refused with the header, also by a binary job. */
 void wk_record_header_code(int code, int pid, int ndi, int k, int seq, uint8_t *header) {
   wk_record_header(pid, ndi, k, seq, header);
   if (code == WK_CODE_DB) header[WK_SB_OFFSET_FLAGS] |= 2u;

@@ -341,9 +341,13 @@ static void test_records(void) {
   check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_CRC,
         "reserved header byte: CRC mismatch");
   memcpy(record2, record, sizeof record);
-  record2[WK_SB_OFFSET_FLAGS] |= 2;
+  record2[WK_SB_OFFSET_FLAGS] |= 4;
   check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_CRC,
-        "other FLAGS bit: CRC mismatch");
+        "unused FLAGS bit: CRC mismatch");
+  memcpy(record2, record, sizeof record);
+  record2[WK_SB_OFFSET_FLAGS] |= 2;
+  check(wk_record_check(record2, pid, ndi, k, seq) == WK_RECORD_HEADER,
+        "FLAGS bit 1 (double-binary code): header mismatch");
 
   /* Incremental redundancy: rv 0 fails, each failure is written back and combined */
   random_payload(4242, k);
