@@ -434,16 +434,16 @@ encoder first runs over the N couples from state 0 and reaches S0. Because the
 code is linear, Sc = (I + M^N)^-1 S0, where M is the zero-input step. M^7 = I,
 so Sc depends only on N mod 7 and S0:
 
-=========  ==  ==  ==  ==  ==  ==  ==  ==
-N mod 7    S0=0 1  2   3   4   5   6   7
-=========  ==  ==  ==  ==  ==  ==  ==  ==
-1          0   6   4   2   7   1   3   5
-2          0   3   7   4   5   6   2   1
-3          0   5   3   6   2   7   1   4
-4          0   4   1   5   6   2   7   3
-5          0   2   5   7   1   3   4   6
-6          0   7   6   1   3   4   5   2
-=========  ==  ==  ==  ==  ==  ==  ==  ==
+=========  ====  ====  ====  ====  ====  ====  ====  ====
+N mod 7    S0=0  S0=1  S0=2  S0=3  S0=4  S0=5  S0=6  S0=7
+=========  ====  ====  ====  ====  ====  ====  ====  ====
+1          0     6     4     2     7     1     3     5
+2          0     3     7     4     5     6     2     1
+3          0     5     3     6     2     7     1     4
+4          0     4     1     5     6     2     7     3
+5          0     2     5     7     1     3     4     6
+6          0     7     6     1     3     4     5     2
+=========  ====  ====  ====  ====  ====  ====  ====  ====
 
 When N mod 7 = 0, I + M^N is singular and there is no circulation state, so a
 double-binary job whose K is a multiple of 448 is refused (interface
@@ -470,7 +470,7 @@ The parameters come from a second bank of 128 entries, the double-binary bank,
 at entry K/64-1 as for the binary bank. An entry is a bijection exactly when
 gcd(P, N) = 1 and r -> (P*r + Q[r]) mod 4 permutes 0..3, by the argument of
 the binary code with N in place of K. The window property holds with
-L' = N/8 = K/16 couples per window, because 4 divides L':
+L' = N/8 = K/16 couples per window, because 4 divides L'::
 
     pi(d*L' + t) = (pi(t) + L'*((P*d) mod 8)) mod N.
 
