@@ -511,7 +511,7 @@ Symbol extrinsics and a-priori values
   pi(j), with the values of 01 and 10 exchanged when j is odd. The stored
   value e becomes the a-priori value
   ``La(xy) = clip(sign(e) * floor((3*|e| + 2)/4), R)``, where clip limits
-  to [-R, R]. La is 0 in h=0. R = 31 (see the span bound below).
+  to [-R, R]. La is 0 in h=0. R = 58 (see the span bound below).
 
 Branch metric
   A transition with couple value xy and redundancy (Y, W) has
