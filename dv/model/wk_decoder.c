@@ -47,6 +47,12 @@ typedef struct {
 
   int where_h;
   int where_t;
+
+  /* Double-binary code: N couples, L' couples per window, the value of 11 per step */
+  int code;
+  int n;
+  int16_t *in11;
+  int16_t *out11;
 } wk_dec;
 
 static wk_path paths[32];
@@ -164,7 +170,257 @@ static void tail_betas(wk_dec *d) {
   }
 }
 
+/* ---- Double-binary tail-biting code (code definition, Double-binary tail-biting code) ----
+   The metrics are kept in natural double-binary states. The hardware's relabelled slots
+   (State relabelling) change no output, and the model test checks the relabelling against
+   this trellis. */
+
+enum { DB_E10 = 0, DB_E01 = 1, DB_E11 = 2 };
+
+typedef struct {
+  int from, xy, y, w, to;
+} wk_db_branch;
+
+static wk_db_branch db_branches[32];
+static int db_ready;
+
+static void build_db_branches(void) {
+  if (db_ready) return;
+  int n = 0;
+  for (int s = 0; s < NUM_STATES; s++)
+    for (int xy = 0; xy < 4; xy++) {
+      wk_db_branch *b = &db_branches[n++];
+      int red = wk_db_redundancy(s, xy);
+      b->from = s;
+      b->xy = xy;
+      b->y = red >> 1;
+      b->w = red & 1;
+      b->to = wk_db_next_state(s, xy);
+    }
+  db_ready = 1;
+}
+
+/* A-priori value of a stored symbol extrinsic: 3/4 scaling, then the clip R */
+static int db_apr(int e) { return sat(scale_apr(e), WK_DB_APR_CLIP); }
+
+/* Branch metric of every transition of one step. g[xy] is G(xy). */
+static void db_gammas(int la, int lb, int ly, int lw, const int *apr, int *gamma) {
+  int g[4];
+  g[0] = la + lb;
+  g[1] = la + db_apr(apr[DB_E01]);
+  g[2] = lb + db_apr(apr[DB_E10]);
+  g[3] = db_apr(apr[DB_E11]);
+  for (int n = 0; n < 32; n++) {
+    const wk_db_branch *b = &db_branches[n];
+    gamma[n] = g[b->xy] + (b->y ? 0 : ly) + (b->w ? 0 : lw);
+  }
+}
+
+static void db_alpha_step(wk_dec *d, const int32_t *alpha, const int *gamma, int32_t *next) {
+  int32_t cand[NUM_STATES][4];
+  int count[NUM_STATES] = {0};
+  for (int n = 0; n < 32; n++) {
+    const wk_db_branch *b = &db_branches[n];
+    cand[b->to][count[b->to]++] = alpha[b->from] + gamma[n];
+  }
+  for (int s = 0; s < NUM_STATES; s++) {
+    if (count[s] != 4) fail(d, "double-binary state %d has %d predecessors", s, count[s]);
+    next[s] = select_max(d, cand[s], 4);
+  }
+}
+
+static void db_beta_step(wk_dec *d, const int32_t *beta, const int *gamma, int32_t *prev) {
+  int32_t cand[NUM_STATES][4];
+  int count[NUM_STATES] = {0};
+  for (int n = 0; n < 32; n++) {
+    const wk_db_branch *b = &db_branches[n];
+    cand[b->from][count[b->from]++] = gamma[n] + beta[b->to];
+  }
+  for (int s = 0; s < NUM_STATES; s++) prev[s] = select_max(d, cand[s], 4);
+}
+
+/* Inputs of step j as the decoder reads them */
+typedef struct {
+  int la, lb, ly, lw;
+  int apr[3];
+} db_step_in;
+
+static db_step_in db_inputs(const wk_dec *d, int j) {
+  db_step_in in;
+  in.la = d->in[WK_IN_SYS][2 * j];
+  in.lb = d->in[WK_IN_SYS][2 * j + 1];
+  in.ly = d->in[WK_IN_PAR][2 * j];
+  in.lw = d->in[WK_IN_PAR][2 * j + 1];
+  in.apr[DB_E10] = d->in[WK_IN_APR][2 * j];
+  in.apr[DB_E01] = d->in[WK_IN_APR][2 * j + 1];
+  in.apr[DB_E11] = d->in11[j];
+  return in;
+}
+
+/* Symbol output of step j from alpha[j] and beta[j+1] */
+static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *beta,
+                      const db_step_in *in, const int *gamma) {
+  int an[NUM_STATES], bn[NUM_STATES];
+  for (int s = 0; s < NUM_STATES; s++) {
+    an[s] = normalize(d, alpha, s);
+    bn[s] = normalize(d, beta, s);
+  }
+  int m[4], have[4] = {0, 0, 0, 0};
+  for (int n = 0; n < 32; n++) {
+    const wk_db_branch *b = &db_branches[n];
+    int v = an[b->from] + gamma[n] + bn[b->to];
+    if (!have[b->xy] || v > m[b->xy]) m[b->xy] = v;
+    have[b->xy] = 1;
+  }
+  int le10 = m[2] - m[0] - db_apr(in->apr[DB_E10]) + in->la;
+  int le01 = m[1] - m[0] - db_apr(in->apr[DB_E01]) + in->lb;
+  int le11 = m[3] - m[0] - db_apr(in->apr[DB_E11]) + in->la + in->lb;
+  d->out[WK_OUT_EXT][2 * j] = (int16_t)sat(le10, WK_EXT_MAX);
+  d->out[WK_OUT_EXT][2 * j + 1] = (int16_t)sat(le01, WK_EXT_MAX);
+  d->out11[j] = (int16_t)sat(le11, WK_EXT_MAX);
+  int a1 = m[2] > m[3] ? m[2] : m[3], a0 = m[0] > m[1] ? m[0] : m[1];
+  int b1 = m[1] > m[3] ? m[1] : m[3], b0 = m[0] > m[2] ? m[0] : m[2];
+  d->out[WK_OUT_DEC][2 * j] = a1 > a0;
+  d->out[WK_OUT_DEC][2 * j + 1] = b1 > b0;
+}
+
+static void *db_open(const wk_dec_cfg *cfg, const int8_t *cb) {
+  int k = cfg->k, n = k / 2;
+  if (k < WK_K_MIN || k > WK_K_MAX || k % 64 || n % 7 == 0) return NULL;
+  if (cfg->nwin < 1 || n % cfg->nwin || (n / cfg->nwin) % 4) return NULL;
+  if (cfg->max_iter < 1 || cfg->max_iter > 16) return NULL;
+  if (!wk_db_tbl_check(k, &cfg->entry, NULL)) return NULL;
+  build_db_branches();
+
+  wk_dec *d = (wk_dec *)calloc(1, sizeof(wk_dec));
+  d->cfg = *cfg;
+  d->code = WK_CODE_DB;
+  d->k = k;
+  d->n = n;
+  d->nwin = cfg->nwin;
+  d->seg = n / cfg->nwin;
+  d->conflict = 0;
+  d->limit = cfg->max_iter;
+  d->last_h = -1;
+
+  d->ls = (int8_t *)malloc((size_t)k);
+  d->pi = (int *)malloc(sizeof(int) * (size_t)n);
+  for (int c = 0; c < 2; c++) {
+    d->lp[c] = (int8_t *)malloc((size_t)k);
+    d->ext[c] = (int8_t *)calloc(3 * (size_t)n, 1);
+    d->dec[c] = (uint8_t *)calloc((size_t)k, 1);
+    for (int b = 0; b < 2; b++) {
+      d->beta_bound[c][b] = (int32_t *)calloc((size_t)(n / 4 + 1) * NUM_STATES, sizeof(int32_t));
+      d->alpha_bound[c][b] = (int32_t *)calloc((size_t)d->nwin * NUM_STATES, sizeof(int32_t));
+    }
+  }
+  for (int f = 0; f < 4; f++) d->in[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
+  for (int f = 0; f < 2; f++) d->out[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
+  d->in11 = (int16_t *)calloc((size_t)n, sizeof(int16_t));
+  d->out11 = (int16_t *)calloc((size_t)n, sizeof(int16_t));
+  d->beta_work = (int32_t *)malloc(sizeof(int32_t) * (WK_SUB_WINDOW + 1) * NUM_STATES);
+
+  for (int i = 0; i < k; i++) {
+    d->ls[i] = (int8_t)sat(wk_stream_llr_code(WK_CODE_DB, k, cb, 0, i), WK_LLR_MAX);
+    d->lp[0][i] = (int8_t)sat(wk_stream_llr_code(WK_CODE_DB, k, cb, 1, i), WK_LLR_MAX);
+    d->lp[1][i] = (int8_t)sat(wk_stream_llr_code(WK_CODE_DB, k, cb, 2, i), WK_LLR_MAX);
+  }
+  for (int j = 0; j < n; j++) d->pi[j] = wk_db_pi(k, &cfg->entry, j);
+  d->where_h = -1;
+  return d;
+}
+
+static void db_run_half(wk_dec *d, int h) {
+  int n = d->n;
+  int code = h & 1;
+  int iter = h >> 1;
+  int rd_bank = (iter + 1) & 1;
+  int wr_bank = iter & 1;
+  int rd_copy = code ? COPY_B : COPY_A;
+  int wr_copy = code ? COPY_A : COPY_B;
+
+  /* Step inputs: decoder 2 reads couple pi(j), with A and B and the values of 10 and 01
+     exchanged when j is odd */
+  for (int j = 0; j < n; j++) {
+    int c = code ? d->pi[j] : j;
+    int x = code && (j & 1);
+    for (int e = 0; e < 2; e++) {
+      d->in[WK_IN_SYS][2 * j + e] = d->ls[2 * c + (e ^ x)];
+      d->in[WK_IN_PAR][2 * j + e] = d->lp[code][2 * j + e];
+      d->in[WK_IN_APR][2 * j + e] = h ? d->ext[rd_copy][3 * c + (e ^ x)] : 0;
+      d->in[WK_IN_OTH][2 * j + e] = h ? d->dec[rd_copy][2 * c + (e ^ x)] : 0;
+    }
+    d->in11[j] = h ? d->ext[rd_copy][3 * c + DB_E11] : 0;
+  }
+
+  for (int w = 0; w < d->nwin; w++) {
+    int seg_start = w * d->seg;
+    int seg_end = seg_start + d->seg;
+    int32_t alpha[NUM_STATES];
+
+    /* Segment start: uniform in iteration 0, else what decoder w-1 (decoder nwin-1 for
+       couple 0) reached in the previous iteration */
+    for (int s = 0; s < NUM_STATES; s++)
+      alpha[s] = iter == 0 ? 0 : d->alpha_bound[code][rd_bank][w * NUM_STATES + s];
+
+    for (int start = seg_start; start < seg_end; start += WK_SUB_WINDOW) {
+      int end = start + WK_SUB_WINDOW < seg_end ? start + WK_SUB_WINDOW : seg_end;
+      int len = end - start;
+      int32_t *beta = d->beta_work;
+
+      /* Sub-window end: beta[N] is the beta[0] of the previous iteration */
+      for (int s = 0; s < NUM_STATES; s++)
+        beta[len * NUM_STATES + s] =
+            iter == 0 ? 0 : d->beta_bound[code][rd_bank][(end % n) / 4 * NUM_STATES + s];
+
+      /* Backward pass */
+      for (int m = len - 1; m >= 0; m--) {
+        int j = start + m, gamma[32];
+        db_step_in in = db_inputs(d, j);
+        db_gammas(in.la, in.lb, in.ly, in.lw, in.apr, gamma);
+        d->where_t = j;
+        db_beta_step(d, &beta[(m + 1) * NUM_STATES], gamma, &beta[m * NUM_STATES]);
+      }
+      memcpy(&d->beta_bound[code][wr_bank][start / 4 * NUM_STATES], beta,
+             sizeof(int32_t) * NUM_STATES);
+
+      /* Forward pass and outputs */
+      for (int m = 0; m < len; m++) {
+        int j = start + m, gamma[32];
+        int32_t next[NUM_STATES];
+        db_step_in in = db_inputs(d, j);
+        db_gammas(in.la, in.lb, in.ly, in.lw, in.apr, gamma);
+        d->where_t = j;
+        db_output(d, j, alpha, &beta[(m + 1) * NUM_STATES], &in, gamma);
+        db_alpha_step(d, alpha, gamma, next);
+        memcpy(alpha, next, sizeof alpha);
+      }
+    }
+
+    memcpy(&d->alpha_bound[code][wr_bank][((w + 1) % d->nwin) * NUM_STATES], alpha,
+           sizeof alpha);
+  }
+
+  /* Symbol extrinsic and decision planes in natural couples */
+  if (!d->hist[h]) d->hist[h] = (uint8_t *)calloc(WK_K_MAX, 1);
+  for (int j = 0; j < n; j++) {
+    int c = code ? d->pi[j] : j;
+    int x = code && (j & 1);
+    for (int e = 0; e < 2; e++) {
+      d->ext[wr_copy][3 * c + (e ^ x)] = (int8_t)d->out[WK_OUT_EXT][2 * j + e];
+      d->dec[wr_copy][2 * c + (e ^ x)] = (uint8_t)d->out[WK_OUT_DEC][2 * j + e];
+      d->hist[h][2 * c + (e ^ x)] = (uint8_t)d->out[WK_OUT_DEC][2 * j + e];
+    }
+    d->ext[wr_copy][3 * c + DB_E11] = (int8_t)d->out11[j];
+  }
+  d->last_h = h;
+}
+
+/* ---- End of the double-binary code ---- */
+
 void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb) {
+  if (cfg->code == WK_CODE_DB) return db_open(cfg, cb);
+  if (cfg->code != WK_CODE_BINARY) return NULL;
   int k = cfg->k;
   if (k < WK_K_MIN || k > WK_K_MAX || k % 64) return NULL;
   if (cfg->nwin < 1 || k % cfg->nwin || (k / cfg->nwin) % 8) return NULL;
@@ -228,6 +484,8 @@ void wk_dec_close(void *handle) {
   for (int f = 0; f < 2; f++) free(d->out[f]);
   for (int h = 0; h < MAX_HALVES; h++) free(d->hist[h]);
   free(d->beta_work);
+  free(d->in11);
+  free(d->out11);
   free(d);
 }
 
@@ -275,6 +533,10 @@ void wk_dec_run_half(void *handle, int h) {
     fail(d, "half-iterations must run in order from 0");
   }
   d->where_h = h;
+  if (d->code == WK_CODE_DB) {
+    db_run_half(d, h);
+    return;
+  }
 
   /* Step inputs */
   for (int t = 0; t < k; t++) {
@@ -362,18 +624,22 @@ void wk_dec_run_half(void *handle, int h) {
 
 int wk_dec_in(void *handle, int field, int t) {
   wk_dec *d = (wk_dec *)handle;
+  if (d->code == WK_CODE_DB && field == WK_IN_APR11) return t >= 0 && t < d->n ? d->in11[t] : 0;
   if (field < 0 || field > 3 || t < 0 || t >= d->k) return 0;
   return d->in[field][t];
 }
 
 int wk_dec_out(void *handle, int field, int t) {
   wk_dec *d = (wk_dec *)handle;
+  if (d->code == WK_CODE_DB && field == WK_OUT_EXT11) return t >= 0 && t < d->n ? d->out11[t] : 0;
   if (field < 0 || field > 1 || t < 0 || t >= d->k) return 0;
   return d->out[field][t];
 }
 
+/* The double-binary code has no tail: 0 */
 int wk_dec_tail_beta(void *handle, int code, int state) {
   wk_dec *d = (wk_dec *)handle;
+  if (d->code == WK_CODE_DB) return 0;
   if (code < 0 || code > 1 || state < 0 || state >= NUM_STATES) return 0;
   return mod1024(d->tail_beta[code][state]);
 }

@@ -118,6 +118,33 @@ int wk_dpi_dec_stop_check(void *dec, int h, int *crc_pass, int *agree) {
 int wk_dpi_dec_limit(void *dec, int *conflict) { return wk_dec_limit(dec, conflict); }
 void wk_dpi_dec_close(void *dec) { wk_dec_close(dec); }
 
+/* Decoder of either code (WK_CODE_BINARY or WK_CODE_DB): the binary functions above with
+   the code as first argument. The double-binary step fields are addressed as wk_model.h
+   states, and its decoder has no tail beta. */
+int wk_dpi_decode_code(int code, int k, int nwin, int p, int q0, int q1, int q2, int q3,
+                       int max_iter, int early_term, const svOpenArrayHandle cb,
+                       const svOpenArrayHandle payload, int *half_iters, int *crc_pass,
+                       int *crc_rem, int *conflict) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  cfg.code = code;
+  wk_dec_res res;
+  int rc = wk_decode(&cfg, (const int8_t *)svGetArrayPtr(cb), bytes_of(payload), &res);
+  *half_iters = res.half_iters;
+  *crc_pass = res.crc_pass;
+  *crc_rem = (int)res.crc_rem;
+  *conflict = res.conflict;
+  return rc;
+}
+
+void *wk_dpi_dec_open_code(int code, int k, int nwin, int p, int q0, int q1, int q2, int q3,
+                           int max_iter, int early_term, const svOpenArrayHandle cb) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  cfg.code = code;
+  return wk_dec_open(&cfg, (const int8_t *)svGetArrayPtr(cb));
+}
+
+int wk_dpi_dec_max_span(void *dec) { return wk_dec_max_span(dec); }
+
 uint32_t wk_dpi_crc32(const svOpenArrayHandle bytes, int nbytes, uint32_t crc) {
   return wk_crc32(bytes_of(bytes), nbytes, crc);
 }

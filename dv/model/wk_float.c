@@ -303,3 +303,193 @@ int wk_decode_float_win(int k, const wk_entry *entry, int max_iter, const wk_flo
   free(bits);
   return pass;
 }
+
+/* ---- Double-binary tail-biting code: floating-point symbol log-MAP ----
+   Each component decoder runs the full trellis of N couples. The circular recursion is
+   approximated by a wrap-around pre-run in every half-iteration: alpha[0] is the alpha
+   reached after running the last DB_WRAP couples (the whole block when N is smaller) forward
+   from uniform metrics, and beta[N] the beta reached after running the first DB_WRAP couples
+   backward from uniform metrics. Every sum over paths is an exact log-sum-exp (max* with its
+   log correction). Symbol extrinsics pass between the decoders unscaled and unclipped. */
+#define DB_WRAP 256
+
+typedef struct {
+  int from, xy, y, w, to;
+} db_branch_f;
+
+static db_branch_f db_trellis[32];
+static int db_trellis_ready;
+
+static void db_build_trellis(void) {
+  if (db_trellis_ready) return;
+  int n = 0;
+  for (int s = 0; s < NUM_STATES; s++)
+    for (int xy = 0; xy < 4; xy++) {
+      db_branch_f *b = &db_trellis[n++];
+      int red = wk_db_redundancy(s, xy);
+      b->from = s;
+      b->xy = xy;
+      b->y = red >> 1;
+      b->w = red & 1;
+      b->to = wk_db_next_state(s, xy);
+    }
+  db_trellis_ready = 1;
+}
+
+/* log(sum exp(v[i])) */
+static double log_sum(const double *v, int n) {
+  double top = v[0];
+  for (int i = 1; i < n; i++)
+    if (v[i] > top) top = v[i];
+  double sum = 0.0;
+  for (int i = 0; i < n; i++) sum += exp(v[i] - top);
+  return top + log(sum);
+}
+
+/* Step inputs: LA, LB, LY, LW and the a-priori values of 10, 01 and 11 */
+typedef struct {
+  double la, lb, ly, lw, apr10, apr01, apr11;
+} db_in_f;
+
+static void db_gamma_f(const db_in_f *in, double *gamma) {
+  double g[4] = {in->la + in->lb, in->la + in->apr01, in->lb + in->apr10, in->apr11};
+  for (int n = 0; n < 32; n++) {
+    const db_branch_f *b = &db_trellis[n];
+    gamma[n] = g[b->xy] + (b->y ? 0.0 : in->ly) + (b->w ? 0.0 : in->lw);
+  }
+}
+
+static void db_alpha_f(const double *alpha, const double *gamma, double *next) {
+  double cand[NUM_STATES][4];
+  int count[NUM_STATES] = {0};
+  for (int n = 0; n < 32; n++) {
+    const db_branch_f *b = &db_trellis[n];
+    cand[b->to][count[b->to]++] = alpha[b->from] + gamma[n];
+  }
+  for (int s = 0; s < NUM_STATES; s++) next[s] = log_sum(cand[s], 4);
+  normalize_max(next);
+}
+
+static void db_beta_f(const double *beta, const double *gamma, double *prev) {
+  double cand[NUM_STATES][4];
+  int count[NUM_STATES] = {0};
+  for (int n = 0; n < 32; n++) {
+    const db_branch_f *b = &db_trellis[n];
+    cand[b->from][count[b->from]++] = gamma[n] + beta[b->to];
+  }
+  for (int s = 0; s < NUM_STATES; s++) prev[s] = log_sum(cand[s], 4);
+  normalize_max(prev);
+}
+
+/* One component decoder: symbol log ratios m[4j + xy] = log P(xy)/P(00) at couple j */
+static void db_log_map(int n, const db_in_f *in, double *gamma, double *alpha, double *beta,
+                       double *lambda) {
+  int wrap = n < DB_WRAP ? n : DB_WRAP;
+  for (int j = 0; j < n; j++) db_gamma_f(&in[j], &gamma[32 * j]);
+
+  double start[NUM_STATES], step[NUM_STATES];
+  for (int s = 0; s < NUM_STATES; s++) start[s] = 0.0;
+  for (int j = n - wrap; j < n; j++) {
+    db_alpha_f(start, &gamma[32 * j], step);
+    memcpy(start, step, sizeof start);
+  }
+  memcpy(alpha, start, sizeof start);
+  for (int j = 0; j < n; j++) db_alpha_f(&alpha[j * NUM_STATES], &gamma[32 * j], &alpha[(j + 1) * NUM_STATES]);
+
+  for (int s = 0; s < NUM_STATES; s++) start[s] = 0.0;
+  for (int j = wrap - 1; j >= 0; j--) {
+    db_beta_f(start, &gamma[32 * j], step);
+    memcpy(start, step, sizeof start);
+  }
+  memcpy(&beta[n * NUM_STATES], start, sizeof start);
+  for (int j = n - 1; j >= 0; j--) db_beta_f(&beta[(j + 1) * NUM_STATES], &gamma[32 * j], &beta[j * NUM_STATES]);
+
+  for (int j = 0; j < n; j++) {
+    double cand[4][8];
+    int count[4] = {0, 0, 0, 0};
+    for (int t = 0; t < 32; t++) {
+      const db_branch_f *b = &db_trellis[t];
+      cand[b->xy][count[b->xy]++] =
+          alpha[j * NUM_STATES + b->from] + gamma[32 * j + t] + beta[(j + 1) * NUM_STATES + b->to];
+    }
+    double m[4];
+    for (int xy = 0; xy < 4; xy++) m[xy] = log_sum(cand[xy], 8);
+    for (int xy = 0; xy < 4; xy++) lambda[4 * j + xy] = m[xy] - m[0];
+  }
+}
+
+int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                       uint8_t *payload) {
+  int n = k / 2;
+  db_build_trellis();
+  double *ls = (double *)malloc(sizeof(double) * 3 * (size_t)k);
+  double *lp[2] = {ls + k, ls + 2 * k};
+  db_in_f *in = (db_in_f *)malloc(sizeof(db_in_f) * (size_t)n);
+  double *gamma = (double *)malloc(sizeof(double) * 32 * (size_t)n);
+  double *alpha = (double *)malloc(sizeof(double) * (size_t)(n + 1) * NUM_STATES);
+  double *beta = (double *)malloc(sizeof(double) * (size_t)(n + 1) * NUM_STATES);
+  double *lambda = (double *)malloc(sizeof(double) * 4 * (size_t)n);
+  /* Symbol extrinsics in natural couples, values of 10, 01 and 11 */
+  double *ext1 = (double *)calloc(3 * (size_t)n, sizeof(double));
+  double *ext2 = (double *)calloc(3 * (size_t)n, sizeof(double));
+  int *pi = (int *)malloc(sizeof(int) * (size_t)n);
+  uint8_t *bits = (uint8_t *)calloc((size_t)k, 1);
+
+  for (int i = 0; i < k; i++) {
+    int j = wk_subblock_inv(k, i);
+    ls[i] = cb_llr[j];
+    lp[0][i] = cb_llr[k + 2 * j];
+    lp[1][i] = cb_llr[k + 2 * j + 1];
+  }
+  for (int j = 0; j < n; j++) pi[j] = wk_db_pi(k, entry, j);
+
+  for (int iter = 0; iter < max_iter; iter++) {
+    for (int code = 0; code < 2; code++) {
+      const double *apr = code ? ext1 : ext2;
+      double *out = code ? ext2 : ext1;
+      for (int j = 0; j < n; j++) {
+        int c = code ? pi[j] : j, x = code && (j & 1);
+        db_in_f *s = &in[j];
+        s->la = ls[2 * c + x];
+        s->lb = ls[2 * c + 1 - x];
+        s->ly = lp[code][2 * j];
+        s->lw = lp[code][2 * j + 1];
+        s->apr10 = apr[3 * c + x];
+        s->apr01 = apr[3 * c + 1 - x];
+        s->apr11 = apr[3 * c + 2];
+      }
+      db_log_map(n, in, gamma, alpha, beta, lambda);
+      for (int j = 0; j < n; j++) {
+        int c = code ? pi[j] : j, x = code && (j & 1);
+        const db_in_f *s = &in[j];
+        const double *m = &lambda[4 * j];
+        out[3 * c + x] = m[2] - s->apr10 + s->la;
+        out[3 * c + 1 - x] = m[1] - s->apr01 + s->lb;
+        out[3 * c + 2] = m[3] - s->apr11 + s->la + s->lb;
+        if (code) {
+          /* Bit decisions from the symbol probabilities of decoder 2 */
+          double one_a[2] = {m[2], m[3]}, zero_a[2] = {m[0], m[1]};
+          double one_b[2] = {m[1], m[3]}, zero_b[2] = {m[0], m[2]};
+          int a = log_sum(one_a, 2) > log_sum(zero_a, 2);
+          int b = log_sum(one_b, 2) > log_sum(zero_b, 2);
+          bits[2 * c + x] = (uint8_t)a;
+          bits[2 * c + 1 - x] = (uint8_t)b;
+        }
+      }
+    }
+  }
+
+  int pass = wk_crc24_bits(bits, k, 0xFFFFFFu) == 0;
+  wk_pack_bits(k - 24, bits, payload);
+  free(ls);
+  free(in);
+  free(gamma);
+  free(alpha);
+  free(beta);
+  free(lambda);
+  free(ext1);
+  free(ext2);
+  free(pi);
+  free(bits);
+  return pass;
+}

@@ -128,7 +128,7 @@ int wk_record_load(int k, int rv, int e, const int8_t *burst, int combine, const
 enum { WK_CODE_BINARY = 0, WK_CODE_DB = 1 };
 #define WK_NCB_DB(k) (3 * (k))
 #define WK_NCB_CODE(code, k) ((code) == WK_CODE_DB ? WK_NCB_DB(k) : WK_NCB(k))
-#define WK_DB_APR_CLIP 31
+#define WK_DB_APR_CLIP 58
 
 /* Double-binary bank: default entry, check over N = k/2 couples (returns 1 for a bijection in
    range, which is always contention-free), couple interleaver and swap of encoder 2's input */
@@ -156,6 +156,12 @@ int wk_stream_llr_code(int code, int k, const int8_t *cb, int stream, int i);
    values as the decoder reads them, after the exchange of odd steps. */
 enum { WK_IN_APR11 = 4 };
 enum { WK_OUT_EXT11 = 2 };
+/* Decoder side of the double-binary code (model decoder): WK_IN_OTH returns the decisions of
+   the copy that the half-iteration reads, after the exchange of odd steps like WK_IN_APR.
+   WK_OUT fields are the step's own values before the exchange that the write applies
+   (e = 0 is the value of 10 and the decision of the step's A). wk_dec_tail_beta returns 0,
+   and a decode whose N = K/2 is a multiple of 7 is refused (wk_dec_open gives NULL,
+   wk_decode -1). The decoder is always contention-free, so conflict is 0. */
 
 /* Floating-point symbol log-MAP decoder of the double-binary code, no early stop */
 int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,

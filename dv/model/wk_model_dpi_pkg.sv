@@ -150,6 +150,46 @@ package wk_model_dpi_pkg;
   );
   import "DPI-C" function void wk_dpi_dec_close(input chandle dec);
 
+  // Decoder of either code: the binary imports above with the code first (CodeBinary 0,
+  // CodeDoubleBinary 1 of wk_pkg::code_e). For the double-binary code, field t = 2j + e is
+  // member e of step j (e = 0: A, Y, the value of 10, the A decision; e = 1: B, W, the value
+  // of 01, the B decision), and InApr11 and OutExt11 are addressed by the step j. There is
+  // no tail beta (wk_dpi_dec_tail_beta returns 0).
+  localparam int InApr11 = 4;
+  localparam int OutExt11 = 2;
+  import "DPI-C" function int wk_dpi_decode_code(
+    input int code,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[],
+    output byte unsigned payload[],
+    output int half_iters,
+    output int crc_pass,
+    output int crc_rem,
+    output int conflict
+  );
+  import "DPI-C" function chandle wk_dpi_dec_open_code(
+    input int code,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[]
+  );
+  import "DPI-C" function int wk_dpi_dec_max_span(input chandle dec);
+
   // HARQ record checksum
   import "DPI-C" function int unsigned wk_dpi_crc32(
     input byte unsigned bytes[],
