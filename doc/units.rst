@@ -127,7 +127,9 @@ validation, which takes some cycles while ``commit_busy`` is high. A commit is
 not issued while busy. Read-back and lookup return the entry, its bijection
 bit (``ok``) and its contention-free bit (``cf``) one cycle after the index.
 A lookup in the same cycle as the table write that ends a commit returns the
-old entry.
+old entry. ``commit_bank``, ``rb_bank`` and ``lk_bank`` go with their index and
+select the binary bank (0) or the double-binary bank (1). A double-binary
+commit is checked over N = K/2 couples and its ``cf`` equals its ``ok``.
 
 ``wk_load_if``: the scheduler starts a load of one job into input buffer
 ``buf_sel``. ``done`` is a pulse with ``StatusOk`` or ``StatusDmaReadError``.
@@ -399,3 +401,31 @@ and comparing their segments with the crossbar selects.
 
 The plane read port gives the output pass two decisions of every window per
 cycle.
+
+Double-binary half-iterations (``code`` = ``CodeDoubleBinary``) keep the
+step stream: a step is one couple per window, so a half-iteration has L/2
+steps, and ``rd_pair`` and ``wr_pair`` name the step t of every window. Couple
+c lies in segment floor(c/L') at pair offset c mod L', with A in the even and
+B in the odd sub-bank, L' = K/(2 x NumSiso) (K/16 with eight decoders). A
+natural step t reads pair t like a binary one. In an interleaved step the
+address generator walks couples modulo N = K/2, in sub-windows of 32
+couples: decoder d reads couple pi(d x L' + t), in segment (seg(pi(t)) +
+P x d) mod NumSiso at pair offset pi(t) mod L'. Both accesses of a step carry
+that one route, and on odd t the even access uses the odd array and the odd
+access the even array, as for a binary step whose even position is odd. So
+index 0 of ``rd_sys``, ``rd_apr`` (the value of 10), ``rd_oth``, ``wr_ext`` and
+``wr_dec`` is member A of the step's own order and index 1 member B (the
+value of 01), already exchanged on odd interleaved steps. Each extrinsic copy
+has a third array for the value of 11 (``rd_apr11``, ``wr_ext11``), with one
+word per pair offset like the even array, read with the step's first access,
+written with the first cycle of its write, on the same route and never
+exchanged. ``apr_zero`` clears it as well. Binary jobs never access it and read
+it as zero. The decision arrays hold A in the even and B in the odd array, so
+the plane read port gives the block bits in natural order for both codes.
+
+For a double-binary step the detector counts the accesses of the even, odd
+and value-11 arrays of every segment and checks the segment of every lane
+against a plain walk of couples modulo N. A bijection never collides, so a
+double-binary step is split only when the lane check fails, which a correct
+walk never does, or under ``serialize``, which iteration control does not set
+for the double-binary code.

@@ -1,4 +1,5 @@
-// Route checks of the interleaver address generator against a reference permutation
+// Route checks of the interleaver address generator against a reference permutation, of
+// bits for the binary code and of couples for the double-binary code
 module wk_il_agen_chk
   import wk_pkg::*;
 #(
@@ -12,6 +13,7 @@ module wk_il_agen_chk
     input logic hi_interleaved,
     input logic hi_serialize,
     input logic [KWidth-1:0] hi_k,
+    input logic hi_db,
     input il_entry_t entry,
     input logic siso_rd_valid,
     input logic [PairWidth-1:0] siso_rd_pair,
@@ -37,11 +39,45 @@ module wk_il_agen_chk
     return int'(value % longint'(k));
   endfunction
 
+  // Couple of a double-binary step: couple c sits in segment c / L' at pair offset c mod L'
+  function automatic int couple(int pair, int lane);
+    int n = int'(hi_k) / 2;
+    int natural_couple = lane * (n / NumSiso) + pair;
+    longint value;
+    if (!hi_interleaved) return natural_couple;
+    value = longint'(entry.p) * longint'(natural_couple) +
+        longint'(entry.q[natural_couple%4]);
+    return int'(value % longint'(n));
+  endfunction
+
+  // Both accesses of a double-binary step route the couple, the even access to the odd
+  // array and the odd access to the even array on odd interleaved steps
+  function automatic logic db_route_ok(int pair, logic [1:0][PairWidth-1:0] addr,
+                                       logic [1:0] odd,
+                                       logic [1:0][NumSiso-1:0][SelWidth-1:0] sel,
+                                       bit per_lane);
+    int   len = int'(hi_k) / 2 / NumSiso;
+    bit   swap = hi_interleaved && (pair % 2 == 1);
+    logic ok = 1'b1;
+    for (int step = 0; step < 2; step++) begin
+      if (int'(odd[step]) != (step ^ int'(swap))) ok = 1'b0;
+      for (int lane = 0; lane < NumSiso; lane++) begin
+        int c = couple(pair, lane);
+        int segment = c / len;
+        if (int'(addr[step]) != c % len) ok = 1'b0;
+        if (per_lane && int'(sel[step][lane]) != segment) ok = 1'b0;
+        if (!per_lane && int'(sel[step][segment]) != lane) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
   // Every lane lands in the segment and at the offset of its own position
   function automatic logic route_ok(int pair, logic [1:0][PairWidth-1:0] addr, logic [1:0] odd,
                                     logic [1:0][NumSiso-1:0][SelWidth-1:0] sel, bit per_lane);
     int   len = int'(hi_k) / NumSiso;
     logic ok = 1'b1;
+    if (hi_db) return db_route_ok(pair, addr, odd, sel, per_lane);
     for (int step = 0; step < 2; step++) begin
       for (int lane = 0; lane < NumSiso; lane++) begin
         int pos = position(pair, lane, step);

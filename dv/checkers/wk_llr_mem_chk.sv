@@ -21,11 +21,17 @@ module wk_llr_mem_chk
     input logic [1:0][2:0][1:0] chan_rd_req,
     input logic [1:0][1:0] soft_rd_req,
     input logic [1:0][1:0] soft_wr_req,
-    input logic [1:0][1:0] soft_pl_req
+    input logic [1:0][1:0] soft_pl_req,
+    input logic code_db,
+    input logic w_db,
+    input logic [1:0] ext11_rd_req,
+    input logic [1:0] ext11_wr_req
 );
-  // Word accesses per array in this cycle, each covering every sub-bank once
+  // Word accesses per array in this cycle, each covering every sub-bank once. The value-11
+  // array of a copy counts as one more array of that copy.
   int   chan_access[2][3] [2];
   int   soft_access[2][2];
+  int   ext11_access[2];
   logic bank_ok;
   logic buffer_ok;
 
@@ -53,6 +59,8 @@ module wk_llr_mem_chk
         if (w_copy == copy[0]) soft_access[copy][parity] += int'(wq_count[parity]);
         if (soft_access[copy][parity] > 1) bank_ok = 1'b0;
       end
+      ext11_access[copy] = int'(ext11_rd_req[copy]) + int'(ext11_wr_req[copy]);
+      if (ext11_access[copy] > 1) bank_ok = 1'b0;
     end
   end
 
@@ -82,6 +90,11 @@ module wk_llr_mem_chk
   a_buffer_not_written_while_read :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_ok)
   else $error("a channel buffer is written while the decoder reads it");
+
+  a_ext11_double_binary_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ext11_rd_req == '0 || code_db) && (ext11_wr_req == '0 || w_db))
+  else $error("a value-11 array is used by a binary job");
 
   a_read_split_stalls :
   assert property (@(posedge clk) disable iff (!rst_n) a_half2 |-> !advance)

@@ -19,7 +19,11 @@ bind wk_llr_mem wk_llr_mem_chk u_llr_mem_chk (
     .chan_rd_req  (chan_rd_req),
     .soft_rd_req  (soft_rd_req),
     .soft_wr_req  (soft_wr_req),
-    .soft_pl_req  (soft_pl_req)
+    .soft_pl_req  (soft_pl_req),
+    .code_db      (code_db),
+    .w_db         (w_db),
+    .ext11_rd_req (ext11_rd_req),
+    .ext11_wr_req (ext11_wr_req)
 );
 
 bind wk_il_agen wk_il_agen_chk #(
@@ -31,6 +35,7 @@ bind wk_il_agen wk_il_agen_chk #(
     .hi_interleaved(hi_interleaved),
     .hi_serialize  (hi_serialize),
     .hi_k          (hi_k),
+    .hi_db         (hi_db),
     .entry         (cache_entry),
     .siso_rd_valid (smem.rd_valid),
     .siso_rd_pair  (smem.rd_pair),

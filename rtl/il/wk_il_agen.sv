@@ -2,6 +2,8 @@
 // Routes for the next read and the next write wait at the head of two walk FIFOs. A step
 // whose accesses collide or whose lanes fail the segment check, and every interleaved step
 // under serialize, is split over two clocks by a registered stall after its transfer.
+// A double-binary half-iteration walks couples: the walks and the set-up take N = K/2 and
+// segments of L' = K/16 couples (K/(2*NumSiso)), and a step routes one couple per window.
 module wk_il_agen
   import wk_pkg::*;
 #(
@@ -38,15 +40,19 @@ module wk_il_agen
   logic walk_start;
   logic hi_interleaved;
   logic hi_serialize;
+  logic hi_db;
   logic [KWidth-1:0] hi_k;
   logic cache_valid;
   logic [KWidth-1:0] cache_k;
+  logic cache_db;
   il_entry_t cache_entry;
   logic setup_start;
+  logic mctl_db;
 
+  assign mctl_db = (mctl.code == CodeDoubleBinary);
   assign walk_start = mctl.prepare || (mctl.hi_start && !prepared);
   assign setup_start = walk_start &&
-      (!cache_valid || mctl.k != cache_k || mctl.entry != cache_entry);
+      (!cache_valid || mctl.k != cache_k || mctl_db != cache_db || mctl.entry != cache_entry);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,11 +66,13 @@ module wk_il_agen
     if (!rst_n) begin
       hi_interleaved <= 1'b0;
       hi_serialize <= 1'b0;
+      hi_db <= 1'b0;
       hi_k <= '0;
       cache_valid <= 1'b0;
     end else if (walk_start) begin
       hi_interleaved <= mctl.interleaved;
       hi_serialize <= mctl.serialize && mctl.interleaved;
+      hi_db <= mctl_db;
       hi_k <= mctl.k;
       cache_valid <= 1'b1;
     end
@@ -73,6 +81,7 @@ module wk_il_agen
   always_ff @(posedge clk) begin
     if (setup_start) begin
       cache_k <= mctl.k;
+      cache_db <= mctl_db;
       cache_entry <= mctl.entry;
     end
   end
@@ -100,7 +109,8 @@ module wk_il_agen
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (setup_start),
-      .k         (mctl.k),
+      .db        (mctl_db),
+      .k         (mctl_db ? (mctl.k >> 1) : mctl.k),
       .entry     (mctl.entry),
       .ready     (setup_ready),
       .step_up   (step_up),
@@ -121,23 +131,28 @@ module wk_il_agen
       .plain_odd_add   (plain_odd_add)
   );
 
-  // Values of the walks, taken from the interface in the start cycle
+  // Values of the walks, taken from the interface in the start cycle. A double-binary walk
+  // runs modulo N = K/2 over segments of L' couples, with as many steps as a binary one.
   logic walk_interleaved;
   logic walk_serialize;
+  logic walk_db;
   logic [KWidth-1:0] walk_k;
+  logic [KWidth-1:0] walk_n;
   logic [SegWidth-1:0] walk_p_low;
   logic walk_setup_ready;
 
   assign walk_interleaved = walk_start ? mctl.interleaved : hi_interleaved;
   assign walk_serialize = walk_start ? (mctl.serialize && mctl.interleaved) : hi_serialize;
+  assign walk_db = walk_start ? mctl_db : hi_db;
   assign walk_k = walk_start ? mctl.k : hi_k;
+  assign walk_n = walk_db ? (walk_k >> 1) : walk_k;
   assign walk_p_low = walk_start ? mctl.entry.p[SegWidth-1:0] : cache_entry.p[SegWidth-1:0];
   assign walk_setup_ready = setup_ready && !setup_start;
 
   logic [PairWidth:0] half_len;
   logic [ OffWidth:0] seg_len;
 
-  assign seg_len  = (OffWidth + 1)'(walk_k >> SegShift);
+  assign seg_len  = (OffWidth + 1)'(walk_n >> SegShift);
   assign half_len = (PairWidth + 1)'(walk_k >> (SegShift + 1));
 
   // Read and write walks
@@ -161,6 +176,7 @@ module wk_il_agen
       .start           (walk_start),
       .arm             (mctl.hi_start),
       .interleaved     (walk_interleaved),
+      .db              (walk_db),
       .serialize       (walk_serialize),
       .half_len        (half_len),
       .seg_len         (seg_len),
@@ -172,7 +188,7 @@ module wk_il_agen
       .even_add        (even_add),
       .odd_add         (odd_add),
       .rotation        (rotation),
-      .k               (walk_k),
+      .k               (walk_n),
       .p_low           (walk_p_low),
       .plain_step      (plain_step_down),
       .plain_sub_step  (plain_sub_step),
@@ -199,6 +215,7 @@ module wk_il_agen
       .start           (walk_start),
       .arm             (mctl.hi_start),
       .interleaved     (walk_interleaved),
+      .db              (walk_db),
       .serialize       (walk_serialize),
       .half_len        (half_len),
       .seg_len         (seg_len),
@@ -210,7 +227,7 @@ module wk_il_agen
       .even_add        (even_add),
       .odd_add         (odd_add),
       .rotation        (rotation),
-      .k               (walk_k),
+      .k               (walk_n),
       .p_low           (walk_p_low),
       .plain_step      (plain_step_up),
       .plain_sub_step  (plain_sub_step),

@@ -1,7 +1,9 @@
 // Per-entry constants of the incremental permutation, in segment and offset form.
 // P and Q are split into segment and offset by shift-subtract, then P is doubled five
 // times to get the pair step (2P) and the sub-window step (32P). The sequence takes a
-// few cycles after start and runs only when the entry or K changes.
+// few cycles after start and runs only when the entry, K or the code changes.
+// For the double-binary code k is N = K/2, positions are couples, a step is one couple
+// (step P), a sub-window is 32 couples (32P), and the odd Q terms carry no P.
 module wk_il_setup
   import wk_pkg::*;
 #(
@@ -13,6 +15,7 @@ module wk_il_setup
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   start,
+    input  logic                                   db,
     input  logic      [  KWidth-1:0]               k,
     input  il_entry_t                              entry,
     output logic                                   ready,
@@ -98,7 +101,9 @@ module wk_il_setup
   pos_t [NumValues-1:0] value;
   pos_t doubled;
   pos_t two_p;
-  pos_t minus_two_p;
+  pos_t step;
+  pos_t minus_step;
+  logic db_q;
   logic [KWidth-1:0] threshold;
   logic [SegWidth-1:0] entry_p_low;
   logic [KWidth-1:0] modulus;
@@ -106,7 +111,8 @@ module wk_il_setup
   logic [1:0][KWidth-1:0] plain_q_odd;
   logic [KWidth-1:0] plain_doubled;
   logic [KWidth-1:0] plain_two_p;
-  logic [KWidth-1:0] plain_minus_two_p;
+  logic [KWidth-1:0] plain_step;
+  logic [KWidth-1:0] plain_minus_step;
   logic [KWidth-1:0] plain_last_top;
   logic divide_done;
   logic double_done;
@@ -168,6 +174,7 @@ module wk_il_setup
       remainder[4] <= KWidth'(entry.p);
       quotient <= '0;
       entry_p_low <= entry.p[SegWidth-1:0];
+      db_q <= db;
       modulus <= k;
       plain_p <= KWidth'(entry.p);
       plain_even_add[0] <= KWidth'(entry.q[0]);
@@ -206,31 +213,34 @@ module wk_il_setup
           count <= count + 1'b1;
         end
         SetupNegate: begin
-          minus_two_p <= pos_neg(two_p, len);
-          plain_minus_two_p <= (plain_two_p == '0) ? '0 : modulus - plain_two_p;
+          step <= db_q ? value[4] : two_p;
+          minus_step <= pos_neg(db_q ? value[4] : two_p, len);
+          plain_step <= db_q ? plain_p : plain_two_p;
+          plain_minus_step <= db_q ? ((plain_p == '0) ? '0 : modulus - plain_p) :
+              ((plain_two_p == '0) ? '0 : modulus - plain_two_p);
           // (P mod NumSiso) * L is P*L modulo K
           plain_last_top <= KWidth'(entry_p_low) * KWidth'(len);
         end
         SetupFinish: begin
-          step_up <= two_p;
-          step_down <= minus_two_p;
+          step_up <= step;
+          step_down <= minus_step;
           sub_step <= doubled;
-          top_start <= pos_add(doubled, minus_two_p, len);
-          last_start <= pos_add({entry_p_low, OffWidth'(0)}, minus_two_p, len);
+          top_start <= pos_add(doubled, minus_step, len);
+          last_start <= pos_add({entry_p_low, OffWidth'(0)}, minus_step, len);
           even_add[0] <= value[0];
           even_add[1] <= value[2];
-          odd_add[0] <= pos_add(value[4], value[1], len);
-          odd_add[1] <= pos_add(value[4], value[3], len);
+          odd_add[0] <= db_q ? value[1] : pos_add(value[4], value[1], len);
+          odd_add[1] <= db_q ? value[3] : pos_add(value[4], value[3], len);
           for (int lane = 0; lane < NumSiso; lane++) begin
             rotation[lane] <= entry_p_low * lane[SegWidth-1:0];
           end
-          plain_step_up <= plain_two_p;
-          plain_step_down <= plain_minus_two_p;
+          plain_step_up <= plain_step;
+          plain_step_down <= plain_minus_step;
           plain_sub_step <= plain_doubled;
-          plain_top_start <= plain_add(plain_doubled, plain_minus_two_p, modulus);
-          plain_last_start <= plain_add(plain_last_top, plain_minus_two_p, modulus);
-          plain_odd_add[0] <= plain_add(plain_p, plain_q_odd[0], modulus);
-          plain_odd_add[1] <= plain_add(plain_p, plain_q_odd[1], modulus);
+          plain_top_start <= plain_add(plain_doubled, plain_minus_step, modulus);
+          plain_last_start <= plain_add(plain_last_top, plain_minus_step, modulus);
+          plain_odd_add[0] <= db_q ? plain_q_odd[0] : plain_add(plain_p, plain_q_odd[0], modulus);
+          plain_odd_add[1] <= db_q ? plain_q_odd[1] : plain_add(plain_p, plain_q_odd[1], modulus);
         end
         default: begin
         end

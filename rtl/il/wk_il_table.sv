@@ -1,7 +1,9 @@
-// Interleaver table with staged commit, read-back and lookup.
+// Interleaver table with staged commit, read-back and lookup, in two banks: the binary bank
+// and the double-binary bank, each of TableEntries entries. The bank is the top address bit.
 // Written entries live in two RAM copies (one per read port) and a flag per entry picks
 // them over the default table, so a reset needs no fill sequence. A commit checks the
-// entry over a few cycles (shift-subtract gcd) before it writes both copies.
+// entry over a few cycles (shift-subtract gcd) before it writes both copies. An entry of
+// the double-binary bank is checked over N = K/2 couples, and its CF bit equals its OK bit.
 module wk_il_table
   import wk_pkg::*;
   import wk_il_default_pkg::*;
@@ -13,6 +15,9 @@ module wk_il_table
   localparam int EntryWidth = $bits(il_entry_t);
   localparam int RecordWidth = EntryWidth + 2;
   localparam int KShift = $clog2(KStep);
+  localparam int NumBanks = 2;
+  localparam int Records = NumBanks * TableEntries;
+  localparam int RecordAddrWidth = TableIndexWidth + 1;
 
   typedef struct packed {
     il_entry_t entry;
@@ -32,15 +37,17 @@ module wk_il_table
     return x;
   endfunction
 
-  function automatic record_t default_record(int index);
+  // Bank 0 is the binary bank over K, bank 1 the double-binary bank over N = K/2 couples
+  function automatic record_t default_record(int bank, int index);
     record_t record;
-    int k = KStep * (index + 1);
-    int p = int'(DefaultTable[index].p);
+    il_entry_t entry = (bank == 0) ? DefaultTable[index] : DbDefaultTable[index];
+    int k = (bank == 0) ? KStep * (index + 1) : KStep * (index + 1) / 2;
+    int p = int'(entry.p);
     logic [3:0] classes = '0;
-    record.entry = DefaultTable[index];
+    record.entry = entry;
     record.ok = (p >= 1) && (p < k) && (gcd_const(p, k) == 1);
     for (int r = 0; r < 4; r++) begin
-      int q = int'(DefaultTable[index].q[r]);
+      int q = int'(entry.q[r]);
       if (q >= k) begin
         record.ok = 1'b0;
       end
@@ -49,24 +56,25 @@ module wk_il_table
     if (classes != 4'hF) begin
       record.ok = 1'b0;
     end
-    record.cf = record.ok &&
-        (DefaultTable[index].q[0][0] == DefaultTable[index].q[1][0]) &&
-        (DefaultTable[index].q[2][0] == DefaultTable[index].q[3][0]);
+    record.cf = record.ok && ((bank != 0) ||
+        ((entry.q[0][0] == entry.q[1][0]) && (entry.q[2][0] == entry.q[3][0])));
     return record;
   endfunction
 
-  function automatic record_t [TableEntries-1:0] default_records();
-    record_t [TableEntries-1:0] records;
-    for (int index = 0; index < TableEntries; index++) begin
-      records[index] = default_record(index);
+  function automatic record_t [Records-1:0] default_records();
+    record_t [Records-1:0] records;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int index = 0; index < TableEntries; index++) begin
+        records[bank*TableEntries+index] = default_record(bank, index);
+      end
     end
     return records;
   endfunction
 
-  localparam record_t [TableEntries-1:0] DefaultRecords = default_records();
+  localparam record_t [Records-1:0] DefaultRecords = default_records();
 
-  // Entries written since reset
-  logic [TableEntries-1:0] written;
+  // Entries written since reset, per bank
+  logic [Records-1:0] written;
 
   // Commit validation
   typedef enum logic [1:0] {
@@ -76,7 +84,8 @@ module wk_il_table
   } commit_state_e;
 
   commit_state_e commit_state;
-  logic [TableIndexWidth-1:0] commit_index;
+  logic [RecordAddrWidth-1:0] commit_addr;
+  logic commit_db;
   il_entry_t commit_entry;
   logic commit_range_ok;
   logic commit_map_ok;
@@ -90,7 +99,8 @@ module wk_il_table
   record_t commit_record;
   logic commit_write;
 
-  assign new_k = (KWidth'(tbl.commit_index) + 1'b1) << KShift;
+  // K of the entry, or N = K/2 for the double-binary bank
+  assign new_k = (KWidth'(tbl.commit_index) + 1'b1) << (tbl.commit_bank ? KShift - 1 : KShift);
 
   always_comb begin
     new_range_ok = (tbl.commit_entry.p != '0) && (KWidth'(tbl.commit_entry.p) < new_k);
@@ -138,7 +148,8 @@ module wk_il_table
   // Binary gcd, stops early once both values are even
   always_ff @(posedge clk) begin
     if (commit_state == CommitIdle && tbl.commit_valid) begin
-      commit_index <= tbl.commit_index;
+      commit_addr <= {tbl.commit_bank, tbl.commit_index};
+      commit_db <= tbl.commit_bank;
       commit_entry <= tbl.commit_entry;
       commit_range_ok <= new_range_ok;
       commit_map_ok <= new_map_ok;
@@ -166,40 +177,43 @@ module wk_il_table
   assign commit_write = (commit_state == CommitWrite);
   assign commit_record.entry = commit_entry;
   assign commit_record.ok = commit_range_ok && commit_map_ok && commit_coprime;
-  assign commit_record.cf = commit_record.ok &&
-      (commit_entry.q[0][0] == commit_entry.q[1][0]) &&
-      (commit_entry.q[2][0] == commit_entry.q[3][0]);
+  assign commit_record.cf = commit_record.ok && (commit_db ||
+      ((commit_entry.q[0][0] == commit_entry.q[1][0]) &&
+      (commit_entry.q[2][0] == commit_entry.q[3][0])));
   assign tbl.commit_busy = (commit_state != CommitIdle);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written <= '0;
     end else if (commit_write) begin
-      written[commit_index] <= 1'b1;
+      written[commit_addr] <= 1'b1;
     end
   end
 
   // Read-back port
+  logic [RecordAddrWidth-1:0] rb_addr;
   record_t rb_ram;
   record_t rb_default;
   logic rb_written;
 
+  assign rb_addr = {tbl.rb_bank, tbl.rb_index};
+
   wk_ram_1r1w #(
       .Width(RecordWidth),
-      .Depth(TableEntries)
+      .Depth(Records)
   ) u_rb_ram (
       .clk  (clk),
       .we   (commit_write),
-      .waddr(commit_index),
+      .waddr(commit_addr),
       .wdata(commit_record),
       .re   (1'b1),
-      .raddr(tbl.rb_index),
+      .raddr(rb_addr),
       .rdata(rb_ram)
   );
 
   always_ff @(posedge clk) begin
-    rb_default <= DefaultRecords[tbl.rb_index];
-    rb_written <= written[tbl.rb_index];
+    rb_default <= DefaultRecords[rb_addr];
+    rb_written <= written[rb_addr];
   end
 
   assign tbl.rb_entry = rb_written ? rb_ram.entry : rb_default.entry;
@@ -207,21 +221,24 @@ module wk_il_table
   assign tbl.rb_cf = rb_written ? rb_ram.cf : rb_default.cf;
 
   // Lookup port
+  logic [RecordAddrWidth-1:0] lk_addr;
   record_t lk_ram;
   record_t lk_default;
   logic lk_written;
   logic lk_done;
 
+  assign lk_addr = {tbl.lk_bank, tbl.lk_index};
+
   wk_ram_1r1w #(
       .Width(RecordWidth),
-      .Depth(TableEntries)
+      .Depth(Records)
   ) u_lk_ram (
       .clk  (clk),
       .we   (commit_write),
-      .waddr(commit_index),
+      .waddr(commit_addr),
       .wdata(commit_record),
       .re   (tbl.lk_valid),
-      .raddr(tbl.lk_index),
+      .raddr(lk_addr),
       .rdata(lk_ram)
   );
 
@@ -235,8 +252,8 @@ module wk_il_table
 
   always_ff @(posedge clk) begin
     if (tbl.lk_valid) begin
-      lk_default <= DefaultRecords[tbl.lk_index];
-      lk_written <= written[tbl.lk_index];
+      lk_default <= DefaultRecords[lk_addr];
+      lk_written <= written[lk_addr];
     end
   end
 

@@ -5,6 +5,11 @@
 // rotated by P*d segments. A second walk in plain positions modulo K checks that each lane
 // is routed to the segment its position lies in, and a step that fails is flagged and split
 // like a collision. Routes queue in a short FIFO whose head serves the next transfer.
+// A double-binary walk (db) runs over couples modulo N = K/2 with segments of L' = K/16
+// couples: a step is one couple per window, stepped by P in sub-windows of 32 couples, with
+// the Q term of its step mod 4. Both accesses of a step route the couple's pair offset and
+// segment, the even access to the odd array and the odd access to the even array on odd
+// interleaved steps (A/B swap), and the value-11 array follows the even access's route.
 module wk_il_walk
   import wk_pkg::*;
 #(
@@ -22,6 +27,7 @@ module wk_il_walk
     input logic                              start,
     input logic                              arm,
     input logic                              interleaved,
+    input logic                              db,
     input logic                              serialize,
     input logic [ PairWidth:0]               half_len,
     input logic [  OffWidth:0]               seg_len,
@@ -56,8 +62,8 @@ module wk_il_walk
 );
   localparam int FifoDepth = 4;
   localparam int CountWidth = $clog2(FifoDepth + 1);
-  localparam logic [PairWidth:0] SubPairs = (PairWidth + 1)'(SubWindowPairs);
-  localparam logic [PairWidth:0] SubLast = (PairWidth + 1)'(SubWindowPairs - 1);
+  localparam logic [PairWidth:0] SubPairsBinary = (PairWidth + 1)'(SubWindowPairs);
+  localparam logic [PairWidth:0] SubPairsDb = (PairWidth + 1)'(DbSubWindowSteps);
   localparam logic [CountWidth-1:0] FifoSize = CountWidth'(FifoDepth);
   localparam int HitWidth = $clog2(2 * NumSiso + 1);
 
@@ -112,6 +118,8 @@ module wk_il_walk
   logic last_pair;
   logic next_is_last;
   logic [PairWidth:0] low_next;
+  logic [PairWidth:0] sub_pairs;
+  logic [PairWidth:0] sub_last;
 
   logic fifo_push;
   logic fifo_push_ready;
@@ -131,9 +139,11 @@ module wk_il_walk
   logic [NumSiso-1:1][KWidth-1:0] seg_start;
   logic [NumSiso-1:0][SegWidth-1:0] lane_rotation;
 
-  // Order of the walk
-  assign low_next = low + SubPairs;
-  assign next_is_last = (low_next + SubPairs >= half_len);
+  // Order of the walk, sub-windows of 16 pairs or 32 couples
+  assign sub_pairs = db ? SubPairsDb : SubPairsBinary;
+  assign sub_last = sub_pairs - 1'b1;
+  assign low_next = low + sub_pairs;
+  assign next_is_last = (low_next + sub_pairs >= half_len);
   if (ReadSide) begin : g_descending
     assign last_pair = (pair == low) && (low_next >= half_len);
   end else begin : g_ascending
@@ -177,8 +187,8 @@ module wk_il_walk
       if (!ReadSide) begin
         pair <= '0;
         base <= '0;
-      end else if (half_len > SubPairs) begin
-        pair <= SubLast;
+      end else if (half_len > sub_pairs) begin
+        pair <= sub_last;
         base <= top_start;
       end else begin
         pair <= half_len - 1'b1;
@@ -194,7 +204,7 @@ module wk_il_walk
         base <= last_start;
       end else begin
         low  <= low_next;
-        pair <= low_next + SubLast;
+        pair <= low_next + sub_last;
         base <= pos_add(top, sub_step, seg_len);
         top  <= pos_add(top, sub_step, seg_len);
       end
@@ -207,7 +217,7 @@ module wk_il_walk
       plain_top <= plain_top_start;
       if (!ReadSide) begin
         plain_base <= '0;
-      end else if (half_len > SubPairs) begin
+      end else if (half_len > sub_pairs) begin
         plain_base <= plain_top_start;
       end else begin
         plain_base <= plain_last_start;
@@ -230,7 +240,15 @@ module wk_il_walk
     end
   end
 
-  // Positions of window 0
+  // Positions of window 0. A double-binary step takes the Q term of its couple mod 4 and
+  // has one position for both accesses, whose arrays swap on odd interleaved steps.
+  logic s1_swap;
+  pos_t db_add;
+  logic [KWidth-1:0] plain_db_add;
+
+  assign db_add = pair[0] ? odd_add[pair[1]] : even_add[pair[1]];
+  assign plain_db_add = pair[0] ? plain_odd_add[pair[1]] : plain_even_add[pair[1]];
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       s1_valid <= 1'b0;
@@ -243,7 +261,20 @@ module wk_il_walk
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      if (interleaved) begin
+      s1_swap <= db && interleaved && pair[0];
+      if (db) begin
+        if (interleaved) begin
+          s1_pos[0]   <= pos_add(base, db_add, seg_len);
+          s1_pos[1]   <= pos_add(base, db_add, seg_len);
+          s1_plain[0] <= plain_add(plain_base, plain_db_add, k);
+          s1_plain[1] <= plain_add(plain_base, plain_db_add, k);
+        end else begin
+          s1_pos[0]   <= {SegWidth'(0), pair};
+          s1_pos[1]   <= {SegWidth'(0), pair};
+          s1_plain[0] <= KWidth'(pair);
+          s1_plain[1] <= KWidth'(pair);
+        end
+      end else if (interleaved) begin
         s1_pos[0]   <= pos_add(base, even_add[pair[0]], seg_len);
         s1_pos[1]   <= pos_add(base, odd_add[pair[0]], seg_len);
         s1_plain[0] <= plain_add(plain_base, plain_even_add[pair[0]], k);
@@ -257,11 +288,19 @@ module wk_il_walk
     end
   end
 
-  // Bank routing and the conflict detector
+  // Bank routing and the conflict detector. Hits count the accesses of every sub-bank: the
+  // even and odd arrays of each segment, and for a double-binary step the value-11 array,
+  // which takes the even access's route.
   logic [1:0][NumSiso-1:0][SegWidth-1:0] lane_seg;
   logic [1:0][NumSiso-1:0][SegWidth-1:0] seg_lane;
+  logic [1:0] s1_odd;
   logic [1:0][NumSiso-1:0][HitWidth-1:0] hits;
+  logic [NumSiso-1:0][HitWidth-1:0] hits11;
   logic collision;
+
+  for (genvar t = 0; t < 2; t++) begin : g_odd
+    assign s1_odd[t] = db ? (s1_swap ^ t[0]) : s1_pos[t].off[0];
+  end
 
   always_comb begin
     for (int t = 0; t < 2; t++) begin
@@ -278,10 +317,19 @@ module wk_il_walk
       for (int segment = 0; segment < NumSiso; segment++) begin
         for (int t = 0; t < 2; t++) begin
           for (int lane = 0; lane < NumSiso; lane++) begin
-            if (s1_pos[t].off[0] == parity[0] && lane_seg[t][lane] == segment[SegWidth-1:0]) begin
+            if (s1_odd[t] == parity[0] && lane_seg[t][lane] == segment[SegWidth-1:0]) begin
               hits[parity][segment] = hits[parity][segment] + 1'b1;
             end
           end
+        end
+      end
+    end
+
+    hits11 = '0;
+    for (int segment = 0; segment < NumSiso; segment++) begin
+      for (int lane = 0; lane < NumSiso; lane++) begin
+        if (db && lane_seg[0][lane] == segment[SegWidth-1:0]) begin
+          hits11[segment] = hits11[segment] + 1'b1;
         end
       end
     end
@@ -292,6 +340,11 @@ module wk_il_walk
         if (hits[parity][segment] > HitWidth'(1'b1)) begin
           collision = 1'b1;
         end
+      end
+    end
+    for (int segment = 0; segment < NumSiso; segment++) begin
+      if (hits11[segment] > HitWidth'(1'b1)) begin
+        collision = 1'b1;
       end
     end
   end
@@ -313,8 +366,8 @@ module wk_il_walk
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       for (int t = 0; t < 2; t++) begin
-        s2_route.addr[t] <= PairWidth'(s1_pos[t].off >> 1);
-        s2_route.odd[t]  <= s1_pos[t].off[0];
+        s2_route.addr[t] <= db ? PairWidth'(s1_pos[t].off) : PairWidth'(s1_pos[t].off >> 1);
+        s2_route.odd[t]  <= s1_odd[t];
       end
       s2_route.conflict <= collision;
       s2_route.split <= collision || (serialize && interleaved);

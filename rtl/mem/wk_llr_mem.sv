@@ -3,6 +3,10 @@
 // and the crossbars turn segments into SISO lanes. Reads run through four registered
 // stages (RAM, step word, crossbar, output) that hold while stall is high. A split step
 // makes its second RAM access in the stall cycle and parks the first word meanwhile.
+// Each extrinsic copy also has a third array for the double-binary value of couple value
+// 11, at the same offsets and on the even access's crossbar route, which is the route of
+// both accesses in a double-binary step. It is never swapped, is read with the first
+// access of a step and written with the first write cycle, and binary jobs never use it.
 module wk_llr_mem
   import wk_pkg::*;
 #(
@@ -22,6 +26,7 @@ module wk_llr_mem
   localparam int SoftWidth = ExtWidth + 1;
   localparam int ChanWordWidth = NumSiso * LlrWidth;
   localparam int SoftWordWidth = NumSiso * SoftWidth;
+  localparam int Ext11WordWidth = NumSiso * ExtWidth;
   localparam int ReadLaneWidth = SoftWidth + LlrWidth;
   localparam int NumBuffers = 2;
   localparam int NumStreams = 3;
@@ -37,13 +42,17 @@ module wk_llr_mem
   typedef logic [NumSiso-1:0][SelWidth-1:0] lane_sel_t;
   typedef logic [ChanWordWidth-1:0] chan_bits_t;
   typedef logic [SoftWordWidth-1:0] soft_bits_t;
+  typedef logic [NumSiso-1:0][ExtWidth-1:0] ext11_word_t;
+  typedef logic [Ext11WordWidth-1:0] ext11_bits_t;
 
   logic advance;
   logic rd_xfer;
   logic wr_xfer;
   logic [1:0] par_stream;
+  logic code_db;
 
   assign advance = !route.stall;
+  assign code_db = (mctl.code == CodeDoubleBinary);
   assign rd_xfer = smem.rd_valid && advance;
   assign wr_xfer = smem.wr_valid && advance;
   assign par_stream = mctl.interleaved ? StreamPar2 : StreamPar1;
@@ -60,6 +69,7 @@ module wk_llr_mem
   logic a_copy;
   logic a_par2;
   logic a_apr_zero;
+  logic a_db;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,6 +93,7 @@ module wk_llr_mem
       a_copy <= mctl.rd_copy;
       a_par2 <= mctl.interleaved;
       a_apr_zero <= mctl.apr_zero;
+      a_db <= code_db;
     end
   end
 
@@ -121,7 +132,9 @@ module wk_llr_mem
   logic [1:0] w_odd;
   logic [1:0][PairWidth-1:0] w_addr;
   logic w_copy;
+  logic w_db;
   soft_word_t [1:0] w_word;
+  ext11_word_t w_word11;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,6 +152,7 @@ module wk_llr_mem
       w_odd   <= route.wr_odd;
       w_addr  <= route.wr_addr;
       w_copy  <= !mctl.rd_copy;
+      w_db    <= code_db;
     end
   end
 
@@ -161,6 +175,18 @@ module wk_llr_mem
         .out_lanes(w_word[step])
     );
   end
+
+  // Value-11 lanes on the even access's route
+  wk_xbar #(
+      .Lanes(NumSiso),
+      .Width(ExtWidth)
+  ) u_wr_xbar11 (
+      .clk      (clk),
+      .en       (wr_xfer && code_db),
+      .sel      (route.wr_sel[0]),
+      .in_lanes (smem.wr_ext11),
+      .out_lanes(w_word11)
+  );
 
   logic [1:0][1:0] wq_count;
   logic [1:0] wq_en;
@@ -283,6 +309,34 @@ module wk_llr_mem
     end
   end
 
+  // Value-11 arrays, one per copy: read with the first access of a double-binary step at
+  // the even access's offset, written in the first cycle of a write
+  ext11_word_t [NumCopies-1:0] ext11_rdata;
+  logic [NumCopies-1:0] ext11_rd_req;
+  logic [NumCopies-1:0] ext11_wr_req;
+
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_copy11
+    localparam logic CopyBit = 1'(copy);
+    ext11_bits_t rdata;
+
+    assign ext11_rd_req[copy] = rd_xfer && code_db && mctl.rd_copy == CopyBit;
+    assign ext11_wr_req[copy] = w_valid && w_db && w_copy == CopyBit;
+
+    wk_ram_1p #(
+        .Width(Ext11WordWidth),
+        .Depth(Depth)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ext11_wr_req[copy] || ext11_rd_req[copy]),
+        .we   (ext11_wr_req[copy]),
+        .addr (ext11_wr_req[copy] ? w_addr[0] : route.rd_addr[0]),
+        .wdata(ext11_bits_t'(w_word11)),
+        .rdata(rdata)
+    );
+
+    assign ext11_rdata[copy] = ext11_word_t'(rdata);
+  end
+
   // Step words, the first word of a split step is parked
   chan_word_t [1:0] sys_word;
   chan_word_t [1:0] par_word;
@@ -308,8 +362,10 @@ module wk_llr_mem
   chan_word_t [1:0] b_sys;
   chan_word_t [1:0] b_par;
   soft_word_t [1:0] b_soft;
+  ext11_word_t b_ext11;
   lane_sel_t [1:0] b_sel;
   logic b_apr_zero;
+  logic b_db;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -325,17 +381,21 @@ module wk_llr_mem
       b_sys[1] <= sys_word[a_odd[1]];
       b_soft[0] <= a_split ? hold_soft : soft_word[a_odd[0]];
       b_soft[1] <= soft_word[a_odd[1]];
+      b_ext11 <= ext11_rdata[a_copy];
       b_par <= par_word;
       b_sel <= a_sel;
       b_apr_zero <= a_apr_zero;
+      b_db <= a_db;
     end
   end
 
   // Read crossbars, segments to lanes
   logic c_valid;
   logic c_apr_zero;
+  logic c_db;
   chan_word_t [1:0] c_par;
   logic [1:0][NumSiso-1:0][ReadLaneWidth-1:0] c_lanes;
+  ext11_word_t c_ext11;
 
   for (genvar step = 0; step < 2; step++) begin : g_rd_xbar
     logic [NumSiso-1:0][ReadLaneWidth-1:0] lanes_in;
@@ -356,6 +416,17 @@ module wk_llr_mem
     );
   end
 
+  wk_xbar #(
+      .Lanes(NumSiso),
+      .Width(ExtWidth)
+  ) u_rd_xbar11 (
+      .clk      (clk),
+      .en       (advance && b_valid && b_db),
+      .sel      (b_sel[0]),
+      .in_lanes (b_ext11),
+      .out_lanes(c_ext11)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c_valid <= 1'b0;
@@ -368,6 +439,7 @@ module wk_llr_mem
     if (advance && b_valid) begin
       c_par <= b_par;
       c_apr_zero <= b_apr_zero;
+      c_db <= b_db;
     end
   end
 
@@ -376,6 +448,7 @@ module wk_llr_mem
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] d_sys;
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] d_par;
   logic [NumSiso-1:0][1:0][ExtWidth-1:0] d_apr;
+  logic [NumSiso-1:0][ExtWidth-1:0] d_apr11;
   logic [NumSiso-1:0][1:0] d_oth;
 
   always_ff @(posedge clk) begin
@@ -389,6 +462,7 @@ module wk_llr_mem
   always_ff @(posedge clk) begin
     if (advance && c_valid) begin
       for (int lane = 0; lane < NumSiso; lane++) begin
+        d_apr11[lane] <= (c_apr_zero || !c_db) ? '0 : c_ext11[lane];
         for (int step = 0; step < 2; step++) begin
           d_sys[lane][step] <= c_lanes[step][lane][LlrWidth-1:0];
           d_par[lane][step] <= c_par[step][lane];
@@ -403,6 +477,7 @@ module wk_llr_mem
   assign smem.rd_sys = d_sys;
   assign smem.rd_par = d_par;
   assign smem.rd_apr = d_apr;
+  assign smem.rd_apr11 = d_apr11;
   assign smem.rd_oth = d_oth;
 
   // Plane read port
