@@ -5,7 +5,7 @@
 // rotated by P*d segments. A second walk in plain positions modulo K checks that each lane
 // is routed to the segment its position lies in, and a step that fails is flagged and split
 // like a collision. Routes queue in a short FIFO whose head serves the next transfer.
-// A double-binary walk (db) runs over couples modulo N = K/2 with segments of L' = K/16
+// A double-binary walk (db) runs over couples modulo N = K/2 with segments of L' = N/NumSiso
 // couples: a step is one couple per window, stepped by P in sub-windows of 32 couples, with
 // the Q term of its step mod 4. Both accesses of a step route the couple's pair offset and
 // segment, the even access to the odd array and the odd access to the even array on odd
