@@ -1,5 +1,6 @@
 rtl/siso/wk_siso_pkg.sv
 rtl/siso/wk_siso_acs4.sv
+rtl/siso/wk_siso_branch.sv
 rtl/siso/wk_siso_llr.sv
 rtl/siso/wk_siso.sv
 rtl/siso/wk_siso_tail.sv

@@ -1,45 +1,50 @@
 // One radix-4 max-log-MAP decoder (window) of the array.
-// Step pairs arrive in descending order inside a sub-window and run the
-// backward recursion at once, while their inputs and the beta after each pair
-// go into a two-half reversal buffer. One sub-window later the forward
-// recursion reads them back in ascending order and feeds the output unit.
-// The array sequences both passes, and this module holds only the datapath.
+// Step pairs, or couples of the double-binary code, arrive in descending order
+// inside a sub-window and run the backward recursion at once, while their inputs
+// and the beta after each go into a two-half reversal buffer. One sub-window
+// later the forward recursion reads them back in ascending order and feeds the
+// output unit. The array sequences both passes, and this module holds only the
+// datapath.
 module wk_siso
   import wk_pkg::*;
   import wk_siso_pkg::*;
 (
     input logic clk,
     input logic adv,
+    input logic double_binary,
 
-    // Step pair as read
+    // Step pair or couple as read
     input logic rd_data_valid,
     input logic [1:0][LlrWidth-1:0] rd_sys,
     input logic [1:0][LlrWidth-1:0] rd_par,
     input logic [1:0][ExtWidth-1:0] rd_apr,
+    input logic [ExtWidth-1:0] rd_apr11,
     input logic [1:0] rd_oth,
 
     // Backward recursion
     input logic bwd_valid,
     input logic bwd_first,
-    input logic [PairOffsetWidth:0] rev_waddr,
+    input logic [OffsetWidth:0] rev_waddr,
     input metric_vec_t beta_start,
     output metric_vec_t beta_end,
 
     // Forward recursion
     input logic rev_re,
-    input logic [PairOffsetWidth:0] rev_raddr,
+    input logic [OffsetWidth:0] rev_raddr,
     input logic fwd_valid,
     input logic fwd_first,
     input metric_vec_t alpha_start,
     output metric_vec_t alpha_end,
 
-    // Output of a step pair
+    // Output of a step pair or couple
     output logic [1:0][ExtWidth-1:0] wr_ext,
+    output logic [ExtWidth-1:0] wr_ext11,
     output logic [1:0] wr_dec,
     output logic [1:0] wr_oth
 );
   localparam int RevWidth = $bits(rev_entry_t);
   localparam int ScaleWidth = ExtWidth + 2;
+  localparam int ClipMagnitude = (4 * DbAprClip + 4) / 3;
 
   // A-priori scaling, La = sign(e) * floor((3|e| + 2) / 4)
   function automatic logic [StepWidth-1:0] scale_apr(logic [ExtWidth-1:0] stored);
@@ -52,47 +57,87 @@ module wk_siso
     return stored[ExtWidth-1] ? ~scaled + 1'b1 : scaled;
   endfunction
 
+  // Symbol a-priori value, clip(scale(e), DbAprClip). The clip is decided on |e|, beside the
+  // scaling adder.
+  function automatic logic [StepWidth-1:0] clip_apr(logic [ExtWidth-1:0] stored);
+    logic [  ExtWidth-1:0] magnitude;
+    logic [ScaleWidth-1:0] rounded;
+    logic [ StepWidth-1:0] scaled;
+    magnitude = stored[ExtWidth-1] ? ~stored + 1'b1 : stored;
+    rounded = ScaleWidth'(magnitude) + ScaleWidth'({magnitude, 1'b0}) + ScaleWidth'(2'd2);
+    scaled = (magnitude >= ExtWidth'(ClipMagnitude)) ? StepWidth'(DbAprClip) :
+        StepWidth'(rounded >> 2);
+    return stored[ExtWidth-1] ? ~scaled + 1'b1 : scaled;
+  endfunction
+
+  function automatic logic [StepWidth-1:0] extend_llr(logic [LlrWidth-1:0] llr);
+    return {{(StepWidth - LlrWidth) {llr[LlrWidth-1]}}, llr};
+  endfunction
+
   // Input register
   logic [1:0][LlrWidth-1:0] sys_q;
   logic [1:0][LlrWidth-1:0] par_q1;
   logic [1:0][ExtWidth-1:0] apr_q;
+  logic [ExtWidth-1:0] apr11_q;
   logic [1:0] oth_q1;
 
   always_ff @(posedge clk) begin
     if (adv && rd_data_valid) begin
-      sys_q  <= rd_sys;
-      par_q1 <= rd_par;
-      apr_q  <= rd_apr;
-      oth_q1 <= rd_oth;
+      sys_q   <= rd_sys;
+      par_q1  <= rd_par;
+      apr_q   <= rd_apr;
+      apr11_q <= rd_apr11;
+      oth_q1  <= rd_oth;
     end
   end
 
-  // Systematic plus scaled a-priori
-  logic [1:0][StepWidth-1:0] sys_apr_q2;
+  // Systematic plus scaled a-priori of each step, or G(xy) of a couple, where rd_apr[0]
+  // holds the value of 10 and rd_apr[1] that of 01
+  sym_vec_t sym_in;
+  sym_vec_t sym_q2;
   logic [1:0][LlrWidth-1:0] par_q2;
   logic [1:0] oth_q2;
 
+  always_comb begin
+    if (double_binary) begin
+      sym_in[0] = extend_llr(sys_q[0]) + extend_llr(sys_q[1]);
+      sym_in[1] = extend_llr(sys_q[0]) + clip_apr(apr_q[1]);
+      sym_in[2] = extend_llr(sys_q[1]) + clip_apr(apr_q[0]);
+      sym_in[3] = clip_apr(apr11_q);
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        sym_in[e] = extend_llr(sys_q[e]) + scale_apr(apr_q[e]);
+      end
+      sym_in[3:2] = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      for (int e = 0; e < 2; e++) begin
-        sys_apr_q2[e] <= {{(StepWidth - LlrWidth) {sys_q[e][LlrWidth-1]}}, sys_q[e]} +
-            scale_apr(apr_q[e]);
-      end
+      sym_q2 <= sym_in;
       par_q2 <= par_q1;
       oth_q2 <= oth_q1;
     end
   end
 
   // Backward branch metrics
-  branch_vec_t bwd_branch_q;
-  logic [1:0][StepWidth-1:0] sys_apr_q3;
+  trans_vec_t bwd_trans;
+  trans_vec_t bwd_trans_q;
+  sym_vec_t sym_q3;
   logic [1:0][LlrWidth-1:0] par_q3;
   logic [1:0] oth_q3;
 
+  wk_siso_branch u_bwd_branch (
+      .double_binary(double_binary),
+      .sym          (sym_q2),
+      .par          (par_q2),
+      .trans        (bwd_trans)
+  );
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      bwd_branch_q <= branch_metrics(sys_apr_q2, par_q2);
-      sys_apr_q3 <= sys_apr_q2;
+      bwd_trans_q <= bwd_trans;
+      sym_q3 <= sym_q2;
       par_q3 <= par_q2;
       oth_q3 <= oth_q2;
     end
@@ -109,7 +154,7 @@ module wk_siso
       .Forward(1'b0)
   ) u_bwd_acs (
       .metric_in (beta_in),
-      .branch    (bwd_branch_q),
+      .branch    (bwd_trans_q),
       .metric_out(beta_next)
   );
 
@@ -129,7 +174,7 @@ module wk_siso
   logic rev_rd_half_q;
 
   assign rev_wdata.beta = beta_in;
-  assign rev_wdata.sys_apr = sys_apr_q3;
+  assign rev_wdata.sym = sym_q3;
   assign rev_wdata.par = par_q3;
   assign rev_wdata.oth = oth_q3;
 
@@ -137,17 +182,17 @@ module wk_siso
     logic write;
     logic read;
 
-    assign write = bwd_valid && (rev_waddr[PairOffsetWidth] == half[0]);
-    assign read  = rev_re && (rev_raddr[PairOffsetWidth] == half[0]);
+    assign write = bwd_valid && (rev_waddr[OffsetWidth] == half[0]);
+    assign read  = rev_re && (rev_raddr[OffsetWidth] == half[0]);
 
     wk_ram_1p #(
         .Width(RevWidth),
-        .Depth(SubWindowPairs)
+        .Depth(RevDepth)
     ) u_rev (
         .clk  (clk),
         .en   (adv && (write || read)),
         .we   (write),
-        .addr (write ? rev_waddr[PairOffsetWidth-1:0] : rev_raddr[PairOffsetWidth-1:0]),
+        .addr (write ? rev_waddr[OffsetWidth-1:0] : rev_raddr[OffsetWidth-1:0]),
         .wdata(rev_wdata),
         .rdata(rev_rdata_raw[half])
     );
@@ -155,23 +200,31 @@ module wk_siso
 
   always_ff @(posedge clk) begin
     if (adv && rev_re) begin
-      rev_rd_half_q <= rev_raddr[PairOffsetWidth];
+      rev_rd_half_q <= rev_raddr[OffsetWidth];
     end
   end
 
   assign rev_rdata = rev_entry_t'(rev_rdata_raw[rev_rd_half_q]);
 
   // Forward branch metrics
-  branch_vec_t fwd_branch_q;
+  trans_vec_t fwd_trans;
+  trans_vec_t fwd_trans_q;
   metric_vec_t fwd_beta_q;
-  logic [1:0][StepWidth-1:0] fwd_sys_apr_q;
+  sym_vec_t fwd_sym_q;
   logic [1:0] fwd_oth_q;
+
+  wk_siso_branch u_fwd_branch (
+      .double_binary(double_binary),
+      .sym          (rev_rdata.sym),
+      .par          (rev_rdata.par),
+      .trans        (fwd_trans)
+  );
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      fwd_branch_q <= branch_metrics(rev_rdata.sys_apr, rev_rdata.par);
+      fwd_trans_q <= fwd_trans;
       fwd_beta_q <= rev_rdata.beta;
-      fwd_sys_apr_q <= rev_rdata.sys_apr;
+      fwd_sym_q <= rev_rdata.sym;
       fwd_oth_q <= rev_rdata.oth;
     end
   end
@@ -187,7 +240,7 @@ module wk_siso
       .Forward(1'b1)
   ) u_fwd_acs (
       .metric_in (alpha_in),
-      .branch    (fwd_branch_q),
+      .branch    (fwd_trans_q),
       .metric_out(alpha_next)
   );
 
@@ -201,16 +254,18 @@ module wk_siso
 
   // Output unit
   wk_siso_llr u_llr (
-      .clk    (clk),
-      .adv    (adv),
-      .alpha  (alpha_in),
-      .beta   (fwd_beta_q),
-      .branch (fwd_branch_q),
-      .sys_apr(fwd_sys_apr_q),
-      .oth_in (fwd_oth_q),
-      .ext    (wr_ext),
-      .dec    (wr_dec),
-      .oth    (wr_oth)
+      .clk          (clk),
+      .adv          (adv),
+      .double_binary(double_binary),
+      .alpha        (alpha_in),
+      .beta         (fwd_beta_q),
+      .branch       (fwd_trans_q),
+      .sym          (fwd_sym_q),
+      .oth_in       (fwd_oth_q),
+      .ext          (wr_ext),
+      .ext11        (wr_ext11),
+      .dec          (wr_dec),
+      .oth          (wr_oth)
   );
 
 endmodule

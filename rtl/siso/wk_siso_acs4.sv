@@ -1,6 +1,6 @@
 // Radix-4 add-compare-select over all eight states, combinational.
-// Each state adds the metrics of its four two-step paths and keeps the
-// largest under the 10-bit modulo compare. The six pairwise compares run in
+// Each state adds the branch of each of its four radix-4 transitions and keeps
+// the largest under the 10-bit modulo compare. The six pairwise compares run in
 // parallel so that one adder and one subtractor sit in the recursion loop.
 module wk_siso_acs4
   import wk_siso_pkg::*;
@@ -8,7 +8,7 @@ module wk_siso_acs4
     parameter bit Forward = 1'b0
 ) (
     input  metric_vec_t metric_in,
-    input  branch_vec_t branch,
+    input  trans_vec_t  branch,
     output metric_vec_t metric_out
 );
 
@@ -27,8 +27,7 @@ module wk_siso_acs4
       localparam int Start = Forward ? merge_start(state, n) : state;
       localparam int Path = Forward ? merge_path(state, n) : n;
       localparam int Other = Forward ? Start : path_end(state, n);
-      localparam int Branch = path_branch(Start, Path);
-      assign candidate[n] = metric_in[Other] + branch[Branch];
+      assign candidate[n] = metric_in[Other] + branch[Start][Path];
     end
 
     // Compare

@@ -1,9 +1,30 @@
 // Array of NumSiso radix-4 max-log-MAP decoders running in lockstep.
 // One slot counter sequences a half-iteration: read slot k of sub-window
-// w = k/16 fetches a step pair in descending order for the backward pass,
-// and the forward pass of the same sub-window reads the reversal buffers
-// FwdOffset slots later, so that it overlaps the next backward pass. Every
-// register of the array advances only in cycles without smem.stall.
+// w = k/S fetches a step pair or couple in descending order for the backward
+// pass, and the forward pass of the same sub-window reads the reversal buffers
+// S + BwdDelay slots later, so that it overlaps the next backward pass. The
+// sub-window length S is 16 pairs for the binary code and 32 couples for the
+// double-binary code. Every register of the array advances only in cycles
+// without smem.stall.
+//
+// Slot order and timing. Cycles below count only cycles without smem.stall. With
+// P = L/2 pairs or couples per window, sub-window w holds n(w) = min(S, P - w*S).
+//
+//   read slot s     for s = 0 to P-1, sub-window w = floor(s/S) reads pair or
+//                   couple w*S + n(w) - 1 - (s mod S) of every window
+//   read request    rd_valid and rd_pair of slot s in cycle hi_start + 3 + s,
+//                   one per cycle with no gap
+//   write           wr_valid and wr_pair of pair or couple c in cycle
+//                   hi_start + 3 + c + S + BwdDelay + FwdDelay, ascending with
+//                   no gap, which is hi_start + 50 + c for a couple and
+//                   hi_start + 34 + c for a binary pair
+//   hi_done         the cycle after the last write, hi_start + P + 50 for the
+//                   double-binary code and hi_start + P + 34 for the binary code
+//
+// For example the double-binary code at K=576 with eight decoders has P = 36 and
+// reads couples 31, 30, ..., 0, 35, 34, 33, 32 in slots 0 to 35. The counts above
+// assume ctl.busy low at hi_start. The first request waits for the tail metrics of
+// a binary job and for the end of the previous half-iteration.
 module wk_siso_array
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -17,10 +38,12 @@ module wk_siso_array
 );
   localparam int PairWidth = $clog2(KMax / NumSiso / 2);
   localparam int WindowWidth = PairWidth - PairOffsetWidth;
-  localparam int SlotWidth = $clog2((2 ** PairWidth) + FwdOffset + FwdDelay + 4);
+  localparam int SlotWidth = $clog2((2 ** PairWidth) + DbFwdOffset + FwdDelay + 4);
   localparam int SlotWindowWidth = SlotWidth - PairOffsetWidth;
   localparam logic [SlotWidth-1:0] FwdSlot = SlotWidth'(FwdOffset);
-  localparam logic [PairOffsetWidth-1:0] FullIndexMax = PairOffsetWidth'(SubWindowPairs - 1);
+  localparam logic [SlotWidth-1:0] DbFwdSlot = SlotWidth'(DbFwdOffset);
+  localparam logic [OffsetWidth-1:0] FullIndexMax = OffsetWidth'(SubWindowPairs - 1);
+  localparam logic [OffsetWidth-1:0] DbFullIndexMax = OffsetWidth'(DbSubWindowSlots - 1);
 
   typedef struct packed {
     logic valid;
@@ -28,7 +51,8 @@ module wk_siso_array
     logic last;
     logic last_window;
     logic [WindowWidth-1:0] window;
-    logic [PairOffsetWidth-1:0] offset;
+    logic [OffsetWidth-1:0] offset;
+    logic [PairWidth-1:0] pair;
   } bwd_tag_t;
 
   typedef struct packed {
@@ -36,7 +60,8 @@ module wk_siso_array
     logic first;
     logic last;
     logic [WindowWidth-1:0] window;
-    logic [PairOffsetWidth-1:0] offset;
+    logic [OffsetWidth-1:0] offset;
+    logic [PairWidth-1:0] pair;
   } fwd_tag_t;
 
   logic adv;
@@ -50,11 +75,12 @@ module wk_siso_array
   // Half-iteration set-up
   logic start_pending_q;
   logic run_q;
+  logic db_q;
   logic code_q;
   logic bank_q;
   logic first_iter_q;
   logic [WindowWidth-1:0] last_window_q;
-  logic [PairOffsetWidth-1:0] last_offset_q;
+  logic [OffsetWidth-1:0] last_offset_q;
   logic [SlotWidth-1:0] slot_q;
   logic hi_done_q;
   logic [PairWidth-1:0] pairs_m1;
@@ -65,11 +91,17 @@ module wk_siso_array
 
   always_ff @(posedge clk) begin
     if (ctl.hi_start) begin
+      db_q <= (ctl.code == CodeDoubleBinary);
       code_q <= ctl.hi_interleaved;
       bank_q <= ctl.hi_iter[0];
       first_iter_q <= (ctl.hi_iter == '0);
-      last_window_q <= pairs_m1[PairWidth-1:PairOffsetWidth];
-      last_offset_q <= pairs_m1[PairOffsetWidth-1:0];
+      if (ctl.code == CodeDoubleBinary) begin
+        last_window_q <= WindowWidth'(pairs_m1[PairWidth-1:OffsetWidth]);
+        last_offset_q <= pairs_m1[OffsetWidth-1:0];
+      end else begin
+        last_window_q <= pairs_m1[PairWidth-1:PairOffsetWidth];
+        last_offset_q <= OffsetWidth'(pairs_m1[PairOffsetWidth-1:0]);
+      end
     end
   end
 
@@ -105,17 +137,41 @@ module wk_siso_array
   assign ctl.hi_done = hi_done_q;
   assign ctl.busy = start_pending_q || run_q || tail_busy;
 
-  // Read slot: sub-windows ascending, pairs descending
+  // Sub-window and index of a slot
+  function automatic logic [SlotWindowWidth-1:0] slot_window(logic double_binary,
+                                                             logic [SlotWidth-1:0] slot);
+    return double_binary ? SlotWindowWidth'(slot >> OffsetWidth) :
+        slot[SlotWidth-1:PairOffsetWidth];
+  endfunction
+
+  function automatic logic [OffsetWidth-1:0] slot_index(logic double_binary,
+                                                        logic [OffsetWidth-1:0] slot);
+    return double_binary ? slot : OffsetWidth'(slot[PairOffsetWidth-1:0]);
+  endfunction
+
+  // Pair or couple number in the segment
+  function automatic logic [PairWidth-1:0] window_pair(logic double_binary,
+                                                       logic [WindowWidth-1:0] window,
+                                                       logic [OffsetWidth-1:0] offset);
+    return double_binary ? {window[PairWidth-OffsetWidth-1:0], offset} :
+        {window, offset[PairOffsetWidth-1:0]};
+  endfunction
+
+  logic [OffsetWidth-1:0] full_index_max;
+
+  assign full_index_max = db_q ? DbFullIndexMax : FullIndexMax;
+
+  // Read slot: sub-windows ascending, pairs or couples descending
   logic [SlotWindowWidth-1:0] rd_window;
-  logic [PairOffsetWidth-1:0] rd_index;
+  logic [OffsetWidth-1:0] rd_index;
   logic rd_last_window;
-  logic [PairOffsetWidth-1:0] rd_index_max;
+  logic [OffsetWidth-1:0] rd_index_max;
   bwd_tag_t rd_tag;
 
-  assign rd_window = slot_q[SlotWidth-1:PairOffsetWidth];
-  assign rd_index = slot_q[PairOffsetWidth-1:0];
+  assign rd_window = slot_window(db_q, slot_q);
+  assign rd_index = slot_index(db_q, slot_q[OffsetWidth-1:0]);
   assign rd_last_window = (rd_window == SlotWindowWidth'(last_window_q));
-  assign rd_index_max = rd_last_window ? last_offset_q : FullIndexMax;
+  assign rd_index_max = rd_last_window ? last_offset_q : full_index_max;
 
   always_comb begin
     rd_tag.valid = run_q && (rd_window <= SlotWindowWidth'(last_window_q))
@@ -125,29 +181,33 @@ module wk_siso_array
     rd_tag.last_window = rd_last_window;
     rd_tag.window = rd_window[WindowWidth-1:0];
     rd_tag.offset = rd_index_max - rd_index;
+    rd_tag.pair = window_pair(db_q, rd_window[WindowWidth-1:0], rd_index_max - rd_index);
   end
 
-  // Forward slot: the same sub-window FwdOffset slots later, pairs ascending
+  // Forward slot: the same sub-window S + BwdDelay slots later, ascending
+  logic [SlotWidth-1:0] fwd_start;
   logic [SlotWidth-1:0] fwd_slot;
   logic [SlotWindowWidth-1:0] fwd_window;
-  logic [PairOffsetWidth-1:0] fwd_index;
+  logic [OffsetWidth-1:0] fwd_index;
   logic fwd_last_window;
-  logic [PairOffsetWidth-1:0] fwd_index_max;
+  logic [OffsetWidth-1:0] fwd_index_max;
   fwd_tag_t fwd_tag;
 
-  assign fwd_slot = slot_q - FwdSlot;
-  assign fwd_window = fwd_slot[SlotWidth-1:PairOffsetWidth];
-  assign fwd_index = fwd_slot[PairOffsetWidth-1:0];
+  assign fwd_start = db_q ? DbFwdSlot : FwdSlot;
+  assign fwd_slot = slot_q - fwd_start;
+  assign fwd_window = slot_window(db_q, fwd_slot);
+  assign fwd_index = slot_index(db_q, fwd_slot[OffsetWidth-1:0]);
   assign fwd_last_window = (fwd_window == SlotWindowWidth'(last_window_q));
-  assign fwd_index_max = fwd_last_window ? last_offset_q : FullIndexMax;
+  assign fwd_index_max = fwd_last_window ? last_offset_q : full_index_max;
 
   always_comb begin
-    fwd_tag.valid = run_q && (slot_q >= FwdSlot)
+    fwd_tag.valid = run_q && (slot_q >= fwd_start)
         && (fwd_window <= SlotWindowWidth'(last_window_q)) && (fwd_index <= fwd_index_max);
     fwd_tag.first = (fwd_window == '0) && (fwd_index == '0);
     fwd_tag.last = fwd_last_window && (fwd_index == fwd_index_max);
     fwd_tag.window = fwd_window[WindowWidth-1:0];
     fwd_tag.offset = fwd_index;
+    fwd_tag.pair = window_pair(db_q, fwd_window[WindowWidth-1:0], fwd_index);
   end
 
   // Tag pipelines
@@ -180,16 +240,20 @@ module wk_siso_array
 
   // Memory side
   assign smem.rd_valid = bwd_q[0].valid;
-  assign smem.rd_pair = {bwd_q[0].window, bwd_q[0].offset};
+  assign smem.rd_pair = bwd_q[0].pair;
   assign smem.wr_valid = fwd_q[FwdDelay].valid;
-  assign smem.wr_pair = {fwd_q[FwdDelay].window, fwd_q[FwdDelay].offset};
+  assign smem.wr_pair = fwd_q[FwdDelay].pair;
 
-  // Tail metrics
+  // Tail metrics, binary jobs only
+  logic tail_start;
+
+  assign tail_start = ctl.job_start && (ctl.code == CodeBinary);
+
   wk_siso_tail u_tail (
       .clk      (clk),
       .rst_n    (rst_n),
       .adv      (adv),
-      .start    (ctl.job_start),
+      .start    (tail_start),
       .abort    (ctl.abort),
       .tail_llr (smem.tail_llr),
       .busy     (tail_busy),
@@ -217,6 +281,7 @@ module wk_siso_array
   ) u_bound (
       .clk           (clk),
       .adv           (adv),
+      .double_binary (db_q),
       .code          (code_q),
       .bank          (bank_q),
       .first_iter    (first_iter_q),
@@ -254,10 +319,12 @@ module wk_siso_array
     wk_siso u_siso (
         .clk          (clk),
         .adv          (adv),
+        .double_binary(db_q),
         .rd_data_valid(smem.rd_data_valid),
         .rd_sys       (smem.rd_sys[lane]),
         .rd_par       (smem.rd_par[lane]),
         .rd_apr       (smem.rd_apr[lane]),
+        .rd_apr11     (smem.rd_apr11[lane]),
         .rd_oth       (smem.rd_oth[lane]),
         .bwd_valid    (bwd_q[BwdDelay].valid),
         .bwd_first    (bwd_first_q),
@@ -271,6 +338,7 @@ module wk_siso_array
         .alpha_start  (alpha_start[lane]),
         .alpha_end    (alpha_end[lane]),
         .wr_ext       (smem.wr_ext[lane]),
+        .wr_ext11     (smem.wr_ext11[lane]),
         .wr_dec       (smem.wr_dec[lane]),
         .wr_oth       (smem.wr_oth[lane])
     );

@@ -4,7 +4,10 @@
 // reached at its segment end in flops. Iteration i writes bank i mod 2 and
 // reads bank (i-1) mod 2. The last sub-window of decoder d starts from the
 // beta that decoder d+1 stored for its first sub-window, and the segment of
-// decoder d from the alpha of decoder d-1.
+// decoder d from the alpha of decoder d-1. The binary code ends the chain in
+// the tail beta and the state-0 start. The double-binary code closes it into a
+// ring, so the last decoder takes the beta of decoder 0 and decoder 0 the alpha
+// of the last decoder.
 module wk_siso_bound
   import wk_siso_pkg::*;
 #(
@@ -15,6 +18,7 @@ module wk_siso_bound
     input logic adv,
 
     // Half-iteration set-up
+    input logic double_binary,
     input logic code,
     input logic bank,
     input logic first_iter,
@@ -66,8 +70,11 @@ module wk_siso_bound
         .rdata(beta_rdata[lane])
     );
 
-    if (lane == NumSiso - 1) begin : g_tail
-      assign neighbour = tail_beta;
+    if (lane == NumSiso - 1) begin : g_last
+      metric_vec_t ring;
+
+      assign ring = first_iter ? UniformStart : metric_vec_t'(beta_rdata[0]);
+      assign neighbour = double_binary ? ring : tail_beta;
     end else begin : g_next
       assign neighbour = first_iter ? UniformStart : metric_vec_t'(beta_rdata[lane+1]);
     end
@@ -84,20 +91,24 @@ module wk_siso_bound
     end
   end
 
-  // Segment-end alpha per lane, code and bank, except the last lane, which has no reader
-  metric_vec_t [NumSiso-2:0][NumCodes-1:0][NumBanks-1:0] alpha_q;
+  // Segment-end alpha per lane, code and bank. Only the double-binary code reads that of
+  // the last lane.
+  metric_vec_t [NumSiso-1:0][NumCodes-1:0][NumBanks-1:0] alpha_q;
+  metric_vec_t ring_alpha;
 
   always_ff @(posedge clk) begin
     if (adv && alpha_wr) begin
-      for (int lane = 0; lane < NumSiso - 1; lane++) begin
+      for (int lane = 0; lane < NumSiso; lane++) begin
         alpha_q[lane][code][bank] <= alpha_end[lane];
       end
     end
   end
 
+  assign ring_alpha = first_iter ? UniformStart : alpha_q[NumSiso-1][code][!bank];
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      alpha_start[0] <= StateZeroStart;
+      alpha_start[0] <= double_binary ? ring_alpha : StateZeroStart;
       for (int lane = 1; lane < NumSiso; lane++) begin
         alpha_start[lane] <= first_iter ? UniformStart : alpha_q[lane-1][code][!bank];
       end

@@ -1,22 +1,25 @@
-// Output unit of one decoder: LLRs, extrinsics and decisions of a step pair.
-// Alpha and beta are normalized to state 0, every two-step path gets its
-// exact integer metric, and the four (u1, u2) groups are reduced by max trees.
-// Every stage is registered and the unit advances only with adv, so its
-// latency is LlrStages advancing cycles from the forward recursion.
+// Output unit of one decoder: LLRs, extrinsics and decisions of a step pair or couple.
+// Alpha and beta are normalized to state 0, every radix-4 path gets its exact
+// integer metric, and four groups are reduced by max trees: (u1, u2) for the
+// binary code and the couple value xy for the double-binary code. Every stage is
+// registered and the unit advances only with adv, so its latency is LlrStages
+// advancing cycles from the forward recursion for both codes.
 module wk_siso_llr
   import wk_pkg::*;
   import wk_siso_pkg::*;
 (
     input logic clk,
     input logic adv,
+    input logic double_binary,
 
     input metric_vec_t alpha,
     input metric_vec_t beta,
-    input branch_vec_t branch,
-    input logic [1:0][StepWidth-1:0] sys_apr,
+    input trans_vec_t branch,
+    input sym_vec_t sym,
     input logic [1:0] oth_in,
 
     output logic [1:0][ExtWidth-1:0] ext,
+    output logic [ExtWidth-1:0] ext11,
     output logic [1:0] dec,
     output logic [1:0] oth
 );
@@ -31,11 +34,19 @@ module wk_siso_llr
     return (x >= y) ? x : y;
   endfunction
 
-  // Stage 1: normalized metrics
+  function automatic logic [ExtWidth-1:0] saturate(llr_t value);
+    if (value > llr_t'(ExtMax)) return ExtWidth'(ExtMax);
+    if (value < -llr_t'(ExtMax)) return ExtWidth'(-ExtMax);
+    return unsigned'(value[ExtWidth-1:0]);
+  endfunction
+
+  // Stage 1: normalized metrics, and the part of each soft value that the extrinsic
+  // leaves out. That is the systematic plus a-priori value of each binary step, and
+  // G(xy) - G(00) of a couple, which is La(xy) less the LLRs of its ones.
   norm_t [NumStates-1:0] alpha_norm_q;
   norm_t [NumStates-1:0] beta_norm_q;
-  branch_vec_t branch_q;
-  logic [1:0][StepWidth-1:0] sys_apr_q1;
+  trans_vec_t branch_q;
+  logic [2:0][StepWidth-1:0] prior_q1;
   logic [1:0] oth_q1;
 
   always_ff @(posedge clk) begin
@@ -44,25 +55,40 @@ module wk_siso_llr
         alpha_norm_q[state] <= norm_t'(alpha[state] - alpha[0]);
         beta_norm_q[state]  <= norm_t'(beta[state] - beta[0]);
       end
-      branch_q   <= branch;
-      sys_apr_q1 <= sys_apr;
-      oth_q1     <= oth_in;
+      branch_q <= branch;
+      if (double_binary) begin
+        prior_q1[0] <= sym[2] - sym[0];
+        prior_q1[1] <= sym[1] - sym[0];
+        prior_q1[2] <= sym[3] - sym[0];
+      end else begin
+        prior_q1 <= {StepWidth'(0), sym[1:0]};
+      end
+      oth_q1 <= oth_in;
     end
   end
 
-  // Stage 2: path metrics, group 2*u1 + u2, one path per start state
+  // Stage 2: path metrics, one path per start state. Group 2*u1 + u2 of the binary code
+  // is path 2*u1 + u2, and group xy of the double-binary code the path with couple value xy.
   path_sum_t [NumGroups-1:0][GroupSize-1:0] path_sum_q;
-  logic [1:0][StepWidth-1:0] sys_apr_q2;
+  logic [2:0][StepWidth-1:0] prior_q2;
   logic [1:0] oth_q2;
 
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
     for (genvar start = 0; start < GroupSize; start++) begin : g_start
       localparam int End = path_end(start, group);
-      localparam int Branch = path_branch(start, group);
+      localparam int DbPath = db_couple_path(group);
+      localparam int DbEnd = path_end(start, DbPath);
+      path_sum_t binary_sum;
+      path_sum_t db_sum;
+
+      assign binary_sum = path_sum_t'(alpha_norm_q[start])
+          + path_sum_t'(signed'(branch_q[start][group])) + path_sum_t'(beta_norm_q[End]);
+      assign db_sum = path_sum_t'(alpha_norm_q[start])
+          + path_sum_t'(signed'(branch_q[start][DbPath])) + path_sum_t'(beta_norm_q[DbEnd]);
+
       always_ff @(posedge clk) begin
         if (adv) begin
-          path_sum_q[group][start] <= path_sum_t'(alpha_norm_q[start])
-              + path_sum_t'(signed'(branch_q[Branch])) + path_sum_t'(beta_norm_q[End]);
+          path_sum_q[group][start] <= double_binary ? db_sum : binary_sum;
         end
       end
     end
@@ -70,14 +96,14 @@ module wk_siso_llr
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      sys_apr_q2 <= sys_apr_q1;
+      prior_q2 <= prior_q1;
       oth_q2 <= oth_q1;
     end
   end
 
   // Stage 3: eight paths to two per group
   path_sum_t [NumGroups-1:0][1:0] half_max_q;
-  logic [1:0][StepWidth-1:0] sys_apr_q3;
+  logic [2:0][StepWidth-1:0] prior_q3;
   logic [1:0] oth_q3;
 
   always_ff @(posedge clk) begin
@@ -93,16 +119,18 @@ module wk_siso_llr
           );
         end
       end
-      sys_apr_q3 <= sys_apr_q2;
+      prior_q3 <= prior_q2;
       oth_q3 <= oth_q2;
     end
   end
 
-  // Stage 4: group maxima, then per bit the best path with the bit 0 or 1
+  // Stage 4: group maxima, then per bit the best path with the bit 0 or 1. With the
+  // groups in couple order these are also the A and B decisions of a couple.
   path_sum_t [NumGroups-1:0] group_max;
+  path_sum_t [NumGroups-1:0] group_max_q;
   path_sum_t [1:0] zero_max_q;
   path_sum_t [1:0] one_max_q;
-  logic [1:0][StepWidth-1:0] sys_apr_q4;
+  logic [2:0][StepWidth-1:0] prior_q4;
   logic [1:0] oth_q4;
 
   always_comb begin
@@ -117,47 +145,58 @@ module wk_siso_llr
       one_max_q[0]  <= max_sum(group_max[2], group_max[3]);
       zero_max_q[1] <= max_sum(group_max[0], group_max[2]);
       one_max_q[1]  <= max_sum(group_max[1], group_max[3]);
-      sys_apr_q4    <= sys_apr_q3;
+      group_max_q   <= group_max;
+      prior_q4      <= prior_q3;
       oth_q4        <= oth_q3;
     end
   end
 
-  // Stage 5: LLRs
+  // Stage 5: bit LLRs, which give the decisions of both codes, and the soft values of the
+  // extrinsics: the bit LLRs again, or Lambda(xy) = M(xy) - M(00) of the values 10, 01 and 11
   llr_t [1:0] llr_q;
-  logic [1:0][StepWidth-1:0] sys_apr_q5;
+  llr_t [1:0] bit_llr;
+  llr_t [2:0] symbol_llr;
+  llr_t [2:0] soft_q;
+  logic [2:0][StepWidth-1:0] prior_q5;
   logic [1:0] oth_q5;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      bit_llr[e] = llr_t'(zero_max_q[e]) - llr_t'(one_max_q[e]);
+    end
+    symbol_llr[0] = llr_t'(group_max_q[2]) - llr_t'(group_max_q[0]);
+    symbol_llr[1] = llr_t'(group_max_q[1]) - llr_t'(group_max_q[0]);
+    symbol_llr[2] = llr_t'(group_max_q[3]) - llr_t'(group_max_q[0]);
+  end
 
   always_ff @(posedge clk) begin
     if (adv) begin
       for (int e = 0; e < 2; e++) begin
-        llr_q[e] <= llr_t'(zero_max_q[e]) - llr_t'(one_max_q[e]);
+        llr_q[e] <= bit_llr[e];
       end
-      sys_apr_q5 <= sys_apr_q4;
+      soft_q <= double_binary ? symbol_llr : {llr_t'(0), bit_llr};
+      prior_q5 <= prior_q4;
       oth_q5 <= oth_q4;
     end
   end
 
-  // Stage 6: saturated extrinsic and decision
-  llr_t [1:0] extrinsic;
+  // Stage 6: saturated extrinsics and decisions. The binary code writes zero to the value
+  // of 11.
+  llr_t [2:0] extrinsic;
 
   always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      extrinsic[e] = llr_q[e] - llr_t'(signed'(sys_apr_q5[e]));
+    for (int s = 0; s < 3; s++) begin
+      extrinsic[s] = soft_q[s] - llr_t'(signed'(prior_q5[s]));
     end
   end
 
   always_ff @(posedge clk) begin
     if (adv) begin
       for (int e = 0; e < 2; e++) begin
-        if (extrinsic[e] > llr_t'(ExtMax)) begin
-          ext[e] <= ExtWidth'(ExtMax);
-        end else if (extrinsic[e] < -llr_t'(ExtMax)) begin
-          ext[e] <= ExtWidth'(-ExtMax);
-        end else begin
-          ext[e] <= unsigned'(extrinsic[e][ExtWidth-1:0]);
-        end
+        ext[e] <= saturate(extrinsic[e]);
         dec[e] <= unsigned'(llr_q[e][LlrSumWidth-1]);
       end
+      ext11 <= saturate(extrinsic[2]);
       oth <= oth_q5;
     end
   end
