@@ -56,8 +56,10 @@ reported as KNOWN and does not fail the run.
        combining with eight and two decoders
    * - ``make test-il``
      - ``tb_il``
-     - table defaults and 300 commits, contention-free and serialized jobs,
-       a forced misroute, with eight and two decoders
+     - defaults of both table banks, 300 binary and 320 double-binary
+       commits, contention-free and serialized jobs, double-binary walks over
+       couples at K=256, 576, 1024, 6144 and 8192, forced misroutes of both
+       codes, with eight and two decoders
    * - ``make test-siso``
      - ``tb_siso_array``
      - 17 cases with eight decoders and 7 with two, K from 256 to 8192,
@@ -310,13 +312,19 @@ Interleaver and conflict detection
 
 :Tests: ``make test-il`` (contention-free entries with one all-Q-odd entry,
    a non-contention-free entry with the detector alone and then serialized,
-   a forced lane rotation), ``make test-deccore`` (k256_entry_p45,
+   a forced lane rotation; for the double-binary code the bank's commits
+   with every refusal, the walk against the couple interleaver of the bench
+   and of the model, the A/B swap on both step parities, the value-11 arrays,
+   no conflict pulse for any bijection, and a forced lane rotation),
+   ``make test-deccore`` (k256_entry_p45,
    k1024_entry_p_over_l, k1024_entry_q_odd, k2048_entry_q_odd_et,
    k8192_mixed_q), ``make test-top`` validation.
 :Checks: ``wk_il_agen_chk`` (``a_read_lane_segment``,
    ``a_write_lane_segment``, collisions split, routes ready, split stalls),
-   ``wk_llr_mem_chk`` (one access per bank, read latency, no buffer written
-   while read), bit-exact decodes.
+   ``wk_llr_mem_chk`` (one access per bank, the value-11 arrays included,
+   read latency, no buffer written while read, ``a_ext11_double_binary_only``),
+   bit-exact decodes. The route checks follow couples for the double-binary
+   code.
 :Cover points: ``cp_serialized_half``, ``cp_serialized_step`` (a
    ``conflict`` pulse), ``cp_flag_il_conflict``.
 
