@@ -328,13 +328,15 @@ module tb_regs;
     end
   end
 
-  // Interleaver table model: validation takes CommitCycles
-  il_entry_t table_entry[TableEntries];
-  logic table_ok[TableEntries];
-  logic table_cf[TableEntries];
+  // Interleaver table model, both banks (0 binary, 1 double-binary): validation takes
+  // CommitCycles, and a commit writes the entry of the bank it names
+  il_entry_t table_entry[2][TableEntries];
+  logic table_ok[2][TableEntries];
+  logic table_cf[2][TableEntries];
   int commit_pulses = 0;
   int busy_left;
   logic [TableIndexWidth-1:0] commit_at;
+  logic commit_at_bank;
   il_entry_t commit_value;
 
   function automatic logic entry_ok(input il_entry_t entry);
@@ -356,30 +358,37 @@ module tb_regs;
         tbl.commit_busy <= 1'b1;
         busy_left <= CommitCycles;
         commit_at <= tbl.commit_index;
+        commit_at_bank <= tbl.commit_bank;
         commit_value <= tbl.commit_entry;
       end else if (tbl.commit_busy) begin
         if (busy_left == 1) begin
           tbl.commit_busy <= 1'b0;
-          table_entry[commit_at] <= commit_value;
-          table_ok[commit_at] <= entry_ok(commit_value);
-          table_cf[commit_at] <= entry_cf(commit_value);
+          table_entry[commit_at_bank][commit_at] <= commit_value;
+          table_ok[commit_at_bank][commit_at] <= entry_ok(commit_value);
+          table_cf[commit_at_bank][commit_at] <= entry_cf(commit_value);
         end
         busy_left <= busy_left - 1;
       end
     end
     begin
-      tbl.rb_entry <= table_entry[tbl.rb_index];
-      tbl.rb_ok <= table_ok[tbl.rb_index];
-      tbl.rb_cf <= table_cf[tbl.rb_index];
+      tbl.rb_entry <= table_entry[tbl.rb_bank][tbl.rb_index];
+      tbl.rb_ok <= table_ok[tbl.rb_bank][tbl.rb_index];
+      tbl.rb_cf <= table_cf[tbl.rb_bank][tbl.rb_index];
     end
   end
 
   initial begin
     for (int i = 0; i < TableEntries; i++) begin
-      table_entry[i] = '0;
-      table_entry[i].p = IlWidth'(i * 3 + 1);
-      table_ok[i] = 1'b1;
-      table_cf[i] = 1'b1;
+      table_entry[0][i] = '0;
+      table_entry[0][i].p = IlWidth'(i * 3 + 1);
+      table_ok[0][i] = 1'b1;
+      table_cf[0][i] = 1'b1;
+      // The double-binary bank resets to other values, so a read of the wrong bank shows
+      table_entry[1][i] = '0;
+      table_entry[1][i].p = IlWidth'(i * 5 + 3);
+      table_entry[1][i].q[2] = IlWidth'(i + 100);
+      table_ok[1][i] = 1'b1;
+      table_cf[1][i] = 1'b1;
     end
   end
 

@@ -97,7 +97,7 @@ task automatic t_register_map();
   wr(RegSbStride, '1);
   expect_reg(RegSbStride, 32'hFFFF_FFFF);
   wr(RegTblIndex, '1);
-  expect_reg(RegTblIndex, 32'h7F);
+  expect_reg(RegTblIndex, 32'hFF);
   wr(RegTblP, '1);
   expect_reg(RegTblP, 32'h1FFF);
   wr(RegTblQ01, '1);
@@ -625,6 +625,69 @@ task automatic t_table();
   finish_test("table commit", e);
 endtask
 
+// TBL_INDEX.BANK: commit and read-back of the double-binary bank. The commit takes the bank
+// of the commit write, and its OK and CF come from that bank while TBL_INDEX has moved on.
+task automatic t_table_bank();
+  int e = errors;
+  int pulses;
+  logic [31:0] data;
+  do_reset();
+  expect_reg(RegTblIndex, 0);
+  wr(RegTblIndex, 32'h85);
+  expect_reg(RegTblIndex, 32'h85);
+  expect_reg(RegTblRdP, 32'h0003_001C);
+  expect_reg(RegTblRdQ01, 32'h0000_0000);
+  expect_reg(RegTblRdQ23, 32'h0000_0069);
+  // BANK alone changes the read-back of the same entry
+  wr(RegTblIndex, 32'h05);
+  expect_reg(RegTblRdP, 32'h0003_0010);
+  expect_reg(RegTblRdQ23, 32'h0000_0000);
+  wr(RegTblIndex, 32'h85);
+  expect_reg(RegTblRdP, 32'h0003_001C);
+  // Bits above BANK are not stored
+  wr(RegTblIndex, 32'hFFFF_FF85);
+  expect_reg(RegTblIndex, 32'h85);
+
+  // Binary entry 30 with OK clear and CF set
+  pulses = commit_pulses;
+  wr(RegTblIndex, 30);
+  wr(RegTblP, 32'h0332);
+  wr(RegTblQ01, 32'h0011_0022);
+  wr(RegTblQ23, 32'h0044_0055);
+  wr(RegTblCommit, 1);
+  data = 1;
+  while (data[0]) rd(RegTblCommit, data);
+  check_eq(data, 32'h4, "binary commit: OK clear, CF set");
+
+  // Double-binary entry 30 with OK set and CF clear; TBL_INDEX moves to the binary bank
+  // while the commit is busy
+  wr(RegTblIndex, 32'h80 | 30);
+  wr(RegTblP, 32'h0777);
+  wr(RegTblQ01, 32'h0123_0321);
+  wr(RegTblQ23, 32'h0456_0654);
+  wr(RegTblCommit, 1);
+  wr(RegTblIndex, 30);
+  data = 1;
+  while (data[0]) rd(RegTblCommit, data);
+  check_eq(data, 32'h2, "double-binary commit: OK set, CF clear, from its own bank");
+  check_eq(commit_pulses, pulses + 2, "two commits");
+  check_eq(table_entry[1][30].p, 13'h0777, "double-binary bank written");
+  check_eq(table_entry[0][30].p, 13'h0332, "binary bank kept its own entry");
+  expect_reg(RegTblRdP, 32'h0002_0332);
+  expect_reg(RegTblRdQ01, 32'h0011_0022);
+  expect_reg(RegTblRdQ23, 32'h0044_0055);
+  wr(RegTblIndex, 32'h80 | 30);
+  expect_reg(RegTblRdP, 32'h0001_0777);
+  expect_reg(RegTblRdQ01, 32'h0123_0321);
+  expect_reg(RegTblRdQ23, 32'h0456_0654);
+  // Neighbouring entries of the double-binary bank untouched
+  wr(RegTblIndex, 32'h80 | 29);
+  expect_reg(RegTblRdP, 32'h0003_0094);
+  wr(RegTblIndex, 32'h80 | 31);
+  expect_reg(RegTblRdP, 32'h0003_009E);
+  finish_test("table bank commit and read-back", e);
+endtask
+
 // Read and write of one register in one cycle
 task automatic t_same_cycle();
   int e = errors;
@@ -783,6 +846,7 @@ task automatic run_tests();
   t_queue_reset();
   t_reset_with_offer();
   t_table();
+  t_table_bank();
   t_same_cycle();
   t_global_cfg();
   t_enable_clear();

@@ -44,9 +44,11 @@ module wk_regs_lint_top
 
     output logic                            commit_valid,
     output logic      [TableIndexWidth-1:0] commit_index,
+    output logic                            commit_bank,
     output il_entry_t                       commit_entry,
     input  logic                            commit_busy,
     output logic      [TableIndexWidth-1:0] rb_index,
+    output logic                            rb_bank,
     input  il_entry_t                       rb_entry,
     input  logic                            rb_ok,
     input  logic                            rb_cf,
@@ -72,6 +74,7 @@ module wk_regs_lint_top
 
     output logic                       lk_valid,
     output logic [TableIndexWidth-1:0] lk_index,
+    output logic                       lk_bank,
     output logic                       unused
 );
   wk_axil_if axil ();
@@ -120,20 +123,24 @@ module wk_regs_lint_top
 
   assign commit_valid = tbl.commit_valid;
   assign commit_index = tbl.commit_index;
+  assign commit_bank = tbl.commit_bank;
   assign commit_entry = tbl.commit_entry;
   assign tbl.commit_busy = commit_busy;
   assign rb_index = tbl.rb_index;
+  assign rb_bank = tbl.rb_bank;
   assign tbl.rb_entry = rb_entry;
   assign tbl.rb_ok = rb_ok;
   assign tbl.rb_cf = rb_cf;
   assign tbl.lk_valid = 1'b0;
   assign tbl.lk_index = '0;
+  assign tbl.lk_bank = 1'b0;
   assign tbl.lk_done = 1'b0;
   assign tbl.lk_entry = '0;
   assign tbl.lk_ok = 1'b0;
   assign tbl.lk_cf = 1'b0;
   assign lk_valid = tbl.lk_valid;
   assign lk_index = tbl.lk_index;
+  assign lk_bank = tbl.lk_bank;
 
   assign wr_req_valid = cpl_wr.req_valid;
   assign cpl_wr.req_ready = wr_req_ready;

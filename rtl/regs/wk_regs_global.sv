@@ -2,7 +2,8 @@
 // table staging. A table commit copies the staged entry, pulses the commit to
 // the table and waits for its validation. The result bits of the last commit
 // are then read back through the table's read-back port, which we borrow from
-// TBL_INDEX for one cycle.
+// TBL_INDEX for one cycle. TBL_INDEX.BANK selects the bank of the commit and of the
+// read-back, binary or double-binary.
 module wk_regs_global
   import wk_pkg::*;
 #(
@@ -29,6 +30,7 @@ module wk_regs_global
   localparam int Version = 'h10;  // release 1.0, major and minor version in one nibble each
   localparam logic [31:0] Caps = {8'(Version), 8'(KMax / 64), 8'(NumQueues), 8'(NumSiso)};
   localparam int SbLowBits = 5;
+  localparam int TblBankBit = 7;
 
   typedef enum logic [2:0] {
     CommitIdle,
@@ -44,11 +46,13 @@ module wk_regs_global
   logic [15:0] sb_base_hi;
   logic [31:0] sb_stride;
   logic [TableIndexWidth-1:0] tbl_index;
+  logic tbl_bank;
   il_entry_t staged;
   logic [AbandonWidth-1:0] drain_count;
 
   commit_state_e commit_state;
   logic [TableIndexWidth-1:0] commit_index;
+  logic commit_bank;
   il_entry_t commit_entry;
   logic last_ok;
   logic last_cf;
@@ -75,6 +79,7 @@ module wk_regs_global
       sb_base_hi <= '0;
       sb_stride <= '0;
       tbl_index <= '0;
+      tbl_bank <= 1'b0;
       staged <= '0;
     end else if (wr_sel) begin
       case (wr_offset)
@@ -83,7 +88,10 @@ module wk_regs_global
         RegSbBaseLo[7:0]: sb_base_lo <= wr_word;
         RegSbBaseHi[7:0]: sb_base_hi <= wr_word[15:0];
         RegSbStride[7:0]: sb_stride <= wr_word;
-        RegTblIndex[7:0]: tbl_index <= wr_word[TableIndexWidth-1:0];
+        RegTblIndex[7:0]: begin
+          tbl_index <= wr_word[TableIndexWidth-1:0];
+          tbl_bank  <= wr_word[TblBankBit];
+        end
         RegTblP[7:0]: staged.p <= wr_word[IlWidth-1:0];
         RegTblQ01[7:0]: begin
           staged.q[0] <= wr_word[IlWidth-1:0];
@@ -117,6 +125,7 @@ module wk_regs_global
     if (!rst_n) begin
       commit_state <= CommitIdle;
       commit_index <= '0;
+      commit_bank <= 1'b0;
       last_ok <= 1'b0;
       last_cf <= 1'b0;
     end else begin
@@ -125,6 +134,7 @@ module wk_regs_global
           if (commit_write) begin
             commit_state <= CommitIssue;
             commit_index <= tbl_index;
+            commit_bank <= tbl_bank;
           end
         end
         CommitIssue: commit_state <= CommitWait;
@@ -152,11 +162,13 @@ module wk_regs_global
 
   assign tbl.commit_valid = rst_n && (commit_state == CommitIssue);
   assign tbl.commit_index = commit_index;
+  assign tbl.commit_bank = commit_bank;
   assign tbl.commit_entry = commit_entry;
   assign tbl.rb_index = (commit_state == CommitSettle) ? commit_index : tbl_index;
+  assign tbl.rb_bank = (commit_state == CommitSettle) ? commit_bank : tbl_bank;
 
   // Read-back data lags rb_index by one cycle, so a read of it waits out the
-  // cycle after TBL_INDEX changes or after the commit has borrowed the port.
+  // cycle after TBL_INDEX (entry or BANK) changes or after the commit has borrowed the port.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       readback_stale <= 1'b0;
@@ -181,7 +193,10 @@ module wk_regs_global
       RegSbBaseLo[7:0]: word = sb_base_lo;
       RegSbBaseHi[7:0]: word[15:0] = sb_base_hi;
       RegSbStride[7:0]: word = sb_stride;
-      RegTblIndex[7:0]: word[TableIndexWidth-1:0] = tbl_index;
+      RegTblIndex[7:0]: begin
+        word[TableIndexWidth-1:0] = tbl_index;
+        word[TblBankBit] = tbl_bank;
+      end
       RegTblP[7:0]: word[IlWidth-1:0] = staged.p;
       RegTblQ01[7:0]: begin
         word[IlWidth-1:0] = staged.q[0];

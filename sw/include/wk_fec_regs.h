@@ -58,8 +58,13 @@
 #define WK_SB_ALIGN 32u
 #define WK_SB_STRIDE_MIN 32768u
 
-/* Interleaver table staging and read-back */
+/* Interleaver table staging and read-back. TBL_INDEX.BANK selects the bank that a commit
+   writes and that the read-back registers show. */
 #define WK_TBL_INDEX_MASK 0x0000007Fu
+#define WK_TBL_INDEX_BANK_SHIFT 7
+#define WK_TBL_INDEX_BANK (1u << 7)
+#define WK_TBL_BANK_BINARY 0u
+#define WK_TBL_BANK_DB 1u
 #define WK_TBL_ENTRIES 128u
 #define WK_TBL_FIELD_MASK 0x1FFFu
 #define WK_TBL_LO_SHIFT 0
@@ -149,6 +154,7 @@ typedef struct {
 #define WK_DESC_HARQ (1u << 9)
 #define WK_DESC_NDI (1u << 10)
 #define WK_DESC_EARLY_TERM (1u << 11)
+#define WK_DESC_CODE (1u << 12) /* 0 binary code, 1 double-binary tail-biting code */
 #define WK_DESC_MAX_ITER_SHIFT 16
 #define WK_DESC_MAX_ITER_MASK 0x001F0000u
 #define WK_DESC_RV_SHIFT 24
@@ -183,6 +189,7 @@ typedef struct {
 #define WK_K_MIN 256u
 #define WK_K_MAX 8192u
 #define WK_K_STEP 64u
+#define WK_K_NO_CIRCULATION 448u /* a double-binary job whose K is a multiple is refused */
 #define WK_MAX_ITER_MAX 16u
 #define WK_RV_MAX 3u
 #define WK_NUM_PROCESSES 256u
@@ -238,6 +245,7 @@ typedef struct {
 #define WK_FIELD_HARQ 6u
 #define WK_FIELD_RESERVED 7u
 #define WK_FIELD_ADDRESS 8u
+#define WK_FIELD_CIRCULATION 9u
 
 /* DETAIL of DMA errors and TIMEOUT: phases */
 #define WK_PHASE_DESC_READ 1u
@@ -260,6 +268,9 @@ typedef struct {
 #define WK_SB_OFF_SEQ 8u
 #define WK_SB_OFF_CRC32 28u
 #define WK_SB_FLAG_NDI (1u << 0)
+#define WK_SB_FLAG_CODE (1u << 1) /* set in a double-binary record */
 #define WK_SB_NCB(k) (3u * (k) + 12u)
+#define WK_SB_NCB_DB(k) (3u * (k))
+#define WK_SB_NCB_CODE(db, k) ((db) ? WK_SB_NCB_DB(k) : WK_SB_NCB(k))
 
 #endif
