@@ -67,11 +67,14 @@ bind wk_sched_fetch wk_sched_fetch_checker u_checker (
     .waiting   (waiting),
     .wdog      (wdog),
     .lk_valid  (tbl.lk_valid),
+    .lk_bank   (tbl.lk_bank),
+    .desc_code (desc.code),
     .read_error(read_error),
     .timed_out (timed_out),
     .fin_valid (fin_valid),
     .fin_drop  (fin_drop),
-    .fin_record(fin_record)
+    .fin_record(fin_record),
+    .fin_job   (fin_job)
 );
 
 bind wk_sched wk_sched_own_sva u_own_sva (

@@ -1,4 +1,5 @@
-// Descriptor fetch invariants: watchdog window and the lookup after a clean read
+// Descriptor fetch invariants: watchdog window, the lookup after a clean read in the bank of
+// the descriptor's code, and no staged double-binary job without a circulation state
 module wk_sched_fetch_checker
   import wk_pkg::*;
 (
@@ -7,11 +8,14 @@ module wk_sched_fetch_checker
     input logic                 waiting,
     input logic [WdogWidth-1:0] wdog,
     input logic                 lk_valid,
+    input logic                 lk_bank,
+    input logic                 desc_code,
     input logic                 read_error,
     input logic                 timed_out,
     input logic                 fin_valid,
     input logic                 fin_drop,
-    input logic                 fin_record
+    input logic                 fin_record,
+    input job_t                 fin_job
 );
   // The window only grows while descriptor bursts are out and no beat comes back
   a_fetch_wdog :
@@ -20,6 +24,19 @@ module wk_sched_fetch_checker
   // A failed or timed-out read never reaches the table
   a_lookup_clean :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> !read_error && !timed_out);
+
+  // The entry comes from the bank of the job's code
+  a_lookup_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_bank == desc_code);
+
+  // A double-binary job whose K is a multiple of 448 is never staged, and a staged job keeps
+  // the code of its descriptor
+  a_stage_circulation :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid && !fin_drop && !fin_record &&
+      fin_job.code == CodeDoubleBinary |-> (int'(fin_job.k) % DbNoCirculationK) != 0);
+
+  a_stage_code :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> fin_job.code == desc_code);
 
   a_fin_kind :
   assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> !(fin_drop && fin_record) ||

@@ -140,12 +140,14 @@ module wk_sched_tb;
     bit decode;
     int k;
     int e;
+    int ncb;
     decode = (d.opcode == OpDecode);
     k = int'(d.k);
     e = int'(d.e);
+    ncb = d.code ? 3 * k : 3 * k + 12;
     if (d.opcode != OpDecode && d.opcode != OpEncode) return 1;
     if (k < 256 || k > 8192 || k % 64 != 0) return 2;
-    if (e < (6 * k + 4) / 5 || e > 3 * k + 12) return 3;
+    if (e < (6 * k + 4) / 5 || e > ncb) return 3;
     if (d.rv > 3) return 4;
     if (decode && (d.max_iter == 0 || d.max_iter > 16)) return 5;
     if ((d.combine || d.harq) && (!decode || stride < 32768)) return 6;
@@ -159,10 +161,14 @@ module wk_sched_tb;
     out_addr = {d.out_addr_hi, d.out_addr_lo};
     if (in_addr + in_len - 1 > 64'hFFFF_FFFF_FFFF || out_addr + out_len - 1 > 64'hFFFF_FFFF_FFFF)
       return 8;
+    if (d.code && k % 448 == 0) return 9;
     return 0;
   endfunction
 
-  bit table_bad[TableEntries];
+  // Entries with OK clear, per bank: 0 binary, 1 double-binary
+  bit table_bad[2][TableEntries];
+  // Code of each posted job, by TAG, for the checks at the unit starts
+  bit tag_code[int];
 
   // Post one descriptor and derive its expected record
   task automatic post(input int qid, input desc_t d, input plan_t p);
@@ -176,6 +182,7 @@ module wk_sched_tb;
     desc_mem[addr] = d;
     plan[int'(d.tag)] = p;
     code = field_code(d, qctl.cfg.sb_stride);
+    tag_code[int'(d.tag)] = d.code;
     x.tag = d.tag;
     x.flags = '0;
     x.detail = '0;
@@ -193,7 +200,7 @@ module wk_sched_tb;
     end else if (code != 0) begin
       x.status = StatusDescInvalid;
       x.detail = 8'(code);
-    end else if (table_bad[int'(d.k)/64-1]) begin
+    end else if (table_bad[d.code][int'(d.k)/64-1]) begin
       x.status = StatusTableInvalid;
     end else if (d.opcode == OpEncode) begin
       if (p.enc_stall) begin
@@ -360,7 +367,7 @@ module wk_sched_tb;
   always @(posedge clk) begin
     tbl.lk_done <= rst_n && tbl.lk_valid;
     if (tbl.lk_valid) begin
-      tbl.lk_ok <= !table_bad[tbl.lk_index];
+      tbl.lk_ok <= !table_bad[tbl.lk_bank][tbl.lk_index];
       tbl.lk_cf <= 1'b1;
       tbl.lk_entry <= '0;
     end
@@ -393,6 +400,7 @@ module wk_sched_tb;
       buffer_tag[load.buf_sel] = tag;
       loads_started[tag] = cycle;
       load_order.push_back(tag);
+      check(load.job.code == code_e'(tag_code[tag]), $sformatf("code of the load of tag %0d", tag));
       load_active <= 1'b1;
       load_aborting <= 1'b0;
       load_plan <= plan[tag];
@@ -449,6 +457,8 @@ module wk_sched_tb;
         check(buffer_tag[dec.buf_sel] == tag, $sformatf(
               "decode of tag %0d from buffer %0d", tag, dec.buf_sel));
         dec_order.push_back(tag);
+        check(dec.job.code == code_e'(tag_code[tag]), $sformatf("code of the decode of tag %0d",
+              tag));
         dec_active <= 1'b1;
         dec_job <= dec.job;
         dec_buf <= dec.buf_sel;
@@ -598,6 +608,8 @@ module wk_sched_tb;
       wb_read_out <= 1'b1;
       wb_aborting <= 1'b0;
       wb_job <= wb.job;
+      check(wb.job.code == code_e'(tag_code[tag]), $sformatf("code of the write-back of tag %0d",
+            tag));
       wb_buf <= wb.buf_sel;
       wb_left <= plan[tag].wb_cycles;
     end else if (wb_active) begin
@@ -673,6 +685,8 @@ module wk_sched_tb;
         enc_jobs.push_back(enc.job);
         enc_left.push_back(plan[int'(enc.job.tag)].enc_cycles);
         enc_order.push_back(int'(enc.job.tag));
+        check(enc.job.code == code_e'(tag_code[int'(enc.job.tag)]), $sformatf(
+              "code of the encode of tag %0d", enc.job.tag));
         enc_started[int'(enc.job.tag)] = cycle;
         check(enc.job.opcode == OpEncode, $sformatf("encode start of tag %0d", enc.job.tag));
       end
@@ -806,6 +820,146 @@ module wk_sched_tb;
           ));
   endfunction
 
+  // K, E pairs at the edges of both E ranges
+  int db_e_cases[][2] = '{
+      '{256, 307}, '{256, 308}, '{256, 768}, '{256, 769}, '{256, 780}, '{256, 781},
+      '{1024, 1228}, '{1024, 1229}, '{1024, 3072}, '{1024, 3073}, '{1024, 3084},
+      '{8192, 9830}, '{8192, 9831}, '{8192, 24576}, '{8192, 24577}, '{8192, 24588},
+      '{6080, 7296}, '{6080, 18240}, '{6080, 18241}
+  };
+
+  function automatic desc_t make_db(input int tag, input int k, input int e, input int rv,
+                                   input bit encode);
+    desc_t d;
+    d = encode ? make_encode(tag, k, e, rv) : make_decode(tag, k, e, rv);
+    d.code = 1'b1;
+    return d;
+  endfunction
+
+  // E bounds of both codes at their edges, K = 896 refused with field code 9, CIRCULATION
+  // after every other field code, the reserved bits next to CODE, and the lookup bank
+  task automatic db_validation();
+    desc_t d;
+    plan_t p;
+    int tag;
+    p = good(100);
+    tag = 2000;
+    // E at the edges: ceil(6K/5) to 3K double-binary, to 3K+12 binary
+    foreach (db_e_cases[i]) begin
+      int k;
+      int e;
+      k = db_e_cases[i][0];
+      e = db_e_cases[i][1];
+      post(tag % NumQueues, make_db(tag, k, e, 0, 1'b0), p);
+      tag++;
+      post(tag % NumQueues, make_decode(tag, k, e, 0), p);
+      tag++;
+      post(tag % NumQueues, make_db(tag, k, e, 1, 1'b1), p);
+      tag++;
+    end
+    // K = 896: the double-binary job is refused, the binary one is not
+    post(0, make_db(2100, 896, 2000, 0, 1'b0), p);
+    post(1, make_decode(2101, 896, 2000, 0), p);
+    post(2, make_db(2102, 896, 2000, 2, 1'b1), p);
+    post(3, make_encode(2103, 896, 2000, 2), p);
+    // CIRCULATION comes after every other field code
+    d = make_db(2110, 896, 2000, 0, 1'b0);
+    d.opcode = 8'd0;
+    post(0, d, p);
+    post(1, make_db(2111, 8512, 20000, 0, 1'b0), p);
+    post(2, make_db(2112, 896, 1075, 0, 1'b0), p);
+    post(3, make_db(2113, 896, 2700, 0, 1'b0), p);
+    post(0, make_db(2114, 896, 2000, 4, 1'b0), p);
+    d = make_db(2115, 896, 2000, 0, 1'b0);
+    d.max_iter = 5'd0;
+    post(1, d, p);
+    d = make_db(2116, 896, 2000, 0, 1'b1);
+    d.combine = 1'b1;
+    post(2, d, p);
+    d = make_db(2117, 896, 2000, 0, 1'b0);
+    d.w0_rsvd_lo = 3'b001;
+    post(3, d, p);
+    d = make_db(2118, 896, 2000, 0, 1'b0);
+    d.out_addr_hi = 16'hFFFF;
+    d.out_addr_lo = 32'hFFFF_FFA0;
+    post(0, d, p);
+    // Reserved bits beside CODE are still refused, with either code
+    d = make_db(2120, 1024, 2000, 0, 1'b0);
+    d.w0_rsvd_lo = 3'b001;
+    post(1, d, p);
+    d = make_db(2121, 1024, 2000, 0, 1'b0);
+    d.w0_rsvd_lo = 3'b100;
+    post(2, d, p);
+    d = make_db(2122, 1024, 2000, 0, 1'b1);
+    d.w0_rsvd_mid = 3'b010;
+    post(3, d, p);
+    d = make_decode(2123, 1024, 2000, 0);
+    d.w0_rsvd_lo = 3'b010;
+    post(0, d, p);
+    // The entry comes from the bank of the code: binary K = 2048 and double-binary K = 1536
+    // have OK clear, the other code's entries of the same K do not
+    table_bad[1][1536/64-1] = 1'b1;
+    post(1, make_db(2130, 1536, 3000, 0, 1'b0), p);
+    post(2, make_decode(2131, 1536, 3000, 0), p);
+    post(3, make_db(2132, 2048, 3000, 0, 1'b0), p);
+    post(0, make_decode(2133, 2048, 3000, 0), p);
+    post(1, make_db(2134, 1536, 3000, 3, 1'b1), p);
+    post(2, make_encode(2135, 1536, 3000, 3), p);
+    wait_all();
+    check_all_done("double-binary validation");
+    table_bad[1][1536/64-1] = 1'b0;
+  endtask
+
+  // Every K of the range with the double-binary code: the multiples of 448 are refused with
+  // field code 9, decode and encode alike, and every other K reaches the lookup, which the
+  // double-binary bank refuses here while the binary bank accepts the same K
+  task automatic db_every_k();
+    plan_t p;
+    int refused;
+    p = good(100);
+    refused = 0;
+    for (int i = 0; i < TableEntries; i++) table_bad[1][i] = 1'b1;
+    for (int k = 256; k <= 8192; k += 64) begin
+      post(k % NumQueues, make_db(3000 + k / 64, k, 2 * k, k / 64 % 4, 1'b0), p);
+      if (k % 448 == 0) begin
+        post((k + 1) % NumQueues, make_db(3200 + k / 64, k, 2 * k, 1, 1'b1), p);
+        refused++;
+      end
+    end
+    check(refused == 18, "eighteen K values without a circulation state");
+    wait_all();
+    check_all_done("double-binary K sweep");
+    for (int i = 0; i < TableEntries; i++) table_bad[1][i] = 1'b0;
+  endtask
+
+  // Double-binary jobs through load, decode, write-back and encode, beside binary ones
+  task automatic db_flow();
+    desc_t d;
+    plan_t p;
+    for (int n = 0; n < 24; n++) begin
+      int k;
+      do k = 64 * $urandom_range(128, 4); while (k % 448 == 0);
+      if (n % 4 == 3) begin
+        p = good(0);
+        p.enc_cycles = $urandom_range(400, 50);
+        d = make_db(3400 + n, k, 3 * k, n % 4, 1'b1);
+      end else begin
+        p = (n % 3 == 0) ? crc_failed($urandom_range(500, 50)) : good($urandom_range(500, 50));
+        d = make_db(3400 + n, k, 3 * k - n, n % 4, 1'b0);
+        d.pid = 8'(120 + n % 3);
+        d.combine = (n % 2 == 0);
+        d.harq = (n % 3 != 2);
+        p.discarded = d.combine && (n % 5 == 0);
+      end
+      d.code = (n % 5 != 4);
+      if (!d.code && d.opcode == OpDecode) d.e = EWidth'(3 * k + 12);
+      post(n % NumQueues, d, p);
+    end
+    wait_all();
+    check_all_done("double-binary flow");
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the double-binary flow");
+  endtask
+
   initial begin
     desc_t d;
     plan_t p;
@@ -822,7 +976,7 @@ module wk_sched_tb;
     check(qctl.idle, "idle after reset");
 
     // Validation: one descriptor per field code, each failing only that field
-    table_bad[2048/64-1] = 1'b1;
+    table_bad[0][2048/64-1] = 1'b1;
     p = good(100);
     d = make_decode(1, 1024, 2000, 0);
     d.opcode = 8'd3;
@@ -1272,6 +1426,13 @@ module wk_sched_tb;
     check_all_done("random mix");
     check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the random mix");
     check(qctl.idle, "idle after the random mix");
+
+    // Double-binary jobs: the CODE bit, its E range and circulation check, the lookup bank
+    // and the code handed to the units
+    qctl.cfg.wdog_limit = 16'd2000;
+    db_validation();
+    db_every_k();
+    db_flow();
 
     $display("longest stall-to-record latency %0d cycles with a 100-cycle window",
              max_fault_latency);

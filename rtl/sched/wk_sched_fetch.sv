@@ -1,7 +1,7 @@
 // Descriptor fetch and validation of the scheduler. We read one 64-byte descriptor at a
 // time into the context that the scheduler reserved for it, check the fields in the
-// order of their codes over three pipeline steps, and look the interleaver entry up.
-// The result is either a job to stage, a finished record, or a drop on queue reset.
+// order of their codes over three pipeline steps, and look the interleaver entry up in the
+// bank of the job's code. The result is a job to stage, a record, or a drop on queue reset.
 module wk_sched_fetch
   import wk_pkg::*;
 (
@@ -75,7 +75,7 @@ module wk_sched_fetch
   logic [KWidth+1:0] ncb;
   logic [SumWidth-1:0] in_end;
   logic [SumWidth-1:0] out_end;
-  logic [8:1] bad;
+  logic [9:1] bad;
   field_e field;
   il_entry_t entry;
   logic entry_cf;
@@ -203,8 +203,8 @@ module wk_sched_fetch
       is_decode <= (desc.opcode == OpDecode);
       e_times5 <= ProductWidth'({desc.e, 2'b00}) + ProductWidth'(desc.e);
       k_times6 <= ProductWidth'({desc.k, 2'b00}) + ProductWidth'({desc.k, 1'b0});
-      ncb <= (KWidth + 2)'(desc.k) + (KWidth + 2)'({desc.k, 1'b0}) +
-          (KWidth + 2)'(unsigned'(NumTail));
+      ncb <= (KWidth + 2)'(desc.k) + (KWidth + 2)'({desc.k, 1'b0}) +  // 3K+12, or 3K for CODE
+          (desc.code ? '0 : (KWidth + 2)'(unsigned'(NumTail)));
       if (desc.opcode == OpDecode) begin
         in_end  <= SumWidth'({desc.in_addr_hi, desc.in_addr_lo}) + SumWidth'(desc.e);
         out_end <= SumWidth'({desc.out_addr_hi, desc.out_addr_lo}) + SumWidth'(payload_bytes);
@@ -233,18 +233,37 @@ module wk_sched_fetch
           (desc.reserved != '0);
       bad[FieldAddress] <= (in_end[AddrWidth] && in_end[AddrWidth-1:0] != '0) ||
           (out_end[AddrWidth] && out_end[AddrWidth-1:0] != '0);
+      bad[FieldCirculation] <= desc.code && no_circulation;
+    end
+  end
+
+  // Step 1 of the circulation check. K is a multiple of 448 when K/64 is a multiple of 7,
+  // which is when the sum of its octal digits is (8 = 1 mod 7). A valid K gives K/64 from 4
+  // to 128, whose digit sum is at most 3 + 7 + 7 = 17, so the multiples are the sums 7 and
+  // 14. An invalid K fails field code 2 first.
+  logic [KWidth-7:0] k64;
+  logic [4:0] k64_digits;
+  logic no_circulation;
+
+  assign k64 = desc.k[KWidth-1:6];
+  assign k64_digits = 5'(k64[KWidth-7:6]) + 5'(k64[5:3]) + 5'(k64[2:0]);
+
+  always_ff @(posedge clk) begin
+    if (state == FSums) begin
+      no_circulation <= (k64_digits == 5'd7) || (k64_digits == 5'd14);
     end
   end
 
   // First failing field in code order
   always_comb begin
     field = FieldNone;
-    for (int code = 8; code >= 1; code--) begin
+    for (int code = 9; code >= 1; code--) begin
       if (bad[code]) field = field_e'(code);
     end
   end
 
   assign tbl.lk_index = TableIndexWidth'((desc.k >> 6) - 1'b1);
+  assign tbl.lk_bank = desc.code;
 
   always_ff @(posedge clk) begin
     if (state == FLookupWait && tbl.lk_done) begin
@@ -284,6 +303,7 @@ module wk_sched_fetch
     fin_job.index <= index;
     fin_job.tag <= (read_error || timed_out) ? 16'd0 : desc.tag;
     fin_job.opcode <= opcode_e'(desc.opcode);
+    fin_job.code <= code_e'(desc.code);
     fin_job.combine <= desc.combine;
     fin_job.harq <= desc.harq;
     fin_job.ndi <= desc.ndi;

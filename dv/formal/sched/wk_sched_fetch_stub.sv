@@ -94,4 +94,5 @@ module wk_sched_fetch
   assign desc_rd.abort = 1'b0;
   assign tbl.lk_valid = 1'b0;
   assign tbl.lk_index = '0;
+  assign tbl.lk_bank = 1'b0;
 endmodule

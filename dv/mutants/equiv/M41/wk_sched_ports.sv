@@ -35,6 +35,7 @@ module wk_sched_ports
     // Interleaver table lookup
     output logic                            tbl_lk_valid,
     output logic      [TableIndexWidth-1:0] tbl_lk_index,
+    output logic                            tbl_lk_bank,
     input  logic                            tbl_lk_done,
     input  il_entry_t                       tbl_lk_entry,
     input  logic                            tbl_lk_ok,
@@ -176,6 +177,7 @@ module wk_sched_ports
   assign tbl.lk_cf = tbl_lk_cf;
   assign tbl_lk_valid = tbl.lk_valid;
   assign tbl_lk_index = tbl.lk_index;
+  assign tbl_lk_bank = tbl.lk_bank;
 
   // Queue control
   assign qctl.cfg = qctl_cfg;
