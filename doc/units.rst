@@ -127,7 +127,10 @@ validation, which takes some cycles while ``commit_busy`` is high. A commit is
 not issued while busy. Read-back and lookup return the entry, its bijection
 bit (``ok``) and its contention-free bit (``cf``) one cycle after the index.
 A lookup in the same cycle as the table write that ends a commit returns the
-old entry.
+old entry. Each access names its bank with its index: ``commit_bank`` and
+``rb_bank`` carry TBL_INDEX.BANK from the register block (the commit's own bank
+while it borrows the read-back port), and ``lk_bank`` the code of the job that
+the scheduler validates.
 
 ``wk_load_if``: the scheduler starts a load of one job into input buffer
 ``buf_sel``. ``done`` is a pulse with ``StatusOk`` or ``StatusDmaReadError``.
@@ -152,9 +155,10 @@ until then. ``waiting`` is high while the unit waits on its record writes
 with bursts outstanding.
 
 ``wk_sb_if``: rate recovery starts the record read of a combining load with
-``rd_start`` and the job's PID, K, NDI and SEQ. The soft-buffer manager pulses
-``hdr_valid`` once the header is in, with ``hdr_ok`` when MAGIC, PID, K, NDI
-and SEQ all match. After an accepted header the Ncb LLR bytes follow as beats
+``rd_start`` and the job's PID, K, NDI, SEQ and code (``rd_code``). The
+soft-buffer manager pulses ``hdr_valid`` once the header is in, with ``hdr_ok``
+when MAGIC, PID, K, NDI, CODE and SEQ all match. Ncb is that of the job's
+code, 3K+12 or 3K. After an accepted header the Ncb LLR bytes follow as beats
 on ``rd_valid`` and ``rd_ready``, every beat full except the last, and
 ``rd_done`` pulses once the CRC-32 has covered the last byte, with
 ``rd_crc_ok``. A read error ends the read at any point with ``rd_done`` and
@@ -163,20 +167,24 @@ the read itself. ``rd_abort`` stops the read wherever it is, and ``rd_busy``
 stays high until the manager is idle again. ``rd_pending`` and ``rd_beat``
 show the record stream to the load's watchdog.
 
-For a write-back the manager raises ``ro_valid`` with the buffer and K, and
+For a write-back the manager raises ``ro_valid`` with the buffer, K and the
+code (``ro_code``), and
 rate recovery takes it with ``ro_ready`` when it is idle, ahead of any load
 that has not started. An abort of the write-back withdraws a request that has
 not been taken, so that it does not wait for a load to finish. The buffer
 comes back in circular-buffer order as words of eight bytes on ``wb_valid``
-and ``wb_ready``. Every word is full except the last (``wb_last``), which
-holds the four bytes left over from Ncb. ``ro_done`` pulses once per read-out,
+and ``wb_ready``. Every word is full except the last (``wb_last``) of a
+binary job, which holds the four bytes left over from Ncb = 3K+12. The last
+word of a double-binary job is full. ``ro_done`` pulses once per read-out,
 after the last word or once ``ro_abort`` has stopped it, and the buffer is no
 longer read from then on.
 
 ``wk_llr_rb_if``: rate recovery reads one word of an input buffer per cycle,
 addressed like a write on ``wk_llr_wr_if`` (``buf_sel``, ``stream``, ``pair``,
 ``odd``), and the word returns two cycles later with ``data_valid``. ``tail``
-shows the twelve tail LLRs of buffer ``buf_sel``. The port never stalls. It is
+shows the twelve tail LLRs of buffer ``buf_sel``. A double-binary load
+writes no tail LLR, so the tail of its buffer keeps what an earlier binary
+load wrote, and its read-out does not read it. The port never stalls. It is
 only used on a buffer that no decode or load uses, and a decoder read of the
 same array would take precedence.
 

@@ -37,11 +37,12 @@ reported as KNOWN and does not fail the run.
      - runs
    * - ``make test-regs``
      - ``tb_regs``
-     - 16 directed tests of the register block with models of the
+     - 17 directed tests of the register block with models of the
        scheduler, the completion DMA and the table: register map, ring
        rules, fetch and in-order completion, ring full, weighted and strict
        arbitration, coalescing, completion write error, queue reset (also
-       with a pending offer), table commit, read and write in one cycle,
+       with a pending offer), table commit, commit and read-back of both
+       table banks, read and write in one cycle,
        ENABLE cleared, random traffic on four queues
    * - ``make test-dma``
      - ``tb_dma``
@@ -52,7 +53,8 @@ reported as KNOWN and does not fail the run.
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
        results, watchdog in each phase, long decode, HARQ interlock, queue
-       reset), and rate recovery against the model's de-rate-matching and
+       reset, double-binary validation, lookup bank and flow), and rate
+       recovery of both codes against the model's de-rate-matching and
        combining with eight and two decoders
    * - ``make test-il``
      - ``tb_il``
@@ -86,7 +88,8 @@ reported as KNOWN and does not fail the run.
        functions with eight and two decoders: combining loads, refused
        headers and CRC-32 mismatches, record read and write errors, aborts in
        every phase, write-backs compared byte for byte, a header held by the
-       memory, read-out ahead of a load
+       memory, read-out ahead of a load, double-binary records and records
+       of the other code refused
    * - ``make test-enc``
      - ``tb_enc``
      - the encoder with the DMA against a random AXI memory, bit for bit
@@ -153,11 +156,15 @@ Descriptor validation and the table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 :Tests: ``make test-sched`` (one descriptor per field code, each failing only
-   that field), ``make test-top`` validation (one case per field code, two
+   that field; the E bounds of both codes at their edges, CIRCULATION for
+   every double-binary K that is a multiple of 448 and after every other
+   field code, the reserved bits beside CODE, the lookup bank of each code),
+   ``make test-top`` validation (one case per field code, two
    that break several fields, a non-bijective entry at K=512, a bijective
    entry that is not contention-free), ``make test-il`` and ``make test-regs``
-   (table commits).
-:Checks: ``wk_sched_fetch_checker`` (``a_fin_kind``, ``a_lookup_clean``),
+   (table commits, both banks).
+:Checks: ``wk_sched_fetch_checker`` (``a_fin_kind``, ``a_lookup_clean``,
+   ``a_lookup_bank``, ``a_stage_circulation``, ``a_stage_code``),
    ``a_commit_busy`` and ``a_commit_idle``, records against the model.
 :Cover points: ``cp_status_desc_invalid``, ``cp_field_opcode``,
    ``cp_field_k``, ``cp_field_e``, ``cp_field_rv``, ``cp_field_max_iter``,
@@ -294,7 +301,11 @@ Rate recovery
    E, the largest E at rv 3, the load time of a K=6144 burst, a read error,
    aborts in mid-walk and while the memory stalls, combining loads with the
    record offered late and with it offered before the walk starts, checked
-   against the model and for every record byte taken), ``make test-top`` corner
+   against the model and for every record byte taken; double-binary loads
+   at eleven K, every rv, E from ceil(6K/5) to 3K with wraps, combining, an
+   abort, no tail LLR written), ``make test-sb`` (double-binary records:
+   incremental redundancy, CRC-32 errors in the first and last bytes,
+   records of the other code), ``make test-top`` corner
    (the example K=256, rv=3, E=308 of the code definition, a wrap with rv=2,
    saturated bytes including -128).
 :Checks: the circular buffer against the model, ``wk_rr_checker``

@@ -135,12 +135,13 @@ module tb_sb;
     return longint'(wk_dpi_record_addr(SbBase, SbStride, pid));
   endfunction
 
-  function automatic int ncb_of(input int k);
-    return 3 * k + 12;
+  function automatic int ncb_of(input int k, input bit code = 1'b0);
+    return code ? 3 * k : 3 * k + 12;
   endfunction
 
-  // Buffer compare against cb, returning the number of wrong positions
-  function automatic int buffer_errors(input int k, input bit buf_sel);
+  // Buffer compare against cb, returning the number of wrong positions. A double-binary load
+  // has no tail, and the scrubbed tail must stay as it was.
+  function automatic int buffer_errors(input int k, input bit buf_sel, input bit code);
     int seg_len;
     int errors;
     seg_len = k / NumSiso;
@@ -149,7 +150,7 @@ module tb_sb;
       for (int o = 0; o < seg_len; o++) begin
         for (int d = 0; d < NumSiso; d++) begin
           int want;
-          want = wk_dpi_stream_llr(k, cb, s, d * seg_len + o);
+          want = wk_dpi_stream_llr_code(int'(code), k, cb, s, d * seg_len + o);
           if (int'($signed(lmem[buf_sel][s][o][d])) != want) begin
             if (errors < 4)
               $display(
@@ -168,7 +169,10 @@ module tb_sb;
       end
     end
     for (int m = 0; m < NumTail; m++) begin
-      if (int'($signed(ltail[buf_sel][m])) != wk_dpi_stream_llr(k, cb, 3, m)) errors++;
+      if (code ? (ltail[buf_sel][m] != 6'h20) :
+          (int'($signed(ltail[buf_sel][m])) != wk_dpi_stream_llr(k, cb, 3, m))) begin
+        errors++;
+      end
     end
     return errors;
   endfunction
@@ -201,6 +205,7 @@ module tb_sb;
     int ndi;
     int seq;
     bit combine;
+    bit code;
   } job_s;
 
   typedef struct {
@@ -215,6 +220,7 @@ module tb_sb;
                           input int abort_after, output load_result_s result);
     int start_cycle;
     load.job <= '0;
+    load.job.code <= code_e'(job.code);
     load.job.k <= KWidth'(job.k);
     load.job.e <= EWidth'(job.e);
     load.job.rv <= 2'(job.rv);
@@ -257,18 +263,19 @@ module tb_sb;
     int refused;
     int errors;
     make_burst(job, in_addr);
-    get_record(job.pid, SbHeaderBytes + ncb_of(job.k));
-    refused = wk_dpi_record_load(job.k, job.rv, job.e, burst, int'(job.combine), seen, job.pid,
-                                 job.ndi, job.seq, cb);
+    get_record(job.pid, SbHeaderBytes + ncb_of(job.k, job.code));
+    refused = wk_dpi_record_load_code(int'(job.code), job.k, job.rv, job.e, burst,
+                                      int'(job.combine), seen, job.pid, job.ndi, job.seq, cb);
     scrub(buf_sel);
     run_load(job, buf_sel, in_addr, -1, result);
-    errors = buffer_errors(job.k, buf_sel);
+    errors = buffer_errors(job.k, buf_sel, job.code);
     check(
         result.status == StatusOk && errors == 0 && result.discarded == (refused != 0)
           && bad_writes == 0,
         $sformatf(
-        "%s: K=%0d E=%0d rv=%0d combine %0d: status %0d, %0d errors, discarded %0d want %0d",
+        "%s: code %0d K=%0d E=%0d rv=%0d combine %0d: status %0d, %0d errors, discarded %0d/%0d",
         name,
+        job.code,
         job.k,
         job.e,
         job.rv,
@@ -285,6 +292,7 @@ module tb_sb;
                         output status_e status, output int cycles, output int released_at);
     int start_cycle;
     wb.job <= '0;
+    wb.job.code <= code_e'(job.code);
     wb.job.k <= KWidth'(job.k);
     wb.job.pid <= PidWidth'(job.pid);
     wb.job.ndi <= 1'(job.ndi);
@@ -314,8 +322,8 @@ module tb_sb;
     int released_at;
     int errors;
     int len;
-    len = SbHeaderBytes + ncb_of(job.k);
-    wk_dpi_record_build(job.pid, job.ndi, job.k, job.seq, cb, record);
+    len = SbHeaderBytes + ncb_of(job.k, job.code);
+    wk_dpi_record_build_code(int'(job.code), job.pid, job.ndi, job.k, job.seq, cb, record);
     run_wb(job, buf_sel, -1, status, cycles, released_at);
     get_record(job.pid, len);
     errors = 0;
@@ -330,8 +338,9 @@ module tb_sb;
                released_at, cycles);
     end
     check(status == StatusOk && errors == 0 && released_at >= 0 && released_at <= cycles, $sformatf(
-          "%s: write-back K=%0d: status %0d, %0d wrong bytes, released at %0d of %0d",
+          "%s: write-back code %0d K=%0d: status %0d, %0d wrong bytes, released at %0d of %0d",
           name,
+          job.code,
           job.k,
           status,
           errors,
@@ -350,8 +359,120 @@ module tb_sb;
     job.ndi = $urandom_range(1);
     job.seq = $urandom_range(65535);
     job.combine = combine;
+    job.code = 1'b0;
     return job;
   endfunction
+
+  // Double-binary records: Ncb = 3K, FLAGS bit 1 set, the CRC-32 over 3K bytes whose last
+  // four take a step of their own, and records of the other code refused with the header
+  task automatic db_records();
+    load_result_s result;
+    load_result_s plain;
+    job_s job;
+    int cycles;
+    int db_sizes[$] = '{256, 576, 1088, 2112, 6080, 8000, 8192};
+
+    // Incremental redundancy over rv 0, 2, 1 and 3, each written back, for several K
+    foreach (db_sizes[n]) begin
+      int k;
+      bit buf_sel;
+      k = db_sizes[n];
+      job = make_job(k, $urandom_range(3 * k, (6 * k + 4) / 5), 0, $urandom_range(255), 1'b0);
+      job.code = 1'b1;
+      buf_sel = 1'($urandom);
+      load_and_check(job, buf_sel, "double-binary rv 0", result);
+      wb_and_check(job, buf_sel, "double-binary rv 0", cycles);
+      get_record(job.pid, SbHeaderBytes);
+      check(seen[5] == 8'(2 | job.ndi), $sformatf("double-binary record FLAGS %02x", seen[5]));
+      for (int r = 0; r < 3; r++) begin
+        job.rv = (r == 0) ? 2 : (r == 1) ? 1 : 3;
+        job.e = (r == 2) ? 3 * k : $urandom_range(3 * k, (6 * k + 4) / 5);
+        job.combine = 1'b1;
+        buf_sel = !buf_sel;
+        load_and_check(job, buf_sel, $sformatf("double-binary rv %0d combined", job.rv), result);
+        check(!result.discarded, $sformatf("double-binary record K=%0d accepted", k));
+        wb_and_check(job, buf_sel, $sformatf("double-binary rv %0d", job.rv), cycles);
+      end
+    end
+
+    // A record of the other code is refused at the header, both ways
+    job = make_job(1024, 2000, 1, 90, 1'b0);
+    load_and_check(job, 1'b0, "binary pid 90", result);
+    wb_and_check(job, 1'b0, "binary pid 90", cycles);
+    job.code = 1'b1;
+    job.combine = 1'b1;
+    load_and_check(job, 1'b1, "double-binary job, binary record", result);
+    check(result.discarded, "binary record refused by a double-binary job");
+    job.combine = 1'b0;
+    load_and_check(job, 1'b1, "double-binary pid 90", result);
+    wb_and_check(job, 1'b1, "double-binary pid 90", cycles);
+    job.combine = 1'b1;
+    load_and_check(job, 1'b0, "double-binary record again", result);
+    check(!result.discarded, "double-binary record accepted by its own code");
+    job.code = 1'b0;
+    load_and_check(job, 1'b0, "binary job, double-binary record", result);
+    check(result.discarded, "double-binary record refused by a binary job");
+    // A binary record with the CODE flag set and a matching CRC-32 is refused too
+    job.code = 1'b0;
+    job.combine = 1'b0;
+    load_and_check(job, 1'b1, "binary pid 90 again", result);
+    wb_and_check(job, 1'b1, "binary pid 90 again", cycles);
+    get_record(90, SbHeaderBytes + ncb_of(1024));
+    for (int p = 0; p < ncb_of(1024); p++) cb[p] = byte'(seen[SbHeaderBytes+p]);
+    wk_dpi_record_build(90, job.ndi, 1024, job.seq, cb, record);
+    record[5] = record[5] | 8'h02;
+    begin
+      int unsigned crc;
+      crc = wk_dpi_crc32(record, 28, 0);
+      for (int p = 0; p < ncb_of(1024); p++) seen[p] = record[SbHeaderBytes+p];
+      crc = wk_dpi_crc32(seen, ncb_of(1024), crc);
+      {record[31], record[30], record[29], record[28]} = crc;
+    end
+    put_record(90, SbHeaderBytes + ncb_of(1024));
+    job.combine = 1'b1;
+    load_and_check(job, 1'b0, "binary job, CODE flag set", result);
+    check(result.discarded, "binary record with the CODE flag refused");
+
+    // Bad CRC-32 in the last four bytes, which only the final four-byte step covers, and in
+    // the first payload byte: the walk is repeated with the burst alone
+    u_llr_dma.gap_percent = 0;
+    u_rec_dma.gap_percent = 0;
+    job = make_job(8192, 3 * 8192, 0, 91, 1'b0);
+    job.code = 1'b1;
+    load_and_check(job, 1'b0, "double-binary K=8192 plain", plain);
+    wb_and_check(job, 1'b0, "double-binary K=8192", cycles);
+    job.combine = 1'b1;
+    load_and_check(job, 1'b1, "double-binary K=8192 combined", result);
+    $display("K=8192 double-binary rate 1/3 load: %0d cycles alone, %0d combined", plain.cycles,
+             result.cycles);
+    check(result.cycles < (3 * 8192) / ((NumSiso < 8) ? NumSiso : 8) + 300,
+          "double-binary K=8192 combining load within Ncb/min(8, NumSiso) + 300 cycles");
+    mem[record_addr(91)+SbHeaderBytes+3*8192-1] ^= 8'h10;
+    load_and_check(job, 1'b0, "double-binary bad CRC at the end", result);
+    check(result.discarded, "double-binary record with a bad last byte refused");
+    mem[record_addr(91)+SbHeaderBytes+3*8192-1] ^= 8'h10;
+    load_and_check(job, 1'b1, "double-binary record restored", result);
+    check(!result.discarded, "double-binary record restored is accepted");
+    mem[record_addr(91)+SbHeaderBytes] ^= 8'h01;
+    load_and_check(job, 1'b0, "double-binary bad CRC at the start", result);
+    check(result.discarded, "double-binary record with a bad first byte refused");
+    u_llr_dma.gap_percent = 20;
+    u_rec_dma.gap_percent = 20;
+
+    // Aborted double-binary write-backs leave a whole or a torn record
+    for (int at = 7; at < 1500; at += 311) begin
+      status_e status;
+      int released_at;
+      job = make_job(2112, 5000, 3, 92, 1'b0);
+      job.code = 1'b1;
+      load_and_check(job, 1'b0, "double-binary pid 92", result);
+      run_wb(job, 1'b0, at, status, cycles, released_at);
+      check(!rec_wr.busy && !rec_wr.abandoned && released_at >= 0, $sformatf(
+            "double-binary write-back aborted at %0d", at));
+      job.combine = 1'b1;
+      load_and_check(job, 1'b1, "double-binary record after abort", result);
+    end
+  endtask
 
   initial begin
     load_result_s result;
@@ -413,7 +534,7 @@ module tb_sb;
     check(result.discarded, "other NDI refused");
     job.ndi = !job.ndi;
     wk_dpi_record_build(8, job.ndi, job.k, job.seq, cb, record);
-    put_record(job.pid, SbHeaderBytes + ncb_of(job.k));
+    put_record(job.pid, SbHeaderBytes + ncb_of(job.k, job.code));
     load_and_check(job, 1'b0, "other PID", result);
     check(result.discarded, "record of another process refused");
 
@@ -592,6 +713,8 @@ module tb_sb;
             ));
       load_and_check(job, 1'b0, "after a held header", result);
     end
+
+    db_records();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -15,9 +15,10 @@ module wk_rr_tb;
   byte stored[NcbMax];
   byte cb[NcbMax];
   int cb_k;
+  int cb_code;
 
   function automatic int expected_llr(input int stream, input int index);
-    return wk_dpi_stream_llr(cb_k, cb, stream, index);
+    return wk_dpi_stream_llr_code(cb_code, cb_k, cb, stream, index);
   endfunction
 
   logic clk = 1'b0;
@@ -53,6 +54,7 @@ module wk_rr_tb;
   assign sb.ro_valid = 1'b0;
   assign sb.ro_buf = 1'b0;
   assign sb.ro_k = '0;
+  assign sb.ro_code = CodeBinary;
   assign sb.ro_abort = 1'b0;
   assign sb.wb_ready = 1'b0;
 
@@ -240,11 +242,14 @@ module wk_rr_tb;
   endtask
 
   // Start one load and wait for done, returning the cycles and the status
+  bit code_next = 1'b0;
+
   task automatic run_load(input int k, input int e, input int rv, input longint addr,
                           input bit buf_sel, input int abort_after, output int cycles,
                           output status_e status);
     int start_cycle;
     load.job <= '0;
+    load.job.code <= code_e'(code_next);
     load.job.k <= KWidth'(k);
     load.job.e <= EWidth'(e);
     load.job.rv <= 2'(rv);
@@ -293,12 +298,13 @@ module wk_rr_tb;
       burst[n] = byte'($urandom);
       mem[addr+n] = burst[n];
     end
-    rec_ncb = 3 * k + NumTail;
+    rec_ncb = code_next ? 3 * k : 3 * k + NumTail;
     if (combine_next) begin
       for (int p = 0; p < rec_ncb; p++) stored[p] = byte'($urandom);
     end
-    wk_dpi_derate(k, rv, e, burst, stored, int'(combine_next), cb);
+    wk_dpi_derate_code(int'(code_next), k, rv, e, burst, stored, int'(combine_next), cb);
     cb_k = k;
+    cb_code = int'(code_next);
     clear_model();
     run_load(k, e, rv, addr, buf_sel, -1, cycles, status);
     errors = 0;
@@ -323,11 +329,17 @@ module wk_rr_tb;
         end
       end
     end
+    // A double-binary load has no tail and writes no tail LLR
     for (int m = 0; m < NumTail; m++) begin
-      if (tail_count[m] != 1 || int'($signed(tail_data[m])) != expected_llr(3, m)) errors++;
+      if (code_next) begin
+        if (tail_count[m] != 0) errors++;
+      end else if (tail_count[m] != 1 || int'($signed(tail_data[m])) != expected_llr(3, m)) begin
+        errors++;
+      end
     end
     check(status == StatusOk && errors == 0 && writes_after_done == 0, $sformatf(
-          "load K=%0d E=%0d rv=%0d combine %0d: status %0d, %0d errors, %0d late writes",
+          "load code %0d K=%0d E=%0d rv=%0d combine %0d: status %0d, %0d errors, %0d late writes",
+          code_next,
           k,
           e,
           rv,
@@ -346,6 +358,7 @@ module wk_rr_tb;
     int cycles;
     status_e status;
     int sizes[$] = '{256, 320, 384, 448, 512, 1024, 1088, 2112, 4160, 6144, 8000, 8192};
+    int db_sizes[$] = '{256, 320, 384, 576, 1024, 1088, 2112, 4160, 6080, 8000, 8192};
     void'($urandom(Seed));
     load.start_valid = 1'b0;
     load.abort = 1'b0;
@@ -420,6 +433,48 @@ module wk_rr_tb;
     check(rec_early_holds > 0, "early record beat held before the walk at K=4160");
     rec_latency  = 30;
     combine_next = 1'b0;
+
+    // Double-binary loads: Ncb = 3K without the tail, k0 = 3*rv*K/4, E from ceil(6K/5) to
+    // 3K at every rv, bursts that wrap, combining, and binary loads between them
+    code_next = 1'b1;
+    foreach (db_sizes[n]) begin
+      int k;
+      int e_min;
+      int e_max;
+      k = db_sizes[n];
+      e_min = (6 * k + 4) / 5;
+      e_max = 3 * k;
+      load_and_check(k, e_max, 3, 1'b1, cycles);
+      load_and_check(k, e_min, 0, 1'b0, cycles);
+      load_and_check(k, e_min, 3, 1'b0, cycles);
+      load_and_check(k, $urandom_range(e_max, e_min), 1, 1'($urandom), cycles);
+      load_and_check(k, $urandom_range(e_max, e_min), 2, 1'($urandom), cycles);
+      // The binary code after a double-binary load at the same K, and back
+      code_next = 1'b0;
+      load_and_check(k, 3 * k + 12, n % 4, 1'($urandom), cycles);
+      code_next = 1'b1;
+    end
+    gap_percent = 0;
+    load_and_check(6080, 3 * 6080, 0, 1'b0, cycles);
+    $display("K=6080 double-binary E=Ncb load: %0d cycles for %0d positions", cycles, 3 * 6080);
+    check(cycles < (3 * 6080) / ((NumSiso < 8) ? NumSiso : 8) + 400,
+          "double-binary K=6080 load within Ncb/min(8, NumSiso) + 400 cycles");
+    gap_percent = 20;
+    combine_next = 1'b1;
+    load_and_check(1024, 3000, 1, 1'b0, cycles);
+    load_and_check(576, 1728, 3, 1'b1, cycles);
+    rec_latency = 0;
+    load_and_check(8192, 3 * 8192, 2, 1'b0, cycles);
+    rec_latency = 30;
+    load_and_check(320, 384, 3, 1'b1, cycles);
+    combine_next = 1'b0;
+    // Abort in mid-walk of a double-binary load, then a clean one
+    clear_model();
+    run_load(4160, 3 * 4160, 2, 64'h4000, 1'b0, 250, cycles, status);
+    check(!llr_rd.busy && cycles < 400, "abort ends a double-binary load");
+    load_and_check(2112, 3 * 2112, 3, 1'b1, cycles);
+    code_next = 1'b0;
+    load_and_check(256, 780, 3, 1'b0, cycles);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

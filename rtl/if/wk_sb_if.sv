@@ -1,5 +1,5 @@
 // Rate recovery to soft-buffer manager: the record stream of a combining load and the
-// read-out stream of a write-back
+// read-out stream of a write-back. The code of the job sets Ncb and the record's CODE flag.
 interface wk_sb_if;
   import wk_pkg::*;
 
@@ -10,6 +10,7 @@ interface wk_sb_if;
   logic rd_start;
   logic [PidWidth-1:0] rd_pid;
   logic [KWidth-1:0] rd_k;
+  code_e rd_code;
   logic rd_ndi;
   logic [SeqWidth-1:0] rd_seq;
   logic rd_abort;
@@ -34,6 +35,7 @@ interface wk_sb_if;
   logic ro_ready;
   logic ro_buf;
   logic [KWidth-1:0] ro_k;
+  code_e ro_code;
   logic ro_abort;
 
   logic wb_valid;
@@ -48,6 +50,7 @@ interface wk_sb_if;
       output rd_start,
       output rd_pid,
       output rd_k,
+      output rd_code,
       output rd_ndi,
       output rd_seq,
       output rd_abort,
@@ -67,6 +70,7 @@ interface wk_sb_if;
       output ro_ready,
       input ro_buf,
       input ro_k,
+      input ro_code,
       input ro_abort,
       output wb_valid,
       input wb_ready,
@@ -80,6 +84,7 @@ interface wk_sb_if;
       input rd_start,
       input rd_pid,
       input rd_k,
+      input rd_code,
       input rd_ndi,
       input rd_seq,
       input rd_abort,
@@ -99,6 +104,7 @@ interface wk_sb_if;
       input ro_ready,
       output ro_buf,
       output ro_k,
+      output ro_code,
       output ro_abort,
       input wb_valid,
       output wb_ready,

@@ -5,6 +5,9 @@
 // burst in the same order. The walk cuts chunks of up to eight positions, byte queues
 // supply their LLRs, and the column store turns them into whole words. A write-back
 // read-out runs the store backwards and takes the unit ahead of a load not yet started.
+// The job's code sets the buffer: Ncb = 3K+12 with the 12 tail positions after the parity
+// columns for the binary code, Ncb = 3K and no tail for the double-binary code, whose load
+// writes no tail LLR.
 module wk_rate_recovery
   import wk_pkg::*;
 #(
@@ -64,6 +67,8 @@ module wk_rate_recovery
   logic [PidWidth-1:0] job_pid;
   logic job_ndi;
   logic [SeqWidth-1:0] job_seq;
+  code_e job_code;
+  logic job_db;
 
   // Derived sizes
   logic [RowWidth-1:0] rows;
@@ -210,6 +215,7 @@ module wk_rate_recovery
   endfunction
 
   // Job set-up, one step per cycle
+  assign job_db = (job_code == CodeDoubleBinary);
   assign seg_len = SegSizeWidth'(job_k >> SegLog);
   assign load.start_ready = (state == StIdle) && !sb.ro_valid;
   assign sb.ro_ready = (state == StIdle);
@@ -323,11 +329,13 @@ module wk_rate_recovery
   always_ff @(posedge clk) begin
     if (state == StIdle && sb.ro_valid) begin
       job_k <= sb.ro_k;
+      job_code <= sb.ro_code;
       job_e <= '0;
       job_rv <= '0;
       job_in_addr <= '0;
     end else if (state == StIdle && load.start_valid) begin
       job_k <= load.job.k;
+      job_code <= load.job.code;
       job_e <= load.job.e;
       job_rv <= load.job.rv;
       job_in_addr <= load.job.in_addr;
@@ -337,8 +345,10 @@ module wk_rate_recovery
     end
     if (state == StSizes) begin
       rows <= RowWidth'(job_k >> 5);
-      ncb <= PosWidth'(job_k) + {job_k, 1'b0} + PosWidth'(unsigned'(NumTail));
-      quarter <= PosWidth'(job_k >> 1) + PosWidth'(job_k >> 2) + PosWidth'(unsigned'(NumTail / 4));
+      // Ncb and Ncb/4, so k0 = rv*Ncb/4 is a shift and an add
+      ncb <= PosWidth'(job_k) + {job_k, 1'b0} + (job_db ? '0 : PosWidth'(unsigned'(NumTail)));
+      quarter <= PosWidth'(job_k >> 1) + PosWidth'(job_k >> 2) +
+          (job_db ? '0 : PosWidth'(unsigned'(NumTail / 4)));
       if (seg_len[4:0] == 5'd0) begin
         group_log <= 2'd0;
         seg_elems <= RowWidth'(seg_len >> 5);
@@ -391,6 +401,7 @@ module wk_rate_recovery
 
   assign sb.rd_pid = job_pid;
   assign sb.rd_k   = job_k;
+  assign sb.rd_code = job_code;
   assign sb.rd_ndi = job_ndi;
   assign sb.rd_seq = job_seq;
 
@@ -586,6 +597,7 @@ module wk_rate_recovery
       .wrap_end        (wrap_end),
       .k0              (signed'(DistWidth'(k0))),
       .unwrap_end      (unwrap_end),
+      .no_tail         (job_db),
       .hold            (walk_hold),
       .active          (walk_active),
       .need_bytes      (walk_need_bytes),

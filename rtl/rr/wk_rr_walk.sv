@@ -1,7 +1,7 @@
-// Circular-buffer walk of the rate recovery unit. Every cycle it cuts the next chunk of
-// up to eight positions that lie in one column and one segment, so the store can write
-// them to eight different banks. Columns come in groups of G whose positions complete
-// a set of whole words, and each group fills one half of the double-buffered store.
+// Circular-buffer walk of the rate recovery unit. Every cycle it cuts the next chunk of up to
+// eight positions in one column and one segment, so the store can write them to eight banks.
+// Columns come in groups of G whose positions complete a set of whole words, each group fills
+// one half of the double-buffered store, and the 12 tail positions follow unless no_tail.
 module wk_rr_walk
   import wk_pkg::*;
 #(
@@ -26,6 +26,7 @@ module wk_rr_walk
     input logic signed [DistWidth-1:0] wrap_end,
     input logic signed [DistWidth-1:0] k0,
     input logic signed [DistWidth-1:0] unwrap_end,
+    input logic                        no_tail,
 
     // Stall and its inputs
     input  logic hold,
@@ -52,7 +53,6 @@ module wk_rr_walk
   localparam logic [1:0] RegionTail = 2'd2;
   localparam logic [1:0] RegionEnd = 2'd3;
   localparam logic [RowWidth-1:0] TailRows = RowWidth'(NumTail);
-
   logic [1:0] region;
   logic [4:0] column;
   logic [RowWidth-1:0] col_left;
@@ -180,6 +180,8 @@ module wk_rr_walk
         end else if (column == 5'd31) begin
           if (region == RegionSys) begin
             region <= RegionPar;
+          end else if (no_tail) begin
+            region <= RegionEnd;  // double-binary: Ncb = 3K, no tail positions
           end else begin
             region   <= RegionTail;
             col_left <= TailRows;

@@ -1,9 +1,9 @@
-// CRC-32 of the HARQ record, eight bytes per step, byte 0 of the word first
+// CRC-32 of the HARQ record, eight bytes per step (four for DataWidth 32), byte 0 first
 module wk_sb_crc
   import wk_pkg::*;
 #(
-    localparam int CrcWidth  = 32,
-    localparam int DataWidth = 64
+    parameter  int DataWidth = 64,
+    localparam int CrcWidth  = 32
 ) (
     input  logic [ CrcWidth-1:0] state,
     input  logic [DataWidth-1:0] data,

@@ -1,7 +1,7 @@
-// Record read of a combining load. We fetch the header and the Ncb LLR bytes in one
-// request, check the header on the first beat and then pass the beats through to rate
-// recovery, while the CRC-32 runs over a copy of each beat eight bytes per cycle. A
-// refused header aborts the request at once.
+// Record read of a combining load. We fetch the header and the Ncb LLR bytes of the job's
+// code in one request, check the header with its CODE flag on the first beat and then pass
+// the beats through to rate recovery, while the CRC-32 runs over a copy of each beat eight
+// bytes per cycle. A refused header aborts the request at once.
 module wk_sb_read
   import wk_pkg::*;
 (
@@ -33,9 +33,8 @@ module wk_sb_read
   // Job fields
   logic [PidWidth-1:0] job_pid;
   logic [KWidth-1:0] job_k;
-  logic job_ndi;
+  logic [1:0] job_flags;  // FLAGS bits 1:0 the record must hold: CODE, NDI
   logic [SeqWidth-1:0] job_seq;
-
   logic addr_valid;
   logic [AddrWidth-1:0] rec_addr;
   logic abort_pending;
@@ -43,13 +42,12 @@ module wk_sb_read
   // Header fields of the first beat
   logic [31:0] hdr_magic;
   logic [PidWidth-1:0] hdr_pid;
-  logic hdr_ndi;
+  logic [1:0] hdr_flags;
   logic [15:0] hdr_k;
   logic [SeqWidth-1:0] hdr_seq;
   logic [CrcWidth-1:0] hdr_crc;
   logic hdr_match;
   logic [CrcWidth-1:0] stored_crc;
-
   logic beat_take;
   logic header_take;
   logic payload_take;
@@ -71,6 +69,8 @@ module wk_sb_read
   logic [CrcWidth-1:0] crc_state;
   logic [CrcWidth-1:0] crc_next;
   logic crc_header_pending;
+  logic carry_full;
+  logic [CrcWidth-1:0] crc_tail_next;
   logic [AxiDataWidth-1:0] header_beat;
 
   wk_sb_addr u_addr (
@@ -88,7 +88,7 @@ module wk_sb_read
     if (sb.rd_start && state == ReadIdle) begin
       job_pid <= sb.rd_pid;
       job_k   <= sb.rd_k;
-      job_ndi <= sb.rd_ndi;
+      job_flags <= {sb.rd_code, sb.rd_ndi};
       job_seq <= sb.rd_seq;
     end
   end
@@ -96,11 +96,11 @@ module wk_sb_read
   // Header check on the first beat
   assign hdr_magic = rec_rd.dat_data[31:0];
   assign hdr_pid = rec_rd.dat_data[39:32];
-  assign hdr_ndi = rec_rd.dat_data[40];
+  assign hdr_flags = rec_rd.dat_data[41:40];
   assign hdr_k = rec_rd.dat_data[63:48];
   assign hdr_seq = rec_rd.dat_data[79:64];
   assign hdr_crc = rec_rd.dat_data[AxiDataWidth-1-:CrcWidth];
-  assign hdr_match = (hdr_magic == SbMagic) && (hdr_pid == job_pid) && (hdr_ndi == job_ndi)
+  assign hdr_match = (hdr_magic == SbMagic) && (hdr_pid == job_pid) && (hdr_flags == job_flags)
       && (hdr_k == 16'(job_k)) && (hdr_seq == job_seq);
 
   assign beat_take = rec_rd.dat_valid && rec_rd.dat_ready;
@@ -194,7 +194,7 @@ module wk_sb_read
         ReadFinish: begin
           if (sb.rd_abort) begin
             state <= ReadIdle;
-          end else if (!fifo_valid && !crc_header_pending) begin
+          end else if (!fifo_valid && !crc_header_pending && !carry_full) begin
             sb.rd_done <= 1'b1;
             sb.rd_error <= 1'b0;
             sb.rd_crc_ok <= (~crc_state == stored_crc);
@@ -210,7 +210,7 @@ module wk_sb_read
     if (state == ReadAddr && addr_valid) begin
       rec_rd.req_addr <= rec_addr;
       rec_rd.req_len <= XferLenWidth'(SbHeaderBytes) + XferLenWidth'(job_k)
-          + XferLenWidth'({job_k, 1'b0}) + XferLenWidth'(NumTail);
+          + XferLenWidth'({job_k, 1'b0}) + (job_flags[1] ? '0 : XferLenWidth'(NumTail));
     end
   end
 
@@ -260,11 +260,22 @@ module wk_sb_read
       .next (crc_next)
   );
 
+  // A beat of a multiple of eight bytes leaves four in the carry for the next one. After
+  // the last beat (Ncb = 3K) they take one four-byte step of their own.
+  wk_sb_crc #(
+      .DataWidth(CarryWidth)
+  ) u_crc_tail (
+      .state(crc_state),
+      .data (carry),
+      .next (crc_tail_next)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n || state == ReadIdle) begin
       crc_header_pending <= 1'b0;
       crc_word <= '0;
       crc_state <= '1;
+      carry_full <= 1'b0;
     end else if (header_take && !rec_rd.dat_error && hdr_match) begin
       crc_header_pending <= 1'b1;
       crc_word <= '0;
@@ -280,6 +291,12 @@ module wk_sb_read
     end else if (fifo_valid) begin
       crc_state <= crc_next;
       crc_word  <= fifo_pop ? '0 : crc_word + 1'b1;
+      if (fifo_pop) begin
+        carry_full <= (crc_count[2:0] == 3'd0);
+      end
+    end else if (state == ReadFinish && carry_full) begin
+      crc_state  <= crc_tail_next;
+      carry_full <= 1'b0;
     end
   end
 

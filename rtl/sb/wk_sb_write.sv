@@ -2,7 +2,8 @@
 // circular-buffer order and hands us eight bytes per word, which we pack into beats of
 // the payload write at record + 32 while the CRC-32 runs beside it. The header goes out
 // last, once the payload write has all of its responses, so a write-back cut short
-// leaves a header that no longer matches the payload.
+// leaves a header that no longer matches the payload. The job's code sets Ncb and the
+// CODE flag of the header.
 module wk_sb_write
   import wk_pkg::*;
 (
@@ -42,6 +43,7 @@ module wk_sb_write
   logic job_ndi;
   logic [SeqWidth-1:0] job_seq;
   logic job_buf;
+  code_e job_code;
 
   logic addr_valid;
   logic [AddrWidth-1:0] rec_addr;
@@ -76,6 +78,8 @@ module wk_sb_write
   logic [CrcWidth-1:0] crc_next;
   logic [WordWidth-1:0] crc_data;
   logic [CarryWidth-1:0] carry;
+  logic carry_full;
+  logic [CrcWidth-1:0] crc_tail_next;
   logic [1:0] hdr_word;
   logic hdr_hashing;
 
@@ -99,6 +103,7 @@ module wk_sb_write
       job_ndi <= wb.job.ndi;
       job_seq <= wb.job.seq;
       job_buf <= wb.buf_sel;
+      job_code <= wb.job.code;
     end
     if (addr_valid) begin
       hdr_addr <= rec_addr;
@@ -106,13 +111,14 @@ module wk_sb_write
   end
 
   // Header bytes 0 to 27, CRC-32 in bytes 28 to 31
-  assign header_words[0] = {16'(job_k), 7'd0, job_ndi, job_pid, SbMagic};
+  assign header_words[0] = {16'(job_k), 6'd0, job_code, job_ndi, job_pid, SbMagic};
   assign header_words[1] = WordWidth'(job_seq);
   assign header = {~crc_state, 96'd0, header_words[1], header_words[0]};
 
   // Read-out start, taken by rate recovery ahead of any load
   assign sb.ro_buf = job_buf;
   assign sb.ro_k = job_k;
+  assign sb.ro_code = job_code;
 
   // Words from the read-out, four to a beat
   assign sb.wb_ready = (state == WbPayload) && !hdr_hashing && (!acc_complete || move);
@@ -181,12 +187,23 @@ module wk_sb_write
       .next (crc_next)
   );
 
+  // A last word of eight bytes (Ncb = 3K) leaves four in the carry, which take one
+  // four-byte step before the header is written
+  wk_sb_crc #(
+      .DataWidth(CarryWidth)
+  ) u_crc_tail (
+      .state(crc_state),
+      .data (carry),
+      .next (crc_tail_next)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n || state == WbIdle) begin
       crc_state <= '1;
       hdr_word <= '0;
       hdr_hashing <= 1'b0;
       carry <= '0;
+      carry_full <= 1'b0;
     end else begin
       if (state == WbAddr && !hdr_hashing && hdr_word == '0) begin
         hdr_hashing <= 1'b1;
@@ -200,6 +217,10 @@ module wk_sb_write
       end else if (word_take) begin
         crc_state <= crc_next;
         carry <= sb.wb_data[WordWidth-1-:CarryWidth];
+        carry_full <= (sb.wb_count == 4'(WordWidth / 8));
+      end else if (words_done && carry_full) begin
+        crc_state  <= crc_tail_next;
+        carry_full <= 1'b0;
       end
     end
   end
@@ -282,7 +303,7 @@ module wk_sb_write
           end
         end
         WbPayload: begin
-          if (words_done && !acc_complete && !rec_wr.dat_valid) begin
+          if (words_done && !acc_complete && !rec_wr.dat_valid && !carry_full) begin
             state <= WbPayloadWait;
           end
         end
@@ -353,7 +374,7 @@ module wk_sb_write
     if (state == WbAddr && addr_valid) begin
       rec_wr.req_addr <= rec_addr + AddrWidth'(SbHeaderBytes);
       rec_wr.req_len <= XferLenWidth'(job_k) + XferLenWidth'({job_k, 1'b0})
-          + XferLenWidth'(NumTail);
+          + ((job_code == CodeDoubleBinary) ? '0 : XferLenWidth'(NumTail));
     end else if (state == WbPayloadWait && rec_wr.done && !rec_wr.done_error) begin
       rec_wr.req_addr <= hdr_addr;
       rec_wr.req_len  <= XferLenWidth'(SbHeaderBytes);

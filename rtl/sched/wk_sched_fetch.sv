@@ -215,6 +215,23 @@ module wk_sched_fetch
     end
   end
 
+  // Step 1 of the circulation check. K is a multiple of 448 when K/64 is a multiple of 7,
+  // which is when the sum of its octal digits is (8 = 1 mod 7). A valid K gives K/64 from 4
+  // to 128, whose digit sum is at most 3 + 7 + 7 = 17, so the multiples are the sums 7 and
+  // 14. An invalid K fails field code 2 first.
+  logic [KWidth-7:0] k64;
+  logic [4:0] k64_digits;
+  logic no_circulation;
+
+  assign k64 = desc.k[KWidth-1:6];
+  assign k64_digits = 5'(k64[KWidth-7:6]) + 5'(k64[5:3]) + 5'(k64[2:0]);
+
+  always_ff @(posedge clk) begin
+    if (state == FSums) begin
+      no_circulation <= (k64_digits == 5'd7) || (k64_digits == 5'd14);
+    end
+  end
+
   // Step 2: one flag per field code
   always_ff @(posedge clk) begin
     if (state == FChecks) begin
@@ -234,23 +251,6 @@ module wk_sched_fetch
       bad[FieldAddress] <= (in_end[AddrWidth] && in_end[AddrWidth-1:0] != '0) ||
           (out_end[AddrWidth] && out_end[AddrWidth-1:0] != '0);
       bad[FieldCirculation] <= desc.code && no_circulation;
-    end
-  end
-
-  // Step 1 of the circulation check. K is a multiple of 448 when K/64 is a multiple of 7,
-  // which is when the sum of its octal digits is (8 = 1 mod 7). A valid K gives K/64 from 4
-  // to 128, whose digit sum is at most 3 + 7 + 7 = 17, so the multiples are the sums 7 and
-  // 14. An invalid K fails field code 2 first.
-  logic [KWidth-7:0] k64;
-  logic [4:0] k64_digits;
-  logic no_circulation;
-
-  assign k64 = desc.k[KWidth-1:6];
-  assign k64_digits = 5'(k64[KWidth-7:6]) + 5'(k64[5:3]) + 5'(k64[2:0]);
-
-  always_ff @(posedge clk) begin
-    if (state == FSums) begin
-      no_circulation <= (k64_digits == 5'd7) || (k64_digits == 5'd14);
     end
   end
 
