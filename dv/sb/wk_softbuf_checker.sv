@@ -76,6 +76,12 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sb.wb_valid && !sb.wb_last |-> sb.wb_count == 4'd8);
 
+  // The last word holds the four bytes left over from Ncb = 3K+12, or eight for Ncb = 3K
+  a_wb_last_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.wb_valid && sb.wb_last |->
+      sb.wb_count == ((sb.ro_code == CodeDoubleBinary) ? 4'd8 : 4'd4));
+
   // Record beats reach rate recovery only after an accepted header
   logic hdr_accepted;
   always_ff @(posedge clk) begin

@@ -23,6 +23,7 @@ bind wk_rate_recovery wk_rr_checker #(
     .load_done       (load.done),
     .llr_valid       (llr_wr.valid),
     .tail_valid      (llr_wr.tail_valid),
+    .no_tail         (job_db),
     .readout         (readout),
     .combine         (combine),
     .running         (state == StRun),

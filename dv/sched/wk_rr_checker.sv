@@ -25,6 +25,7 @@ module wk_rr_checker
     input logic                       load_done,
     input logic                       llr_valid,
     input logic                       tail_valid,
+    input logic                       no_tail,
 
     // Combining and read-out
     input logic                       readout,
@@ -78,6 +79,11 @@ module wk_rr_checker
 
   a_quiet_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !llr_valid && !tail_valid);
+
+  // A double-binary job has no tail: its walk never enters the tail and writes no tail LLR
+  a_no_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_tail && !idle |-> !walk_in_tail && !tail_valid);
 
   // Record bytes: bounded queue, taken only when there, accepted only in the walk of a
   // combining load
