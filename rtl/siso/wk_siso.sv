@@ -174,9 +174,9 @@ module wk_siso
   logic rev_rd_half_q;
 
   assign rev_wdata.beta = beta_in;
-  assign rev_wdata.sym = sym_q3;
-  assign rev_wdata.par = par_q3;
-  assign rev_wdata.oth = oth_q3;
+  assign rev_wdata.sym  = sym_q3;
+  assign rev_wdata.par  = par_q3;
+  assign rev_wdata.oth  = oth_q3;
 
   for (genvar half = 0; half < 2; half++) begin : g_rev
     logic write;
@@ -223,9 +223,9 @@ module wk_siso
   always_ff @(posedge clk) begin
     if (adv) begin
       fwd_trans_q <= fwd_trans;
-      fwd_beta_q <= rev_rdata.beta;
-      fwd_sym_q <= rev_rdata.sym;
-      fwd_oth_q <= rev_rdata.oth;
+      fwd_beta_q  <= rev_rdata.beta;
+      fwd_sym_q   <= rev_rdata.sym;
+      fwd_oth_q   <= rev_rdata.oth;
     end
   end
 

@@ -64,6 +64,11 @@ module wk_siso_array
     logic [PairWidth-1:0] pair;
   } fwd_tag_t;
 
+  // The double-binary mode relies on the relabelling of the code definition
+  if (DbOrder < 0) begin : g_relabel
+    $error("no state relabelling of the double-binary trellis keeps the radix-4 wiring");
+  end
+
   logic adv;
   logic tail_busy;
   metric_vec_t [NumCodes-1:0] tail_beta;
@@ -150,9 +155,8 @@ module wk_siso_array
   endfunction
 
   // Pair or couple number in the segment
-  function automatic logic [PairWidth-1:0] window_pair(logic double_binary,
-                                                       logic [WindowWidth-1:0] window,
-                                                       logic [OffsetWidth-1:0] offset);
+  function automatic logic [PairWidth-1:0] window_pair(
+      logic double_binary, logic [WindowWidth-1:0] window, logic [OffsetWidth-1:0] offset);
     return double_binary ? {window[PairWidth-OffsetWidth-1:0], offset} :
         {window, offset[PairOffsetWidth-1:0]};
   endfunction

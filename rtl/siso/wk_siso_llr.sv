@@ -97,7 +97,7 @@ module wk_siso_llr
   always_ff @(posedge clk) begin
     if (adv) begin
       prior_q2 <= prior_q1;
-      oth_q2 <= oth_q1;
+      oth_q2   <= oth_q1;
     end
   end
 
@@ -120,7 +120,7 @@ module wk_siso_llr
         end
       end
       prior_q3 <= prior_q2;
-      oth_q3 <= oth_q2;
+      oth_q3   <= oth_q2;
     end
   end
 
@@ -174,9 +174,9 @@ module wk_siso_llr
       for (int e = 0; e < 2; e++) begin
         llr_q[e] <= bit_llr[e];
       end
-      soft_q <= double_binary ? symbol_llr : {llr_t'(0), bit_llr};
+      soft_q   <= double_binary ? symbol_llr : {llr_t'(0), bit_llr};
       prior_q5 <= prior_q4;
-      oth_q5 <= oth_q4;
+      oth_q5   <= oth_q4;
     end
   end
 
@@ -197,7 +197,7 @@ module wk_siso_llr
         dec[e] <= unsigned'(llr_q[e][LlrSumWidth-1]);
       end
       ext11 <= saturate(extrinsic[2]);
-      oth <= oth_q5;
+      oth   <= oth_q5;
     end
   end
 

@@ -45,18 +45,6 @@ package wk_siso_pkg;
     {(NumStates - 1) {Penalty}}, metric_t'(0)
   });
 
-  // Step inputs after the a-priori scaling. A binary step pair uses sym[1:0] for the
-  // systematic plus a-priori value of each step. A couple keeps G(xy) in sym[xy].
-  typedef logic [NumSymbols-1:0][StepWidth-1:0] sym_vec_t;
-
-  // Reversal buffer word: inputs of a step pair or couple and the beta after it
-  typedef struct packed {
-    metric_vec_t beta;
-    sym_vec_t sym;
-    logic [1:0][LlrWidth-1:0] par;
-    logic [1:0] oth;
-  } rev_entry_t;
-
   // Encoder step
   function automatic int next_state(int state, int u);
     int a1 = (state >>> 2) & 1;
@@ -140,6 +128,18 @@ package wk_siso_pkg;
     return branch;
   endfunction
 
+  // Step inputs after the a-priori scaling. A binary step pair uses sym[1:0] for the
+  // systematic plus a-priori value of each step. A couple keeps G(xy) in sym[xy].
+  typedef logic [NumSymbols-1:0][StepWidth-1:0] sym_vec_t;
+
+  // Reversal buffer word: inputs of a step pair or couple and the beta after it
+  typedef struct packed {
+    metric_vec_t beta;
+    sym_vec_t sym;
+    logic [1:0][LlrWidth-1:0] par;
+    logic [1:0] oth;
+  } rev_entry_t;
+
   // Double-binary encoder step from state (a1, a2, a3) with couple xy = 2*A + B
   function automatic int db_feedback(int state, int couple);
     int a1 = (state >>> 2) & 1;
@@ -210,9 +210,9 @@ package wk_siso_pkg;
       if (state[h][3]) return 1'b0;
       seen[state[h][2:0]] = 1'b1;
       for (int path = 0; path < NumPaths; path++) begin
-        if (int'(state[path_end(h, path)]) != db_next_state(int'(state[h]), db_try_couple(order, path))) begin
-          return 1'b0;
-        end
+        int next = path_end(h, path);
+        int expected = db_next_state(int'(state[h]), db_try_couple(order, path));
+        if (int'(state[next]) != expected) return 1'b0;
       end
     end
     return &seen;
