@@ -25,7 +25,7 @@ package wk_pkg;
 
   // Double-binary code: a-priori clip of the symbol values, and the K period without a
   // circulation state
-  localparam int DbAprClip = 31;
+  localparam int DbAprClip = 58;
   localparam int DbSubWindowSteps = 32;
   localparam int DbNoCirculationK = 448;
 
