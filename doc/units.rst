@@ -355,8 +355,10 @@ Decoder core
 The SISO array, the memories and the address generator run in lockstep on a
 common step stream. ``wk_siso_ctl_if`` starts a job (``job_start`` computes
 both tail betas from ``tail_llr``) and each half-iteration (``hi_start`` with
-the code, the iteration index of that code and L). The SISO array pulses
-``hi_done`` after the last write of the half-iteration.
+the code, the iteration index of that code and L). ``code`` names the code
+family of the job and must be valid with ``job_start`` and with every
+``hi_start``. The SISO array pulses ``hi_done`` after the last write of the
+half-iteration.
 
 On ``wk_siso_mem_if`` the SISO array issues one read and one write per cycle
 at most. ``stall`` comes from the memory side. In a cycle with ``stall`` high
@@ -375,6 +377,57 @@ Reads follow the sub-window order: sub-windows in ascending order, and inside
 each the pairs in descending order. Writes come in ascending pair order. The
 address generator relies on both orders to step its permutation
 incrementally.
+
+In the double-binary mode the SISO array decodes one couple per clock on the
+same radix-4 datapath, and a read or write slot carries the couple at pair
+offset o of every segment. ``rd_sys`` returns LA and LB, ``rd_par`` LY and LW,
+``rd_apr`` the stored values of 10 and 01 and ``rd_apr11`` that of 11, all
+already exchanged for odd interleaved steps by the memories. A write carries
+the values of 10 and 01 in ``wr_ext``, that of 11 in ``wr_ext11`` and the A
+and B decisions in ``wr_dec``, and the memories exchange them the same way.
+The binary code writes zero to ``wr_ext11``.
+
+A double-binary sub-window is 32 couples, so the slot order is the binary one
+with 32 in place of 16. With P = L/2 pairs or couples per window and the
+sub-window length S, read slot s belongs to sub-window w = floor(s/S) of
+n(w) = min(S, P - wS) entries and reads entry wS + n(w) - 1 - (s mod S). The
+table gives the timing in cycles without stall after the cycle of
+``hi_start``, when the SISO array is idle at ``hi_start``.
+
+=========================  ====================  =======================
+event                      binary (S = 16)       double-binary (S = 32)
+=========================  ====================  =======================
+read request of slot s     3 + s                 3 + s
+write of entry c           34 + c                50 + c
+``hi_done``                34 + P                50 + P
+=========================  ====================  =======================
+
+Requests and writes each come one per cycle with no gap. For example the
+double-binary code at K=576 with eight decoders has P = 36 and reads couples
+31 down to 0 in slots 0 to 31 and couples 35 down to 32 in slots 32 to 35.
+
+Each candidate of the add-compare-select adds a branch metric that is chosen
+and registered before the recursion: the sum over the two steps of a binary
+pair, or gamma(xy, Y, W) of a couple under the state relabelling of the code
+definition. The loop itself is the binary one. The a-priori values of a couple
+are the scaled stored values clipped to ``DbAprClip``. The output unit takes
+M(xy) from the four path maxima and writes the saturated extrinsics of 10, 01
+and 11 and the A and B decisions with the latency of the binary outputs. The
+reversal buffer holds 32 entries per half, of which the binary code uses 16.
+
+The boundary storage closes the chain of the double-binary code into a ring.
+Decoder 0 starts from the alpha that the last decoder reached at couple N in
+the previous iteration of the same component code, and the last sub-window of
+the last decoder from the beta that decoder 0 stored for its first sub-window,
+both uniform in iteration 0. The tail metric unit stays idle for a
+double-binary job and ``tail_llr`` is not read.
+
+A double-binary half-iteration takes 16 clocks more than a binary one, the
+extra half sub-window of the first backward pass, which leaves it at P + 50
+clocks against the P + 56 of the throughput budget. The first backward pass
+does not overlap the drain of the previous half-iteration, because the
+a-priori values it reads through the interleaver can be among the last
+extrinsics that the previous half-iteration writes.
 
 ``wk_mem_ctl_if`` tells the memories and the address generator which buffer,
 code, copy and entry the half-iteration uses, whether the a-priori value is

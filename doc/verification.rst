@@ -324,10 +324,15 @@ SISO array and boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 :Tests: ``make test-siso`` (K=256 to 8192 over four to six iterations, an
-   abort, stalls), ``make test-deccore``.
+   abort, stalls, and double-binary decodes at K=256, 576, 1024, 6144 and
+   8192 with saturated LLRs and clipped a-priori values), ``make test-deccore``.
 :Checks: every write against the model, ``wk_siso_array_chk`` (read and write
-   order, read latency, ``hi_done`` a pulse after the last write, busy, ports
-   of the boundary and reversal memories).
+   order of both codes, read latency, ``hi_done`` a pulse after the last write,
+   busy, ports of the boundary and reversal memories, and the span of every
+   compare of every recursion, followed with exact metrics and required under
+   512), the idle tail metric unit of a double-binary job, and the
+   half-iteration clocks against K/16+40 (binary) and K/16+56
+   (double-binary).
 :Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``. The boundary banks
    are checked through bit-exactness, with no cover point of their own.
 

@@ -7,6 +7,7 @@ module tb_siso_array;
 
   localparam int PairWidth = $clog2(KMax / NumSiso / 2);
   localparam int CycleLimit = 4_000_000;
+  localparam int DbFill = 56;
   localparam int MaxReports = 10;
 
   // Channels of the stimulus generator
@@ -56,7 +57,9 @@ module tb_siso_array;
   ) u_chk (
       .clk           (clk),
       .rst_n         (rst_n),
+      .job_start     (ctl.job_start),
       .hi_start      (ctl.hi_start),
+      .code          (ctl.code),
       .seg_len       (ctl.seg_len),
       .hi_done       (ctl.hi_done),
       .abort         (ctl.abort),
@@ -88,6 +91,7 @@ module tb_siso_array;
   int seg_len = 0;
   int stall_percent = 0;
   int current_k = 0;
+  code_e current_code = CodeBinary;
   int current_seed = 0;
   int current_h = 0;
   bit checking = 1'b0;
@@ -97,15 +101,18 @@ module tb_siso_array;
   int unsigned writes_seen = 0;
   int unsigned saturated_ext = 0;
   int unsigned saturated_apr = 0;
+  int unsigned clipped_apr = 0;
 
   // Memory side: read data SisoRdLatency non-stalled cycles after the request
   read_t read_pipe[SisoRdLatency];
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] resp_sys;
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] resp_par;
   logic [NumSiso-1:0][1:0][ExtWidth-1:0] resp_apr;
+  logic [NumSiso-1:0][ExtWidth-1:0] resp_apr11;
   logic [NumSiso-1:0][1:0] resp_oth;
   logic [NumSiso-1:0][1:0][LlrWidth-1:0] junk_llr;
   logic [NumSiso-1:0][1:0][ExtWidth-1:0] junk_apr;
+  logic [NumSiso-1:0][ExtWidth-1:0] junk_apr11;
   logic [NumSiso-1:0][1:0] junk_oth;
   logic junk_valid;
   logic stall_q = 1'b0;
@@ -121,6 +128,7 @@ module tb_siso_array;
         for (int n = 1; n < SisoRdLatency; n++) read_pipe[n] <= read_pipe[n-1];
         if (read_pipe[SisoRdLatency-2].valid) begin
           for (int lane = 0; lane < NumSiso; lane++) begin
+            int step;
             for (int e = 0; e < 2; e++) begin
               int t;
               t = lane * seg_len + 2 * int'(read_pipe[SisoRdLatency-2].pair) + e;
@@ -128,7 +136,16 @@ module tb_siso_array;
               resp_par[lane][e] <= LlrWidth'(wk_dpi_dec_in(dec, InPar, t));
               resp_apr[lane][e] <= ExtWidth'(wk_dpi_dec_in(dec, InApr, t));
               if (wk_dpi_dec_in(dec, InApr, t) inside {-ExtMax, ExtMax}) saturated_apr++;
+              if (current_code == CodeDoubleBinary && apr_clipped(wk_dpi_dec_in(dec, InApr, t)))
+                clipped_apr++;
               resp_oth[lane][e] <= 1'(wk_dpi_dec_in(dec, InOth, t));
+            end
+            // The value of 11 of couple j = t/2
+            step = (lane * seg_len) / 2 + int'(read_pipe[SisoRdLatency-2].pair);
+            if (current_code == CodeDoubleBinary) begin
+              resp_apr11[lane] <= ExtWidth'(wk_dpi_dec_in(dec, InApr11, step));
+              if (wk_dpi_dec_in(dec, InApr11, step) inside {-ExtMax, ExtMax}) saturated_apr++;
+              if (apr_clipped(wk_dpi_dec_in(dec, InApr11, step))) clipped_apr++;
             end
           end
         end
@@ -151,7 +168,14 @@ module tb_siso_array;
   assign smem.rd_sys = stall_q ? junk_llr : resp_sys;
   assign smem.rd_par = stall_q ? junk_llr : resp_par;
   assign smem.rd_apr = stall_q ? junk_apr : resp_apr;
-  assign smem.rd_oth = stall_q ? junk_oth : resp_oth;
+  // The value of 11 takes junk of its own only from existing draws, so that the binary runs
+  // keep their random sequences
+  for (genvar lane = 0; lane < NumSiso; lane++) begin : g_junk11
+    assign junk_apr11[lane] = junk_apr[lane][0] ^ {junk_apr[lane][1][3:0], junk_apr[lane][1][7:4]};
+  end
+
+  assign smem.rd_apr11 = (stall_q || current_code == CodeBinary) ? junk_apr11 : resp_apr11;
+  assign smem.rd_oth   = stall_q ? junk_oth : resp_oth;
 
   // Every write against the model
   always @(posedge clk) begin
@@ -182,9 +206,33 @@ module tb_siso_array;
             mismatches++;
           end
         end
+        if (current_code == CodeDoubleBinary) begin
+          int step;
+          int exp_ext11;
+          int got_ext11;
+          step = (lane * seg_len) / 2 + int'(smem.wr_pair);
+          exp_ext11 = wk_dpi_dec_out(dec, OutExt11, step);
+          got_ext11 = int'(signed'(smem.wr_ext11[lane]));
+          if (exp_ext11 inside {-ExtMax, ExtMax}) saturated_ext++;
+          if (got_ext11 != exp_ext11) begin
+            if (mismatches < MaxReports) begin
+              $display("MISMATCH K=%0d seed=%0d h=%0d couple=%0d lane=%0d: value of 11 %0d, %s",
+                       current_k, current_seed, current_h, step, lane, got_ext11,
+                       $sformatf("expected %0d", exp_ext11));
+            end
+            mismatches++;
+          end
+        end
       end
     end
   end
+
+  // A stored value whose scaled a-priori value the double-binary clip limits
+  function automatic bit apr_clipped(int stored);
+    int magnitude;
+    magnitude = stored < 0 ? -stored : stored;
+    return (3 * magnitude + 2) / 4 > DbAprClip;
+  endfunction
 
   // Watchdog
   always @(posedge clk) begin
@@ -199,17 +247,37 @@ module tb_siso_array;
     repeat (n) @(posedge clk);
   endtask
 
-  // Job start: tail betas of both codes
+  // Job start: tail betas of both component codes of a binary job. A double-binary job
+  // leaves the tail metric unit idle.
   task automatic start_job(output int errors);
     int limit;
     logic [NumTail-1:0][LlrWidth-1:0] tail;
     errors = 0;
     @(posedge clk);
-    for (int m = 0; m < NumTail; m++) tail[m] = LlrWidth'(wk_dpi_stream_llr(current_k, cb, 3, m));
+    if (current_code == CodeDoubleBinary) begin
+      tail = '0;
+      for (int m = 0; m < NumTail; m++) tail[m] = LlrWidth'($urandom);
+    end else begin
+      for (int m = 0; m < NumTail; m++) begin
+        tail[m] = LlrWidth'(wk_dpi_stream_llr(current_k, cb, 3, m));
+      end
+    end
     smem.tail_llr <= tail;
+    ctl.code <= current_code;
     ctl.job_start <= 1'b1;
     @(posedge clk);
     ctl.job_start <= 1'b0;
+    if (current_code == CodeDoubleBinary) begin
+      for (int n = 0; n < 4; n++) begin
+        @(posedge clk);
+        if (ctl.busy || u_dut.tail_busy) begin
+          $display("ERROR K=%0d: tail metric unit started for a double-binary job", current_k);
+          errors++;
+          break;
+        end
+      end
+      return;
+    end
     limit = 1000;
     do begin
       @(posedge clk);
@@ -286,16 +354,21 @@ module tb_siso_array;
     int p;
     int q[4];
     int rc;
-    ncb = 3 * c.k + 12;
+    bit db;
+    db  = (current_code == CodeDoubleBinary);
+    ncb = db ? 3 * c.k : 3 * c.k + 12;
     process::self().srandom(c.seed);
-    rc = wk_dpi_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
+    if (db) rc = wk_dpi_db_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
+    else rc = wk_dpi_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
     if (rc != 0) begin
       dec = null;
       return;
     end
     if (c.channel == ChanStrong || c.channel == ChanAwgn) begin
       for (int n = 0; n < (c.k - 24) / 8; n++) payload[n] = 8'($urandom);
-      wk_dpi_encode(c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
+      if (db)
+        wk_dpi_encode_code(int'(current_code), c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
+      else wk_dpi_encode(c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
     end
     case (c.channel)
       ChanZero: begin
@@ -313,7 +386,8 @@ module tb_siso_array;
       end
       ChanAwgn: begin
         wk_dpi_awgn(64'(c.seed), AwgnEsN0, AwgnScale, ncb, cbits, burst);
-        wk_dpi_derate(c.k, 0, ncb, burst, burst, 0, cb);
+        if (db) wk_dpi_derate_code(int'(current_code), c.k, 0, ncb, burst, burst, 0, cb);
+        else wk_dpi_derate(c.k, 0, ncb, burst, burst, 0, cb);
       end
       default: begin
         // Uniform in [-31, 31] with one position in eight saturated
@@ -323,10 +397,15 @@ module tb_siso_array;
         end
       end
     endcase
-    dec = wk_dpi_dec_open(c.k, NumSiso, p, q[0], q[1], q[2], q[3], MaxIterations, 0, cb);
+    if (db) begin
+      dec = wk_dpi_dec_open_code(int'(current_code), c.k, NumSiso, p, q[0], q[1], q[2], q[3],
+                                 MaxIterations, 0, cb);
+    end else begin
+      dec = wk_dpi_dec_open(c.k, NumSiso, p, q[0], q[1], q[2], q[3], MaxIterations, 0, cb);
+    end
   endtask
 
-  task automatic run_case(case_t c, bit with_abort);
+  task automatic run_case(case_t c, code_e code, bit with_abort);
     int errors;
     int cycles;
     int active_cycles;
@@ -337,6 +416,11 @@ module tb_siso_array;
     string channel_name;
     string abort_note;
     string budget_name;
+    string code_note;
+    string timing;
+    string counts;
+    string spans;
+    int model_span;
 
     case (c.channel)
       ChanZero: channel_name = "zero";
@@ -346,17 +430,25 @@ module tb_siso_array;
     endcase
 
     abort_note = with_abort ? " after abort" : "";
+    code_note = (code == CodeDoubleBinary) ? "double-binary " : "";
     current_k = c.k;
+    current_code = code;
     current_seed = c.seed;
     seg_len = c.k / NumSiso;
-    budget = seg_len / 2 + 40;
-    budget_name = NumSiso == 8 ? "K/16+40" : "L/2+40";
+    if (code == CodeDoubleBinary) begin
+      budget = seg_len / 2 + DbFill;
+      budget_name = NumSiso == 8 ? "K/16+56" : "L/2+56";
+    end else begin
+      budget = seg_len / 2 + 40;
+      budget_name = NumSiso == 8 ? "K/16+40" : "L/2+40";
+    end
     worst = 0;
     case_errors = 0;
     failures_before = u_dut.u_chk.failures;
     mismatches = 0;
     saturated_ext = 0;
     saturated_apr = 0;
+    clipped_apr = 0;
     stall_percent = c.stall_percent;
 
     open_decode(c);
@@ -387,24 +479,53 @@ module tb_siso_array;
     end
     checking = 1'b0;
     wait_cycles(4);
+
+    // The span checker follows the same compares as the model, which adds the tail steps of
+    // the binary code
+    model_span = wk_dpi_dec_max_span(dec);
+    if (code == CodeDoubleBinary ? u_dut.u_chk.max_span != model_span
+        : u_dut.u_chk.max_span > model_span) begin
+      $display("ERROR K=%0d: largest compare span %0d, the model's %0d", c.k, u_dut.u_chk.max_span,
+               model_span);
+      case_errors++;
+    end
     wk_dpi_dec_close(dec);
     dec = null;
 
     case_errors += mismatches + (u_dut.u_chk.failures - failures_before);
-    $display("%s K=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s, %0d errors",
-             case_errors == 0 ? "PASS" : "FAIL", c.k, NumSiso, channel_name, c.seed,
-             c.stall_percent, c.iterations, abort_note,
-             $sformatf("%0d cycles per half-iteration (budget %s = %0d)", worst, budget_name,
-                       budget), $sformatf("%0d saturated extrinsics written, %0d read back",
-                                          saturated_ext, saturated_apr), case_errors);
+    if (code == CodeDoubleBinary && clipped_apr == 0 && c.channel == ChanStrong
+        && c.iterations > 1) begin
+      $display("ERROR K=%0d: no a-priori value reached the clip", c.k);
+      case_errors++;
+    end
+    timing = $sformatf(
+        "%0d cycles per half-iteration (fill %0d, budget %s = %0d)",
+        worst,
+        worst - seg_len / 2,
+        budget_name,
+        budget
+    );
+    counts = $sformatf(
+        "%0d saturated extrinsics written, %0d read back, %0d clipped",
+        saturated_ext,
+        saturated_apr,
+        clipped_apr
+    );
+    spans = $sformatf("largest compare span %0d (model %0d)", u_dut.u_chk.max_span, model_span);
+    $display(
+        "%s %sK=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s, %s, %0d errors",
+        case_errors == 0 ? "PASS" : "FAIL", code_note, c.k, NumSiso, channel_name, c.seed,
+        c.stall_percent, c.iterations, abort_note, timing, counts, spans, case_errors);
     if (case_errors == 0) passed++;
     else failed++;
   endtask
 
   case_t cases[$];
+  case_t db_cases[$];
 
   initial begin
     ctl.job_start = 1'b0;
+    ctl.code = CodeBinary;
     ctl.hi_start = 1'b0;
     ctl.hi_interleaved = 1'b0;
     ctl.hi_iter = '0;
@@ -462,13 +583,51 @@ module tb_siso_array;
                       });
     end
 
+    // Double-binary runs: K=256 has one short sub-window per decoder, K=576 a last
+    // sub-window of 4 couples, and the strong channel saturates the LLRs and drives the
+    // extrinsics into the a-priori clip
+    if (NumSiso == 8) begin
+      db_cases.push_back('{k: 256, channel: ChanRandom, seed: 41, iterations: 4,
+                         stall_percent: 10});
+      db_cases.push_back('{k: 256, channel: ChanStrong, seed: 42, iterations: 6,
+                         stall_percent: 15});
+      db_cases.push_back('{k: 576, channel: ChanRandom, seed: 43, iterations: 4,
+                         stall_percent: 15});
+      db_cases.push_back('{k: 576, channel: ChanStrong, seed: 44, iterations: 6,
+                         stall_percent: 10});
+      db_cases.push_back('{k: 1024, channel: ChanAwgn, seed: 45, iterations: 5,
+                         stall_percent: 10});
+      db_cases.push_back('{k: 1024, channel: ChanStrong, seed: 46, iterations: 6,
+                         stall_percent: 0});
+      db_cases.push_back('{k: 6144, channel: ChanRandom, seed: 47, iterations: 4,
+                         stall_percent: 10});
+      db_cases.push_back('{k: 6144, channel: ChanStrong, seed: 48, iterations: 4,
+                         stall_percent: 0});
+      db_cases.push_back('{k: 8192, channel: ChanStrong, seed: 49, iterations: 4,
+                         stall_percent: 5});
+      db_cases.push_back('{k: 8192, channel: ChanAwgn, seed: 50, iterations: 4,
+                         stall_percent: 0});
+    end else begin
+      db_cases.push_back('{k: 256, channel: ChanRandom, seed: 61, iterations: 4,
+                         stall_percent: 15});
+      db_cases.push_back('{k: 576, channel: ChanStrong, seed: 62, iterations: 6,
+                         stall_percent: 10});
+      db_cases.push_back('{k: 1024, channel: ChanAwgn, seed: 63, iterations: 4,
+                         stall_percent: 15});
+      db_cases.push_back('{k: 6144, channel: ChanStrong, seed: 64, iterations: 4,
+                         stall_percent: 10});
+      db_cases.push_back('{k: 8192, channel: ChanRandom, seed: 65, iterations: 3,
+                         stall_percent: 0});
+    end
+
     process::self().srandom(1);
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(2);
 
-    foreach (cases[n]) run_case(cases[n], n == 3);
+    foreach (cases[n]) run_case(cases[n], CodeBinary, n == 3);
+    foreach (db_cases[n]) run_case(db_cases[n], CodeDoubleBinary, n == 2);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_siso_array: %0d cases failed", failed);

@@ -1,6 +1,9 @@
-// Handshake and ordering checks of the SISO array, bound into wk_siso_array
+// Handshake and ordering checks of the SISO array, bound into wk_siso_array. The span
+// checks follow every add-compare-select of every decoder with exact integer metrics and
+// reach the decoders through the array's own g_siso blocks.
 module wk_siso_array_chk
   import wk_pkg::*;
+  import wk_siso_pkg::*;
 #(
     parameter int NumSiso   = 8,
     parameter int PairWidth = 9
@@ -9,7 +12,9 @@ module wk_siso_array_chk
     input logic rst_n,
 
     // Control side
+    input logic job_start,
     input logic hi_start,
+    input code_e code,
     input logic [SegLenWidth-1:0] seg_len,
     input logic hi_done,
     input logic abort,
@@ -39,6 +44,7 @@ module wk_siso_array_chk
 
   // Half-iteration tracking
   logic active;
+  logic db_q;
   logic [PairWidth:0] pairs;
   logic [PairWidth:0] rd_count;
   logic [PairWidth:0] wr_count;
@@ -57,12 +63,14 @@ module wk_siso_array_chk
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       active <= 1'b0;
+      db_q <= 1'b0;
       pairs <= '0;
       rd_count <= '0;
       wr_count <= '0;
     end else begin
       if (hi_start) begin
         active <= 1'b1;
+        db_q <= (code == CodeDoubleBinary);
         pairs <= (PairWidth + 1)'(seg_len >> 1);
         rd_count <= '0;
         wr_count <= '0;
@@ -91,15 +99,16 @@ module wk_siso_array_chk
     end
   end
 
-  // Expected read: sub-windows ascending, pairs descending inside each
+  // Expected read: sub-windows ascending, pairs or couples descending inside each
   always_comb begin
+    logic [PairWidth:0] window_size;
     logic [PairWidth:0] window_base;
     logic [PairWidth:0] window_pairs;
-    window_base = rd_count & ~(PairWidth + 1)'(SubWindowPairs - 1);
-    window_pairs = (pairs - window_base >= (PairWidth + 1)'(SubWindowPairs))
-        ? (PairWidth + 1)'(SubWindowPairs) : pairs - window_base;
+    window_size = (PairWidth + 1)'(db_q ? DbSubWindowSlots : SubWindowPairs);
+    window_base = rd_count & ~(window_size - 1'b1);
+    window_pairs = (pairs - window_base >= window_size) ? window_size : pairs - window_base;
     rd_expected_pair = PairWidth'(window_base + window_pairs - 1'b1
-        - (rd_count & (PairWidth + 1)'(SubWindowPairs - 1)));
+        - (rd_count & (window_size - 1'b1)));
     wr_expected_pair = PairWidth'(wr_count);
   end
 
@@ -213,6 +222,136 @@ module wk_siso_array_chk
   else begin
     failures++;
     $error("valid or pulse during reset");
+  end
+
+  // Span of every compare. Each recursion of each decoder is followed with exact integer
+  // metrics, lifted from the start metrics at the first step of a pass, and the four
+  // candidates of every state must span less than 512, which is where the modulo compare
+  // stops being exact. The residues of the exact maxima must also be the metrics the
+  // recursion keeps.
+  localparam int SpanLimit = 512;
+  localparam int MetricMod = 2 ** MetricWidth;
+
+  function automatic int signed_metric(metric_t value);
+    return value[MetricWidth-1] ? int'(value) - MetricMod : int'(value);
+  endfunction
+
+  function automatic int max2(int x, int y);
+    return (x > y) ? x : y;
+  endfunction
+
+  function automatic int min2(int x, int y);
+    return (x < y) ? x : y;
+  endfunction
+
+  int pass_max_span[2*NumSiso];
+  int max_span;
+
+  always_comb begin
+    max_span = 0;
+    for (int pass = 0; pass < 2 * NumSiso; pass++) begin
+      if (pass_max_span[pass] > max_span) max_span = pass_max_span[pass];
+    end
+  end
+
+  for (genvar lane = 0; lane < NumSiso; lane++) begin : g_lane
+    for (genvar dir = 0; dir < 2; dir++) begin : g_dir
+      logic valid;
+      logic first;
+      metric_vec_t metric_in;
+      metric_vec_t metric_out;
+      trans_vec_t branch;
+      int lifted[NumStates];
+      int shadow[NumStates];
+      int step_in[NumStates];
+      int high[NumStates];
+      int low[NumStates];
+      int step_span;
+      int max_span_q;
+      logic step_match;
+
+      if (dir == 0) begin : g_bwd
+        assign valid = g_siso[lane].u_siso.bwd_valid;
+        assign first = g_siso[lane].u_siso.bwd_first;
+        assign metric_in = g_siso[lane].u_siso.beta_in;
+        assign metric_out = g_siso[lane].u_siso.beta_next;
+        assign branch = g_siso[lane].u_siso.bwd_trans_q;
+      end else begin : g_fwd
+        assign valid = g_siso[lane].u_siso.fwd_valid;
+        assign first = g_siso[lane].u_siso.fwd_first;
+        assign metric_in = g_siso[lane].u_siso.alpha_in;
+        assign metric_out = g_siso[lane].u_siso.alpha_next;
+        assign branch = g_siso[lane].u_siso.fwd_trans_q;
+      end
+
+      always_comb begin
+        for (int state = 0; state < NumStates; state++) begin
+          lifted[state]  = int'(metric_in[0]) + signed_metric(metric_in[state] - metric_in[0]);
+          step_in[state] = first ? lifted[state] : shadow[state];
+        end
+      end
+
+      for (genvar state = 0; state < NumStates; state++) begin : g_state
+        int candidate[NumPaths];
+
+        for (genvar n = 0; n < NumPaths; n++) begin : g_path
+          localparam int Start = (dir == 1) ? merge_start(state, n) : state;
+          localparam int Path = (dir == 1) ? merge_path(state, n) : n;
+          localparam int Other = (dir == 1) ? Start : path_end(state, n);
+          assign candidate[n] = step_in[Other] + signed_metric(branch[Start][Path]);
+        end
+
+        assign high[state] = max2(
+            max2(candidate[0], candidate[1]), max2(candidate[2], candidate[3])
+        );
+        assign low[state] = min2(
+            min2(candidate[0], candidate[1]), min2(candidate[2], candidate[3])
+        );
+      end
+
+      always_comb begin
+        step_span  = 0;
+        step_match = 1'b1;
+        for (int state = 0; state < NumStates; state++) begin
+          step_span = max2(step_span, high[state] - low[state]);
+          if (metric_t'(high[state]) != metric_out[state]) step_match = 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!stall && valid) begin
+          for (int state = 0; state < NumStates; state++) shadow[state] <= high[state];
+        end
+      end
+
+      // Largest span of the job
+      always_ff @(posedge clk) begin
+        if (!rst_n || job_start) begin
+          max_span_q <= 0;
+        end else if (!stall && valid && step_span > max_span_q) begin
+          max_span_q <= step_span;
+        end
+      end
+
+      assign pass_max_span[2*lane+dir] = max_span_q;
+
+      a_span :
+      assert property (@(posedge clk) disable iff (!rst_n || abort)
+          !stall && valid |-> step_span < SpanLimit)
+      else begin
+        failures++;
+        $error("decoder %0d %s recursion: candidates span %0d", lane, dir ? "forward" : "backward",
+               step_span);
+      end
+
+      a_span_max :
+      assert property (@(posedge clk) disable iff (!rst_n || abort) !stall && valid |-> step_match)
+      else begin
+        failures++;
+        $error("decoder %0d %s recursion keeps a metric other than the exact maximum", lane,
+               dir ? "forward" : "backward");
+      end
+    end
   end
 
 endmodule
