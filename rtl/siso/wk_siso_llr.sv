@@ -78,17 +78,22 @@ module wk_siso_llr
       localparam int End = path_end(start, group);
       localparam int DbPath = db_couple_path(group);
       localparam int DbEnd = path_end(start, DbPath);
-      path_sum_t binary_sum;
-      path_sum_t db_sum;
+      metric_t branch_sel;
+      norm_t   beta_sel;
 
-      assign binary_sum = path_sum_t'(alpha_norm_q[start])
-          + path_sum_t'(signed'(branch_q[start][group])) + path_sum_t'(beta_norm_q[End]);
-      assign db_sum = path_sum_t'(alpha_norm_q[start])
-          + path_sum_t'(signed'(branch_q[start][DbPath])) + path_sum_t'(beta_norm_q[DbEnd]);
+      // Only the groups whose couple value is another path's take a select
+      if (DbPath == group) begin : g_same
+        assign branch_sel = branch_q[start][group];
+        assign beta_sel   = beta_norm_q[End];
+      end else begin : g_other
+        assign branch_sel = double_binary ? branch_q[start][DbPath] : branch_q[start][group];
+        assign beta_sel   = double_binary ? beta_norm_q[DbEnd] : beta_norm_q[End];
+      end
 
       always_ff @(posedge clk) begin
         if (adv) begin
-          path_sum_q[group][start] <= double_binary ? db_sum : binary_sum;
+          path_sum_q[group][start] <= path_sum_t'(alpha_norm_q[start])
+              + path_sum_t'(signed'(branch_sel)) + path_sum_t'(beta_sel);
         end
       end
     end
