@@ -46,6 +46,11 @@ module wk_siso
   localparam int ScaleWidth = ExtWidth + 2;
   localparam int ClipMagnitude = (4 * DbAprClip + 4) / 3;
 
+  // G(11) - G(00) of a couple reaches DbAprClip + 2 * LlrMax and must fit a step value
+  if (DbAprClip + 2 * LlrMax >= 2 ** (StepWidth - 1)) begin : g_clip_range
+    $error("DbAprClip %0d leaves G(11) - G(00) outside the step width", DbAprClip);
+  end
+
   // A-priori scaling, La = sign(e) * floor((3|e| + 2) / 4)
   function automatic logic [StepWidth-1:0] scale_apr(logic [ExtWidth-1:0] stored);
     logic [  ExtWidth-1:0] magnitude;
