@@ -629,6 +629,10 @@ module tb_siso_array;
     foreach (cases[n]) run_case(cases[n], CodeBinary, n == 3);
     foreach (db_cases[n]) run_case(db_cases[n], CodeDoubleBinary, n == 2);
 
+    // A binary job after double-binary ones, which left their own boundary metrics behind
+    run_case('{k: 1088, channel: ChanStrong, seed: 70, iterations: 4, stall_percent: 10},
+             CodeBinary, 1'b0);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_siso_array: %0d cases failed", failed);
     $finish;
