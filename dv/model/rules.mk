@@ -8,7 +8,7 @@ MODEL_SMOKE_SV := rtl/pkg/wk_pkg.sv rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_
 MODEL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-j 2 --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/$(MODEL_DIR)
 
-.PHONY: test-model ber ber-window model-table model-examples
+.PHONY: test-model ber ber-window model-table model-examples span-db
 UNIT_TESTS += test-model
 
 $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
@@ -17,7 +17,7 @@ $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
 
 $(MODEL_BUILD)/wk_ber: $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) $(MODEL_HDR)
 	mkdir -p $(MODEL_BUILD)
-	$(CC) $(MODEL_CC_FLAGS) -o $@ $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) -lm
+	$(CC) $(MODEL_CC_FLAGS) -pthread -o $@ $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) -lm
 
 $(MODEL_BUILD)/wk_tablegen: $(MODEL_DIR)/wk_tablegen_main.c $(MODEL_DIR)/wk_table.c \
 		$(MODEL_DIR)/wk_code.c $(MODEL_DIR)/wk_table_default.c $(MODEL_HDR)
@@ -38,19 +38,33 @@ test-model: $(MODEL_BUILD)/wk_test $(MODEL_BUILD)/smoke/Vtb_model_smoke
 
 # Outside CI: fixed point against floating point at one K, E, iteration count and LLR scale,
 # then the metric span search. The blocks of a point are spread over WORKERS processes.
+# CODE=db runs the double-binary code (whole buffer 3K, no span search after the sweep: that
+# is make span-db).
+MODEL_BER_CODE = $(or $(CODE),binary)
+MODEL_BER_DB = $(filter db,$(MODEL_BER_CODE))
 MODEL_BER_K = $(or $(K),1024)
-MODEL_BER_E = $(or $(E),$(shell echo $$((3 * $(MODEL_BER_K) + 12))))
+MODEL_BER_E = $(or $(E),$(shell echo $$((3 * $(MODEL_BER_K) $(if $(MODEL_BER_DB),,+ 12)))))
 MODEL_BER_ITER = $(or $(ITER),8)
 MODEL_BER_SCALE = $(or $(SCALE),4)
 MODEL_BER_START = $(or $(START),0.5)
 MODEL_BER_WORKERS = $(or $(WORKERS),$(shell nproc))
-MODEL_BER_LOG = $(MODEL_BUILD)/ber_k$(MODEL_BER_K)_e$(MODEL_BER_E)_i$(MODEL_BER_ITER)_s$(MODEL_BER_SCALE).log
+MODEL_BER_LOG = $(MODEL_BUILD)/ber_$(if $(MODEL_BER_DB),db_)k$(MODEL_BER_K)_e$(MODEL_BER_E)_i$(MODEL_BER_ITER)_s$(MODEL_BER_SCALE).log
 
 ber: $(MODEL_BUILD)/wk_ber
-	$(MODEL_BUILD)/wk_ber ber -k $(MODEL_BER_K) -e $(MODEL_BER_E) -i $(MODEL_BER_ITER) \
-		-s $(MODEL_BER_SCALE) -b $(MODEL_BER_START) -j $(MODEL_BER_WORKERS) -d fixed,float \
-		| tee $(MODEL_BER_LOG)
-	$(MODEL_BUILD)/wk_ber span | tee -a $(MODEL_BER_LOG)
+	$(MODEL_BUILD)/wk_ber ber -x $(MODEL_BER_CODE) -k $(MODEL_BER_K) -e $(MODEL_BER_E) \
+		-i $(MODEL_BER_ITER) -s $(MODEL_BER_SCALE) -b $(MODEL_BER_START) -j $(MODEL_BER_WORKERS) \
+		-d fixed,float | tee $(MODEL_BER_LOG)
+	$(if $(MODEL_BER_DB),,$(MODEL_BUILD)/wk_ber span | tee -a $(MODEL_BER_LOG))
+
+# Outside CI: metric span search of the double-binary code, which proves the a-priori clip R
+# (WK_DB_APR_CLIP). SPAN_R is the range of R to bisect, SPAN_DEPTH the deepest window.
+MODEL_SPAN_R = $(or $(SPAN_R),31$(comma)62)
+MODEL_SPAN_DEPTH = $(or $(SPAN_DEPTH),4)
+MODEL_SPAN_THREADS = $(or $(WORKERS),2)
+
+span-db: $(MODEL_BUILD)/wk_ber
+	$(MODEL_BUILD)/wk_ber span-db -r $(MODEL_SPAN_R) -k $(MODEL_SPAN_DEPTH) \
+		-j $(MODEL_SPAN_THREADS) | tee $(MODEL_BUILD)/span_db.log
 
 # Outside CI: one burst of rate 5/6 and redundancy version 3 through the fixed-point decoder
 # and floating-point log-MAP decoders that differ only in their windows

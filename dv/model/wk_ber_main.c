@@ -3,6 +3,7 @@
 #include <errno.h>
 #include <math.h>
 #include <poll.h>
+#include <pthread.h>
 #include <signal.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -40,6 +41,7 @@ static const decoder decoders[] = {
 #define NUM_DECODERS ((int)(sizeof decoders / sizeof decoders[0]))
 
 typedef struct {
+  int code;
   int k;
   int e;
   int rv;
@@ -80,6 +82,35 @@ static int run_block(const ber_setup *setup, const decoder *dec, double es_n0_db
   wk_rng rng;
   wk_rng_seed(&rng, seed ^ 0xA5A5A5A5ull);
   for (int n = 0; n < (k - 24) / 8; n++) payload[n] = (uint8_t)wk_rng_next(&rng);
+
+  /* Double-binary code: the fixed-point decoder and the symbol log-MAP decoder */
+  if (setup->code == WK_CODE_DB) {
+    wk_encode_code(WK_CODE_DB, k, &entry, payload, cbits);
+    wk_rate_match_code(WK_CODE_DB, k, rv, e, cbits, bits);
+    if (dec->fixed) {
+      wk_awgn(seed, es_n0_db, setup->scale, e, bits, llr, NULL);
+      wk_derate_code(WK_CODE_DB, k, rv, e, llr, NULL, cb);
+      wk_dec_cfg cfg;
+      memset(&cfg, 0, sizeof cfg);
+      cfg.k = k;
+      cfg.nwin = dec->win.nwin;
+      cfg.entry = entry;
+      cfg.max_iter = setup->iterations;
+      cfg.early_term = 0;
+      cfg.code = WK_CODE_DB;
+      wk_dec_res res;
+      if (wk_decode(&cfg, cb, decoded, &res)) {
+        fprintf(stderr, "ber: the decoder refused K=%d with this entry\n", k);
+        exit(1);
+      }
+    } else {
+      wk_awgn(seed, es_n0_db, 1.0, e, bits, NULL, llr_float);
+      wk_derate_float_code(WK_CODE_DB, k, rv, e, llr_float, cb_float);
+      wk_db_decode_float(k, &entry, setup->iterations, cb_float, decoded);
+    }
+    return memcmp(payload, decoded, (size_t)(k - 24) / 8) != 0;
+  }
+
   wk_encode(k, &entry, payload, cbits);
   wk_rate_match(k, rv, e, cbits, bits);
 
@@ -472,10 +503,14 @@ static int burst_rank(const ber_setup *setup) {
 
 static int run_ber(const ber_setup *setup) {
   time_t begin = time(NULL);
-  printf("ber: K=%d, E=%d (rate %.3f), rv %d, %d iterations, early termination off, BPSK over "
+  printf("ber: %sK=%d, E=%d (rate %.3f), rv %d, %d iterations, early termination off, BPSK over "
          "AWGN, fixed-point LLR scale %.2f, at most %d errors or %d blocks a point, %d workers\n",
-         setup->k, setup->e, (double)setup->k / setup->e, setup->rv, setup->iterations,
-         setup->scale, MAX_ERRORS, MAX_BLOCKS, setup->workers);
+         setup->code == WK_CODE_DB ? "double-binary code, " : "", setup->k, setup->e,
+         (double)setup->k / setup->e, setup->rv, setup->iterations, setup->scale, MAX_ERRORS,
+         MAX_BLOCKS, setup->workers);
+  if (setup->code == WK_CODE_DB)
+    printf("ber: a-priori clip R=%d, floating point is the symbol log-MAP decoder\n",
+           WK_DB_APR_CLIP);
   printf("ber: table entry P=%d Q=(%d, %d, %d, %d)\n", setup->entry.p, setup->entry.q[0],
          setup->entry.q[1], setup->entry.q[2], setup->entry.q[3]);
   if (setup->show_rank) {
@@ -644,11 +679,409 @@ static int run_span(void) {
   return 1;
 }
 
+/* Metric span search of the double-binary code (code definition, Span bound).
+
+   A step of the double-binary trellis has the inputs LA, LB, LY, LW (channel LLRs) and the
+   a-priori values of 01, 10 and 11, and every path metric is a sum of inputs each with the
+   coefficient 0 or 1. The difference of two candidates of one compare is then a difference
+   of two maxima of such sums, which is monotone in every single input, so its largest value
+   over [-31, 31] and [-R, R] is taken where every input is at one of its ends. The search
+   therefore only uses the 128 input combinations of +-31 and +-R.
+
+   Upper bound. Every metric vector of the decoder is the uniform start (iteration 0) taken
+   through t steps, counted across iterations through the saved boundaries. For t >= k, the
+   survivor of state p at time t passes through some state r at time t-k, and every state is
+   reached from r in k >= 2 steps, so each candidate difference at time t is at most the same
+   difference for the metric vector that starts at r alone (0 at r, minus infinity elsewhere)
+   after the same k steps. The bound B(k) is the largest candidate span over every such
+   vector, for all r and all 128^k input sequences. The compares at t < k are those of the
+   uniform start after t steps, which are enumerated exactly. The largest span is at most
+   max(B(k), uniform spans at t < k), and B(k) does not grow with k.
+
+   Lower bound. A beam search from the uniform start keeps the metric vectors with the
+   largest next span at every depth. A span it finds is reached by a real input sequence.
+
+   R passes when its upper bound is under 512 and fails when a reached span is 512 or more.
+   An R whose bound stays at 512 or more up to the deepest window without a reached span of
+   512 is undecided, which the bisection counts as not passing. */
+#define DB_NEG (-30000)
+#define DB_SPAN_LIMIT 512
+#define DB_BEAM_WIDTH 5000
+#define DB_BEAM_DEPTH 24
+
+typedef struct {
+  int16_t m[NUM_STATES];
+} db_vec;
+
+typedef struct {
+  db_vec *v;
+  uint32_t *slot;
+  uint64_t cap, n;
+} db_set;
+
+typedef struct {
+  int gamma[128][32];
+  int cand_state[NUM_STATES][4];
+  int cand_branch[NUM_STATES][4];
+  int pair_bound[NUM_STATES][4][4];
+} db_trellis_in;
+
+static uint64_t db_hash(const db_vec *v) {
+  uint64_t a, b;
+  memcpy(&a, v, 8);
+  memcpy(&b, (const char *)v + 8, 8);
+  uint64_t h = a * 0x9E3779B97F4A7C15ull ^ (b + 0x632BE59BD9B4E019ull) * 0xC2B2AE3D27D4EB4Full;
+  return h ^ (h >> 29);
+}
+
+static int db_set_init(db_set *s) {
+  s->cap = 1u << 16;
+  s->n = 0;
+  s->v = (db_vec *)malloc(sizeof(db_vec) * (s->cap / 2));
+  s->slot = (uint32_t *)malloc(sizeof(uint32_t) * s->cap);
+  if (!s->v || !s->slot) return 0;
+  memset(s->slot, 0xFF, sizeof(uint32_t) * s->cap);
+  return 1;
+}
+
+static void db_set_free(db_set *s) {
+  free(s->v);
+  free(s->slot);
+  s->v = NULL;
+  s->slot = NULL;
+}
+
+static int db_set_grow(db_set *s) {
+  uint64_t cap = s->cap * 2;
+  uint32_t *slot = (uint32_t *)malloc(sizeof(uint32_t) * cap);
+  db_vec *v = (db_vec *)realloc(s->v, sizeof(db_vec) * (cap / 2));
+  if (!slot || !v) return 0;
+  memset(slot, 0xFF, sizeof(uint32_t) * cap);
+  for (uint64_t i = 0; i < s->n; i++) {
+    uint64_t h = db_hash(&v[i]) & (cap - 1);
+    while (slot[h] != 0xFFFFFFFFu) h = (h + 1) & (cap - 1);
+    slot[h] = (uint32_t)i;
+  }
+  free(s->slot);
+  s->slot = slot;
+  s->v = v;
+  s->cap = cap;
+  return 1;
+}
+
+/* Returns 0 when out of memory */
+static int db_set_insert(db_set *s, const db_vec *v) {
+  if (2 * (s->n + 1) >= s->cap && !db_set_grow(s)) return 0;
+  uint64_t h = db_hash(v) & (s->cap - 1);
+  while (s->slot[h] != 0xFFFFFFFFu) {
+    if (!memcmp(&s->v[s->slot[h]], v, sizeof *v)) return 1;
+    h = (h + 1) & (s->cap - 1);
+  }
+  s->v[s->n] = *v;
+  s->slot[h] = (uint32_t)s->n++;
+  return 1;
+}
+
+/* Branch metrics of the 128 input combinations, and the candidates of every compare:
+   predecessors for alpha, successors for beta */
+static void db_trellis_build(int r, int backward, db_trellis_in *tr) {
+  int from[32], to[32], count[NUM_STATES] = {0};
+  for (int c = 0; c < 128; c++) {
+    int la = c & 1 ? WK_LLR_MAX : -WK_LLR_MAX, lb = c & 2 ? WK_LLR_MAX : -WK_LLR_MAX;
+    int ly = c & 4 ? WK_LLR_MAX : -WK_LLR_MAX, lw = c & 8 ? WK_LLR_MAX : -WK_LLR_MAX;
+    int a01 = c & 16 ? r : -r, a10 = c & 32 ? r : -r, a11 = c & 64 ? r : -r;
+    int g[4] = {la + lb, la + a01, lb + a10, a11};
+    for (int t = 0; t < 32; t++) {
+      int s = t / 4, xy = t % 4, red = wk_db_redundancy(s, xy);
+      from[t] = s;
+      to[t] = wk_db_next_state(s, xy);
+      tr->gamma[c][t] = g[xy] + (red & 2 ? 0 : ly) + (red & 1 ? 0 : lw);
+    }
+  }
+  for (int t = 0; t < 32; t++) {
+    int s = backward ? from[t] : to[t];
+    tr->cand_state[s][count[s]] = backward ? to[t] : from[t];
+    tr->cand_branch[s][count[s]++] = t;
+  }
+  /* The next step's input is free, so the span of a compare splits into metric differences
+     plus the largest branch metric difference of the two candidates */
+  for (int s = 0; s < NUM_STATES; s++)
+    for (int i = 0; i < 4; i++)
+      for (int j = 0; j < 4; j++) {
+        int best = -(1 << 30);
+        for (int c = 0; c < 128; c++) {
+          int d = tr->gamma[c][tr->cand_branch[s][i]] - tr->gamma[c][tr->cand_branch[s][j]];
+          if (d > best) best = d;
+        }
+        tr->pair_bound[s][i][j] = best;
+      }
+}
+
+/* One step, normalized to a largest metric of 0; DB_NEG stands for minus infinity */
+static void db_step(const db_trellis_in *tr, const db_vec *v, int c, db_vec *next) {
+  int best[NUM_STATES], top = DB_NEG;
+  for (int s = 0; s < NUM_STATES; s++) {
+    int hi = DB_NEG;
+    for (int i = 0; i < 4; i++) {
+      int m = v->m[tr->cand_state[s][i]];
+      if (m == DB_NEG) continue;
+      int x = m + tr->gamma[c][tr->cand_branch[s][i]];
+      if (x > hi) hi = x;
+    }
+    best[s] = hi;
+    if (hi > top) top = hi;
+  }
+  for (int s = 0; s < NUM_STATES; s++)
+    next->m[s] = (int16_t)(best[s] == DB_NEG ? DB_NEG : best[s] - top);
+}
+
+/* Largest candidate span of the next compare from v (finite), over its 128 inputs */
+static int db_next_span(const db_trellis_in *tr, const db_vec *v) {
+  int best = 0;
+  for (int s = 0; s < NUM_STATES; s++)
+    for (int i = 0; i < 4; i++)
+      for (int j = 0; j < 4; j++) {
+        if (i == j) continue;
+        int x = v->m[tr->cand_state[s][i]] - v->m[tr->cand_state[s][j]] + tr->pair_bound[s][i][j];
+        if (x > best) best = x;
+      }
+  return best;
+}
+
+/* Exact spans of the uniform start at times 0 to depth-1 */
+static int db_uniform_spans(const db_trellis_in *tr, int depth, long *vectors) {
+  db_set cur, next;
+  if (!db_set_init(&cur)) return -1;
+  db_vec zero;
+  memset(&zero, 0, sizeof zero);
+  db_set_insert(&cur, &zero);
+  int worst = 0;
+  *vectors = 0;
+  for (int t = 0; t < depth; t++) {
+    for (uint64_t q = 0; q < cur.n; q++) {
+      int span = db_next_span(tr, &cur.v[q]);
+      if (span > worst) worst = span;
+    }
+    *vectors += (long)cur.n;
+    if (t + 1 == depth) break;
+    if (!db_set_init(&next)) return -1;
+    for (uint64_t q = 0; q < cur.n; q++)
+      for (int c = 0; c < 128; c++) {
+        db_vec v;
+        db_step(tr, &cur.v[q], c, &v);
+        if (!db_set_insert(&next, &v)) return -1;
+      }
+    db_set_free(&cur);
+    cur = next;
+  }
+  db_set_free(&cur);
+  return worst;
+}
+
+typedef struct {
+  const db_trellis_in *tr;
+  const db_set *level;
+  uint64_t first, last;
+  int worst;
+} db_job;
+
+static void *db_bound_worker(void *arg) {
+  db_job *job = (db_job *)arg;
+  job->worst = 0;
+  for (uint64_t q = job->first; q < job->last; q++)
+    for (int c = 0; c < 128; c++) {
+      db_vec v;
+      db_step(job->tr, &job->level->v[q], c, &v);
+      int span = db_next_span(job->tr, &v);
+      if (span > job->worst) job->worst = span;
+    }
+  return NULL;
+}
+
+/* B(k) for k = 2 to max_depth until it is under the limit; returns the last B(k), with the
+   depth and the vectors of the deepest stored level */
+static int db_window_bound(const db_trellis_in *tr, int max_depth, int threads, int *depth,
+                           long *vectors) {
+  db_set level, next;
+  if (!db_set_init(&level)) return -1;
+  for (int r = 0; r < NUM_STATES; r++) {
+    db_vec v;
+    for (int s = 0; s < NUM_STATES; s++) v.m[s] = (int16_t)(s == r ? 0 : DB_NEG);
+    db_set_insert(&level, &v);
+  }
+  int bound = -1;
+  for (int k = 1; k < max_depth; k++) {
+    /* Level k from level k-1, then B(k+1) from level k without storing level k+1 */
+    if (!db_set_init(&next)) return -1;
+    for (uint64_t q = 0; q < level.n; q++)
+      for (int c = 0; c < 128; c++) {
+        db_vec v;
+        db_step(tr, &level.v[q], c, &v);
+        if (!db_set_insert(&next, &v)) return -1;
+      }
+    db_set_free(&level);
+    level = next;
+
+    db_job jobs[MAX_WORKERS];
+    pthread_t id[MAX_WORKERS];
+    int started = 0;
+    for (int w = 0; w < threads; w++) {
+      jobs[w].tr = tr;
+      jobs[w].level = &level;
+      jobs[w].first = level.n * (uint64_t)w / (uint64_t)threads;
+      jobs[w].last = level.n * (uint64_t)(w + 1) / (uint64_t)threads;
+      if (pthread_create(&id[w], NULL, db_bound_worker, &jobs[w]) == 0)
+        started++;
+      else
+        db_bound_worker(&jobs[w]);
+    }
+    (void)started;
+    bound = 0;
+    for (int w = 0; w < threads; w++) {
+      pthread_join(id[w], NULL);
+      if (jobs[w].worst > bound) bound = jobs[w].worst;
+    }
+    *depth = k + 1;
+    *vectors = (long)level.n;
+    if (k + 1 >= 2 && bound < DB_SPAN_LIMIT) break;
+  }
+  db_set_free(&level);
+  return bound;
+}
+
+/* Beam search from the uniform start: the largest span it reaches */
+typedef struct {
+  db_vec v;
+  int span;
+} db_beam_entry;
+
+static int db_beam_cmp(const void *a, const void *b) {
+  const db_beam_entry *x = (const db_beam_entry *)a, *y = (const db_beam_entry *)b;
+  if (x->span != y->span) return y->span - x->span;
+  return memcmp(&x->v, &y->v, sizeof x->v);
+}
+
+static int db_beam(const db_trellis_in *tr, int *at_depth) {
+  db_beam_entry *cur = (db_beam_entry *)calloc(1, sizeof(db_beam_entry));
+  db_beam_entry *next = (db_beam_entry *)malloc(sizeof(db_beam_entry) * DB_BEAM_WIDTH * 128);
+  if (!cur || !next) return -1;
+  int count = 1, best = db_next_span(tr, &cur[0].v);
+  *at_depth = 0;
+  for (int depth = 1; depth <= DB_BEAM_DEPTH; depth++) {
+    int n = 0;
+    for (int q = 0; q < count; q++)
+      for (int c = 0; c < 128; c++) {
+        db_step(tr, &cur[q].v, c, &next[n].v);
+        next[n].span = db_next_span(tr, &next[n].v);
+        n++;
+      }
+    qsort(next, (size_t)n, sizeof *next, db_beam_cmp);
+    int kept = 0;
+    for (int q = 0; q < n && kept < DB_BEAM_WIDTH; q++)
+      if (!kept || memcmp(&next[q].v, &next[kept - 1].v, sizeof next[q].v)) next[kept++] = next[q];
+    free(cur);
+    cur = (db_beam_entry *)malloc(sizeof(db_beam_entry) * (size_t)kept);
+    if (!cur) return -1;
+    memcpy(cur, next, sizeof(db_beam_entry) * (size_t)kept);
+    count = kept;
+    if (cur[0].span > best) {
+      best = cur[0].span;
+      *at_depth = depth;
+    }
+  }
+  free(cur);
+  free(next);
+  return best;
+}
+
+enum { DB_PASS, DB_FAIL, DB_UNDECIDED };
+
+/* Both directions of one R; returns DB_PASS, DB_FAIL or DB_UNDECIDED */
+static int db_span_r(int r, int max_depth, int threads) {
+  static const char *const names[3] = {"passes", "fails", "undecided"};
+  time_t begin = time(NULL);
+  int verdict = DB_PASS;
+  for (int backward = 0; backward < 2 && verdict != DB_FAIL; backward++) {
+    static db_trellis_in tr;
+    db_trellis_build(r, backward, &tr);
+    const char *dir = backward ? "beta" : "alpha";
+    int beam_depth = 0;
+    int reached = db_beam(&tr, &beam_depth);
+    if (reached < 0) {
+      printf("span-db: out of memory\n");
+      return DB_UNDECIDED;
+    }
+    if (reached >= DB_SPAN_LIMIT) {
+      printf("span-db: R=%d %s: span %d reached from the uniform start at depth %d\n", r, dir,
+             reached, beam_depth);
+      verdict = DB_FAIL;
+      break;
+    }
+    int depth = 0;
+    long window_vectors = 0, uniform_vectors = 0;
+    int bound = db_window_bound(&tr, max_depth, threads, &depth, &window_vectors);
+    int uniform = bound >= 0 ? db_uniform_spans(&tr, depth, &uniform_vectors) : -1;
+    if (bound < 0 || uniform < 0) {
+      printf("span-db: out of memory\n");
+      return DB_UNDECIDED;
+    }
+    int upper = bound > uniform ? bound : uniform;
+    printf("span-db: R=%d %s: largest span from %d (reached at depth %d) to %d (window bound "
+           "B(%d) %d from %ld vectors at depth %d, uniform start %d over %ld vectors at t < %d)\n",
+           r, dir, reached, beam_depth, upper, depth, bound, window_vectors, depth - 1, uniform,
+           uniform_vectors, depth);
+    if (upper >= DB_SPAN_LIMIT) verdict = DB_UNDECIDED;
+    fflush(stdout);
+  }
+  printf("span-db: R=%d %s, %ld s\n", r, names[verdict], (long)(time(NULL) - begin));
+  fflush(stdout);
+  return verdict;
+}
+
+/* Bisection for the largest R that passes between first (which must pass) and last (which
+   must not) */
+static int run_span_db(int first, int last, int max_depth, int threads) {
+  time_t begin = time(NULL);
+  printf("span-db: double-binary metric span, channel LLRs +-%d, a-priori values +-R, limit %d, "
+         "windows up to %d steps, %d threads, beam of %d vectors over %d steps\n",
+         WK_LLR_MAX, DB_SPAN_LIMIT, max_depth, threads, DB_BEAM_WIDTH, DB_BEAM_DEPTH);
+  fflush(stdout);
+  if (db_span_r(first, max_depth, threads) != DB_PASS) {
+    printf("span-db: FAIL, R=%d does not pass\n", first);
+    return 0;
+  }
+  int hi_verdict = db_span_r(last, max_depth, threads);
+  if (hi_verdict == DB_PASS) {
+    printf("span-db: R=%d passes, so the range does not bound R\n", last);
+    return 0;
+  }
+  int lo = first, hi = last, hi_failed = hi_verdict == DB_FAIL;
+  while (hi - lo > 1) {
+    int mid = (lo + hi) / 2;
+    int verdict = db_span_r(mid, max_depth, threads);
+    if (verdict == DB_PASS) {
+      lo = mid;
+    } else {
+      hi = mid;
+      hi_failed = verdict == DB_FAIL;
+    }
+  }
+  printf("span-db: R=%d is the largest a-priori clip that keeps every span under %d; R=%d %s, "
+         "%ld s\n",
+         lo, DB_SPAN_LIMIT, hi, hi_failed ? "fails" : "is undecided",
+         (long)(time(NULL) - begin));
+  if (lo != WK_DB_APR_CLIP)
+    printf("span-db: FAIL, the model's WK_DB_APR_CLIP is %d\n", WK_DB_APR_CLIP);
+  return lo == WK_DB_APR_CLIP;
+}
+
 static void usage(const char *program) {
   fprintf(stderr,
           "usage: %s ber [-k K] [-e E] [-r RV] [-i ITERATIONS] [-s SCALE] [-b START_DB[,...]] "
-          "[-t STEP_DB] [-j WORKERS] [-d DECODER,...] [-p P,Q0,Q1,Q2,Q3] [-c] [-g]\n       %s span\ndecoders:",
-          program, program);
+          "[-t STEP_DB] [-j WORKERS] [-d DECODER,...] [-p P,Q0,Q1,Q2,Q3] [-c] [-g] [-x CODE]\n"
+          "       %s span\n       %s span-db [-r R_FIRST,R_LAST] [-k MAX_DEPTH] [-j THREADS]\n"
+          "codes: binary (default), db (only the decoders fixed and float)\ndecoders:",
+          program, program, program);
   for (int n = 0; n < NUM_DECODERS; n++) fprintf(stderr, " %s", decoders[n].name);
   fprintf(stderr, "\n");
 }
@@ -667,6 +1100,26 @@ static int parse_decoders(char *list, ber_setup *setup) {
 
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "span")) return run_span() ? 0 : 1;
+  if (argc >= 2 && !strcmp(argv[1], "span-db")) {
+    int first = 31, last = 62, max_depth = 4, threads = 2, opt;
+    optind = 2;
+    while ((opt = getopt(argc, argv, "r:k:j:")) != -1) {
+      switch (opt) {
+        case 'r':
+          if (sscanf(optarg, "%d,%d", &first, &last) != 2) first = -1;
+          break;
+        case 'k': max_depth = atoi(optarg); break;
+        case 'j': threads = atoi(optarg); break;
+        default: usage(argv[0]); return 2;
+      }
+    }
+    if (optind != argc || first < 1 || last <= first || last > 127 || max_depth < 2 ||
+        max_depth > 6 || threads < 1 || threads > MAX_WORKERS) {
+      usage(argv[0]);
+      return 2;
+    }
+    return run_span_db(first, last, max_depth, threads) ? 0 : 1;
+  }
   if (argc < 2 || strcmp(argv[1], "ber")) {
     usage(argv[0]);
     return 2;
@@ -687,7 +1140,8 @@ int main(int argc, char **argv) {
 
   int opt;
   optind = 2;
-  while ((opt = getopt(argc, argv, "k:e:r:i:s:b:t:j:d:p:cg")) != -1) {
+  const char *code_text = "binary";
+  while ((opt = getopt(argc, argv, "k:e:r:i:s:b:t:j:d:p:cgx:")) != -1) {
     switch (opt) {
       case 'k': setup.k = atoi(optarg); break;
       case 'e': setup.e = atoi(optarg); break;
@@ -701,16 +1155,36 @@ int main(int argc, char **argv) {
       case 'c': setup.crossing_optional = 1; break;
       case 'g': setup.show_rank = 1; break;
       case 'p': entry_text = optarg; break;
+      case 'x': code_text = optarg; break;
       default: usage(argv[0]); return 2;
     }
   }
   int k = setup.k;
-  if (!setup.e) setup.e = WK_NCB(k);
+  if (!strcmp(code_text, "db"))
+    setup.code = WK_CODE_DB;
+  else if (strcmp(code_text, "binary")) {
+    usage(argv[0]);
+    return 2;
+  }
+  int ncb = WK_NCB_CODE(setup.code, k);
+  if (!setup.e) setup.e = ncb;
   if (optind != argc || !parse_decoders(list, &setup)) {
     usage(argv[0]);
     return 2;
   }
-  if (k < WK_K_MIN || k > WK_K_MAX || k % 64 || setup.e < (6 * k + 4) / 5 || setup.e > WK_NCB(k) ||
+  if (setup.code == WK_CODE_DB) {
+    for (int c = 0; c < setup.curves; c++)
+      if (strcmp(decoders[setup.decoder[c]].name, "fixed") &&
+          strcmp(decoders[setup.decoder[c]].name, "float")) {
+        fprintf(stderr, "ber: the double-binary code runs the decoders fixed and float only\n");
+        return 2;
+      }
+    if (setup.show_rank || (k / 2) % 7 == 0) {
+      fprintf(stderr, "ber: no rank for the double-binary code, and no K that is a multiple of 448\n");
+      return 2;
+    }
+  }
+  if (k < WK_K_MIN || k > WK_K_MAX || k % 64 || setup.e < (6 * k + 4) / 5 || setup.e > ncb ||
       setup.rv < 0 || setup.rv > 3 || setup.iterations < 1 || setup.iterations > 16 ||
       !(setup.scale > 0.0) || !(setup.step_db > 0.0) || setup.workers < 1 ||
       setup.workers > MAX_WORKERS) {
@@ -732,13 +1206,16 @@ int main(int argc, char **argv) {
   for (int c = starts; c < setup.curves; c++) setup.start_db[c] = setup.start_db[0];
 
   /* Default table entry unless one is given */
-  wk_tbl_default(k / 64 - 1, &setup.entry);
+  if (setup.code == WK_CODE_DB)
+    wk_db_tbl_default(k / 64 - 1, &setup.entry);
+  else
+    wk_tbl_default(k / 64 - 1, &setup.entry);
   if (entry_text) {
     char extra;
     wk_entry *en = &setup.entry;
     if (sscanf(entry_text, "%d,%d,%d,%d,%d%c", &en->p, &en->q[0], &en->q[1], &en->q[2], &en->q[3],
                &extra) != 5 ||
-        !wk_tbl_check(k, en, NULL, NULL)) {
+        !(setup.code == WK_CODE_DB ? wk_db_tbl_check(k, en, NULL) : wk_tbl_check(k, en, NULL, NULL))) {
       fprintf(stderr, "ber: table entry %s is not valid for K=%d\n", entry_text, k);
       return 2;
     }

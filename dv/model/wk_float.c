@@ -1,4 +1,5 @@
 /* Floating-point log-MAP turbo decoder for the error-rate comparison */
+#include <float.h>
 #include <math.h>
 #include <stdlib.h>
 #include <string.h>
@@ -305,12 +306,15 @@ int wk_decode_float_win(int k, const wk_entry *entry, int max_iter, const wk_flo
 }
 
 /* ---- Double-binary tail-biting code: floating-point symbol log-MAP ----
-   Each component decoder runs the full trellis of N couples. The circular recursion is
-   approximated by a wrap-around pre-run in every half-iteration: alpha[0] is the alpha
-   reached after running the last DB_WRAP couples (the whole block when N is smaller) forward
-   from uniform metrics, and beta[N] the beta reached after running the first DB_WRAP couples
-   backward from uniform metrics. Every sum over paths is an exact log-sum-exp (max* with its
-   log correction). Symbol extrinsics pass between the decoders unscaled and unclipped. */
+   Each component decoder runs the full trellis of N couples with exact symbol MAP (log-MAP,
+   max* with its log correction). The recursions run on probabilities, each step scaled to
+   sum 1, which gives the log-sum-exp over every path without a log and an exp per
+   transition. The circular recursion is approximated by a wrap-around pre-run in every
+   half-iteration: alpha[0] is the alpha reached after running the last DB_WRAP couples (the
+   whole block when N is smaller) forward from uniform metrics, and beta[N] the beta reached
+   after running the first DB_WRAP couples backward from uniform metrics. Symbol extrinsics
+   pass between the decoders unscaled and unclipped; only a probability below the smallest
+   normal double is taken as that value, which bounds a log ratio by about 708. */
 #define DB_WRAP 256
 
 typedef struct {
@@ -336,85 +340,83 @@ static void db_build_trellis(void) {
   db_trellis_ready = 1;
 }
 
-/* log(sum exp(v[i])) */
-static double log_sum(const double *v, int n) {
-  double top = v[0];
-  for (int i = 1; i < n; i++)
-    if (v[i] > top) top = v[i];
-  double sum = 0.0;
-  for (int i = 0; i < n; i++) sum += exp(v[i] - top);
-  return top + log(sum);
-}
-
 /* Step inputs: LA, LB, LY, LW and the a-priori values of 10, 01 and 11 */
 typedef struct {
   double la, lb, ly, lw, apr10, apr01, apr11;
 } db_in_f;
 
-static void db_gamma_f(const db_in_f *in, double *gamma) {
-  double g[4] = {in->la + in->lb, in->la + in->apr01, in->lb + in->apr10, in->apr11};
-  for (int n = 0; n < 32; n++) {
-    const db_branch_f *b = &db_trellis[n];
-    gamma[n] = g[b->xy] + (b->y ? 0.0 : in->ly) + (b->w ? 0.0 : in->lw);
-  }
+static void scale_sum(double *metric) {
+  double sum = 0.0;
+  for (int s = 0; s < NUM_STATES; s++) sum += metric[s];
+  for (int s = 0; s < NUM_STATES; s++) metric[s] /= sum;
 }
 
-static void db_alpha_f(const double *alpha, const double *gamma, double *next) {
-  double cand[NUM_STATES][4];
-  int count[NUM_STATES] = {0};
-  for (int n = 0; n < 32; n++) {
-    const db_branch_f *b = &db_trellis[n];
-    cand[b->to][count[b->to]++] = alpha[b->from] + gamma[n];
-  }
-  for (int s = 0; s < NUM_STATES; s++) next[s] = log_sum(cand[s], 4);
-  normalize_max(next);
+static void db_alpha_p(const double *alpha, const double *e, double *next) {
+  for (int s = 0; s < NUM_STATES; s++) next[s] = 0.0;
+  for (int t = 0; t < 32; t++) next[db_trellis[t].to] += alpha[db_trellis[t].from] * e[t];
+  scale_sum(next);
 }
 
-static void db_beta_f(const double *beta, const double *gamma, double *prev) {
-  double cand[NUM_STATES][4];
-  int count[NUM_STATES] = {0};
-  for (int n = 0; n < 32; n++) {
-    const db_branch_f *b = &db_trellis[n];
-    cand[b->from][count[b->from]++] = gamma[n] + beta[b->to];
-  }
-  for (int s = 0; s < NUM_STATES; s++) prev[s] = log_sum(cand[s], 4);
-  normalize_max(prev);
+static void db_beta_p(const double *beta, const double *e, double *prev) {
+  for (int s = 0; s < NUM_STATES; s++) prev[s] = 0.0;
+  for (int t = 0; t < 32; t++) prev[db_trellis[t].from] += e[t] * beta[db_trellis[t].to];
+  scale_sum(prev);
 }
 
-/* One component decoder: symbol log ratios m[4j + xy] = log P(xy)/P(00) at couple j */
-static void db_log_map(int n, const db_in_f *in, double *gamma, double *alpha, double *beta,
-                       double *lambda) {
+static double log_floor(double p) { return log(p > DBL_MIN ? p : DBL_MIN); }
+
+/* One component decoder: symbol log ratios lambda[4j + xy] = log P(xy)/P(00) of couple j.
+   e[32j + t] is the branch probability exp(gamma) of transition t, with gamma as in the
+   fixed-point decoder, scaled per couple so that its largest factor is 1. */
+static void db_map(int n, const db_in_f *in, double *e, double *alpha, double *beta,
+                   double *lambda) {
   int wrap = n < DB_WRAP ? n : DB_WRAP;
-  for (int j = 0; j < n; j++) db_gamma_f(&in[j], &gamma[32 * j]);
+  for (int j = 0; j < n; j++) {
+    const db_in_f *s = &in[j];
+    double g[4] = {s->la + s->lb, s->la + s->apr01, s->lb + s->apr10, s->apr11};
+    double top = g[0], gx[4], ty[2], tw[2];
+    for (int xy = 1; xy < 4; xy++)
+      if (g[xy] > top) top = g[xy];
+    for (int xy = 0; xy < 4; xy++) gx[xy] = exp(g[xy] - top);
+    double ymax = s->ly > 0.0 ? s->ly : 0.0, wmax = s->lw > 0.0 ? s->lw : 0.0;
+    ty[0] = exp(s->ly - ymax);
+    ty[1] = exp(-ymax);
+    tw[0] = exp(s->lw - wmax);
+    tw[1] = exp(-wmax);
+    for (int t = 0; t < 32; t++) {
+      const db_branch_f *b = &db_trellis[t];
+      e[32 * j + t] = gx[b->xy] * ty[b->y] * tw[b->w];
+    }
+  }
 
   double start[NUM_STATES], step[NUM_STATES];
-  for (int s = 0; s < NUM_STATES; s++) start[s] = 0.0;
+  for (int s = 0; s < NUM_STATES; s++) start[s] = 1.0 / NUM_STATES;
   for (int j = n - wrap; j < n; j++) {
-    db_alpha_f(start, &gamma[32 * j], step);
+    db_alpha_p(start, &e[32 * j], step);
     memcpy(start, step, sizeof start);
   }
   memcpy(alpha, start, sizeof start);
-  for (int j = 0; j < n; j++) db_alpha_f(&alpha[j * NUM_STATES], &gamma[32 * j], &alpha[(j + 1) * NUM_STATES]);
+  for (int j = 0; j < n; j++)
+    db_alpha_p(&alpha[j * NUM_STATES], &e[32 * j], &alpha[(j + 1) * NUM_STATES]);
 
-  for (int s = 0; s < NUM_STATES; s++) start[s] = 0.0;
+  for (int s = 0; s < NUM_STATES; s++) start[s] = 1.0 / NUM_STATES;
   for (int j = wrap - 1; j >= 0; j--) {
-    db_beta_f(start, &gamma[32 * j], step);
+    db_beta_p(start, &e[32 * j], step);
     memcpy(start, step, sizeof start);
   }
   memcpy(&beta[n * NUM_STATES], start, sizeof start);
-  for (int j = n - 1; j >= 0; j--) db_beta_f(&beta[(j + 1) * NUM_STATES], &gamma[32 * j], &beta[j * NUM_STATES]);
+  for (int j = n - 1; j >= 0; j--)
+    db_beta_p(&beta[(j + 1) * NUM_STATES], &e[32 * j], &beta[j * NUM_STATES]);
 
   for (int j = 0; j < n; j++) {
-    double cand[4][8];
-    int count[4] = {0, 0, 0, 0};
+    double p[4] = {0.0, 0.0, 0.0, 0.0};
+    const double *a = &alpha[j * NUM_STATES], *b = &beta[(j + 1) * NUM_STATES];
     for (int t = 0; t < 32; t++) {
-      const db_branch_f *b = &db_trellis[t];
-      cand[b->xy][count[b->xy]++] =
-          alpha[j * NUM_STATES + b->from] + gamma[32 * j + t] + beta[(j + 1) * NUM_STATES + b->to];
+      const db_branch_f *br = &db_trellis[t];
+      p[br->xy] += a[br->from] * e[32 * j + t] * b[br->to];
     }
-    double m[4];
-    for (int xy = 0; xy < 4; xy++) m[xy] = log_sum(cand[xy], 8);
-    for (int xy = 0; xy < 4; xy++) lambda[4 * j + xy] = m[xy] - m[0];
+    double l0 = log_floor(p[0]);
+    for (int xy = 0; xy < 4; xy++) lambda[4 * j + xy] = log_floor(p[xy]) - l0;
   }
 }
 
@@ -425,11 +427,11 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
   double *ls = (double *)malloc(sizeof(double) * 3 * (size_t)k);
   double *lp[2] = {ls + k, ls + 2 * k};
   db_in_f *in = (db_in_f *)malloc(sizeof(db_in_f) * (size_t)n);
-  double *gamma = (double *)malloc(sizeof(double) * 32 * (size_t)n);
+  double *e = (double *)malloc(sizeof(double) * 32 * (size_t)n);
   double *alpha = (double *)malloc(sizeof(double) * (size_t)(n + 1) * NUM_STATES);
   double *beta = (double *)malloc(sizeof(double) * (size_t)(n + 1) * NUM_STATES);
   double *lambda = (double *)malloc(sizeof(double) * 4 * (size_t)n);
-  /* Symbol extrinsics in natural couples, values of 10, 01 and 11 */
+  /* Symbol extrinsics in natural couples: the values of 10, 01 and 11 */
   double *ext1 = (double *)calloc(3 * (size_t)n, sizeof(double));
   double *ext2 = (double *)calloc(3 * (size_t)n, sizeof(double));
   int *pi = (int *)malloc(sizeof(int) * (size_t)n);
@@ -443,6 +445,8 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
   }
   for (int j = 0; j < n; j++) pi[j] = wk_db_pi(k, entry, j);
 
+  /* Decoder 2 reads couple pi(j), with A and B and the values of 10 and 01 exchanged for
+     an odd j, as the fixed-point decoder does */
   for (int iter = 0; iter < max_iter; iter++) {
     for (int code = 0; code < 2; code++) {
       const double *apr = code ? ext1 : ext2;
@@ -458,7 +462,7 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
         s->apr01 = apr[3 * c + 1 - x];
         s->apr11 = apr[3 * c + 2];
       }
-      db_log_map(n, in, gamma, alpha, beta, lambda);
+      db_map(n, in, e, alpha, beta, lambda);
       for (int j = 0; j < n; j++) {
         int c = code ? pi[j] : j, x = code && (j & 1);
         const db_in_f *s = &in[j];
@@ -467,13 +471,9 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
         out[3 * c + 1 - x] = m[1] - s->apr01 + s->lb;
         out[3 * c + 2] = m[3] - s->apr11 + s->la + s->lb;
         if (code) {
-          /* Bit decisions from the symbol probabilities of decoder 2 */
-          double one_a[2] = {m[2], m[3]}, zero_a[2] = {m[0], m[1]};
-          double one_b[2] = {m[1], m[3]}, zero_b[2] = {m[0], m[2]};
-          int a = log_sum(one_a, 2) > log_sum(zero_a, 2);
-          int b = log_sum(one_b, 2) > log_sum(zero_b, 2);
-          bits[2 * c + x] = (uint8_t)a;
-          bits[2 * c + 1 - x] = (uint8_t)b;
+          /* Bit decisions from decoder 2's symbol probabilities, P(A=1) against P(A=0) */
+          bits[2 * c + x] = (uint8_t)(max_star(m[2], m[3]) > max_star(m[0], m[1]));
+          bits[2 * c + 1 - x] = (uint8_t)(max_star(m[1], m[3]) > max_star(m[0], m[2]));
         }
       }
     }
@@ -483,7 +483,7 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
   wk_pack_bits(k - 24, bits, payload);
   free(ls);
   free(in);
-  free(gamma);
+  free(e);
   free(alpha);
   free(beta);
   free(lambda);

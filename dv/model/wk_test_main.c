@@ -986,6 +986,282 @@ static void test_db_records(void) {
         "double-binary record on a binary job: burst alone and SB_DISCARDED");
 }
 
+/* Double-binary code: decoder */
+
+static wk_dec_cfg db_config(int k, int nwin, int max_iter, int early_term) {
+  wk_dec_cfg cfg;
+  memset(&cfg, 0, sizeof cfg);
+  cfg.k = k;
+  cfg.nwin = nwin;
+  wk_db_tbl_default(k / 64 - 1, &cfg.entry);
+  cfg.max_iter = max_iter;
+  cfg.early_term = early_term;
+  cfg.code = WK_CODE_DB;
+  return cfg;
+}
+
+/* Encode, send one burst from rv 0 and de-rate-match it; a scale of 0 sends it noiseless
+   at +-20 */
+static void db_send(int k, const wk_entry *entry, int e, double es_n0_db, double scale,
+                    uint64_t seed, int8_t *out) {
+  wk_encode_code(WK_CODE_DB, k, entry, payload, cbits);
+  wk_rate_match_code(WK_CODE_DB, k, 0, e, cbits, burst_bits);
+  if (scale > 0.0)
+    wk_awgn(seed, es_n0_db, scale, e, burst_bits, burst_llr, NULL);
+  else
+    for (int n = 0; n < e; n++) burst_llr[n] = burst_bits[n] ? -20 : 20;
+  wk_derate_code(WK_CODE_DB, k, 0, e, burst_llr, NULL, out);
+}
+
+/* State relabelling of the hardware: the radix-4 path p = 2 u1 + u2 of the binary wiring from
+   slot h ends in the slot of the double-binary transition from phi(h) with couple value
+   f(p), and an add-compare-select over the slots with those branch metrics gives the natural
+   metrics */
+static void test_db_relabelling(void) {
+  static const int phi[8] = {0, 1, 7, 6, 3, 2, 4, 5};
+  static const int f[4] = {0, 3, 2, 1};
+  int slot_of[8], bad = 0;
+  for (int h = 0; h < 8; h++) slot_of[phi[h]] = h;
+  for (int h = 0; h < 8; h++)
+    for (int p = 0; p < 4; p++) {
+      int binary = wk_next_state(wk_next_state(h, p >> 1), p & 1);
+      bad += binary != slot_of[wk_db_next_state(phi[h], f[p])];
+    }
+  check(!bad && phi[0] == 0, "relabelling: radix-4 path p from slot h ends in slot "
+        "phi^-1(next(phi(h), f(p))) (%d mismatches)", bad);
+
+  wk_rng rng;
+  wk_rng_seed(&rng, 31);
+  int nat[8] = {0}, slot[8] = {0};
+  bad = 0;
+  for (int step = 0; step < 200; step++) {
+    int gamma[8][4], nat_next[8], slot_next[8];
+    for (int s = 0; s < 8; s++)
+      for (int xy = 0; xy < 4; xy++) gamma[s][xy] = (int)(wk_rng_next(&rng) % 301) - 150;
+    for (int s = 0; s < 8; s++) nat_next[s] = slot_next[s] = -(1 << 30);
+    for (int s = 0; s < 8; s++)
+      for (int xy = 0; xy < 4; xy++) {
+        int to = wk_db_next_state(s, xy), v = nat[s] + gamma[s][xy];
+        if (v > nat_next[to]) nat_next[to] = v;
+      }
+    for (int h = 0; h < 8; h++)
+      for (int p = 0; p < 4; p++) {
+        int to = wk_next_state(wk_next_state(h, p >> 1), p & 1);
+        int v = slot[h] + gamma[phi[h]][f[p]];
+        if (v > slot_next[to]) slot_next[to] = v;
+      }
+    for (int s = 0; s < 8; s++) {
+      nat[s] = nat_next[s] - nat_next[0];
+      slot[s] = slot_next[s] - slot_next[0];
+    }
+    for (int h = 0; h < 8; h++) bad += slot[h] != nat[phi[h]];
+  }
+  check(!bad, "relabelled add-compare-select keeps double-binary state phi(h) in slot h "
+        "(%d mismatches in 200 steps)", bad);
+}
+
+/* Noiseless and moderately noisy blocks at every size and both window counts */
+static void test_db_decode(void) {
+  static const int sizes[] = {256, 576, 1024, 6144, 8192};
+  int max_span = 0;
+  for (int s = 0; s < 5; s++)
+    for (int win = 0; win < 2; win++)
+      for (int kind = 0; kind < 3; kind++) {
+        int k = sizes[s], nwin = win ? 2 : 8;
+        /* noiseless rate 1/3, rate 1/3 at Es/N0 -3 dB, rate 3/4 at Es/N0 3 dB */
+        int e = kind == 2 ? (4 * k + 2) / 3 : 3 * k;
+        double es_n0 = kind == 2 ? 3.0 : -3.0, scale = kind ? 2.0 : 0.0;
+        uint64_t seed = (uint64_t)(k * 7 + win * 3 + kind + 77);
+        wk_dec_cfg cfg = db_config(k, nwin, 8, 1);
+        random_payload(seed, k);
+        db_send(k, &cfg.entry, e, es_n0, scale, seed, cb);
+        wk_dec_res res;
+        int rc = wk_decode(&cfg, cb, decoded, &res);
+        check(rc == 0 && res.crc_pass && payload_match(k) && res.max_span < 512 && !res.conflict,
+              "double-binary K=%d E=%d %s nwin=%d: crc %d payload %d after %d half-iterations, "
+              "span %d",
+              k, e, kind ? "noisy" : "noiseless", nwin, res.crc_pass, payload_match(k),
+              res.half_iters, res.max_span);
+        if (kind == 0)
+          check(res.half_iters == 3, "double-binary K=%d nwin=%d noiseless stops at h=2 (%d)", k,
+                nwin, res.half_iters);
+        if (res.max_span > max_span) max_span = res.max_span;
+      }
+  printf("db decode: largest candidate span %d\n", max_span);
+
+  /* Refusals: K a multiple of 448, a window count that does not split N into multiples of 4,
+     an invalid entry */
+  wk_dec_cfg cfg = db_config(896, 8, 8, 1);
+  check(wk_dec_open(&cfg, cb) == NULL, "double-binary K=896 (N multiple of 7) refused");
+  wk_dec_res res;
+  check(wk_decode(&cfg, cb, decoded, &res) == -1, "double-binary K=896 decode returns -1");
+  cfg = db_config(1024, 3, 8, 1);
+  check(wk_dec_open(&cfg, cb) == NULL, "double-binary nwin=3 refused");
+  cfg = db_config(1024, 8, 8, 1);
+  cfg.entry.p = 2;
+  check(wk_dec_open(&cfg, cb) == NULL, "double-binary entry with an even P refused");
+}
+
+/* Stop rule and reported count against the step-level decoder */
+static void test_db_early_termination(void) {
+  int k = 1024, e = 3 * k;
+  int seen_even = 0, seen_odd = 0, bad = 0, runs = 0;
+  for (int seed = 0; seed < 400 && !(seen_even && seen_odd); seed++) {
+    wk_dec_cfg cfg = db_config(k, 8, 8, 1);
+    random_payload((uint64_t)seed + 5000, k);
+    db_send(k, &cfg.entry, e, -4.6, 2.0, (uint64_t)seed + 5000, cb);
+    wk_dec_res res;
+    wk_decode(&cfg, cb, decoded, &res);
+    void *dec = wk_dec_open(&cfg, cb);
+    int stop_h = -1;
+    for (int h = 0; h < 16 && stop_h < 0; h++) {
+      wk_dec_run_half(dec, h);
+      if (wk_dec_stop_check(dec, h, NULL, NULL)) stop_h = h;
+    }
+    wk_dec_close(dec);
+    runs++;
+    if (stop_h < 0) {
+      bad += res.half_iters != 16;
+      continue;
+    }
+    bad += res.half_iters != stop_h + 1 || !res.crc_pass;
+    if (stop_h > 2 && stop_h % 2 == 0 && !seen_even) {
+      seen_even = 1;
+      check(res.half_iters == stop_h + 1 && res.crc_pass && payload_match(k),
+            "double-binary stop on decoder 1 at h=%d reports %d half-iterations", stop_h,
+            res.half_iters);
+    }
+    if (stop_h % 2 == 1 && !seen_odd) {
+      seen_odd = 1;
+      check(res.half_iters == stop_h + 1 && res.crc_pass && payload_match(k),
+            "double-binary stop on decoder 2 at h=%d reports %d half-iterations", stop_h,
+            res.half_iters);
+    }
+  }
+  check(seen_even && seen_odd, "double-binary stops on both decoders (%d, %d in %d runs)",
+        seen_even, seen_odd, runs);
+  check(!bad, "double-binary reported counts follow the stop rule (%d mismatches)", bad);
+
+  wk_dec_cfg cfg = db_config(k, 2, 3, 0);
+  random_payload(5, k);
+  db_send(k, &cfg.entry, e, 3.0, 2.0, 5, cb);
+  wk_dec_res res;
+  wk_decode(&cfg, cb, decoded, &res);
+  check(res.half_iters == 6 && res.crc_pass,
+        "double-binary early termination off reports 6 of 3 iterations");
+}
+
+/* Step-level fields: inputs of step j of every half-iteration against the channel and the
+   planes that the previous half-iteration wrote, with the exchange of odd steps */
+static void test_db_step_api(void) {
+  static int16_t ext[3 * WK_K_MAX / 2], dec_bits[WK_K_MAX];
+  int k = 576, n = k / 2, e = 3 * k, bad = 0, range = 0;
+  wk_dec_cfg cfg = db_config(k, 8, 4, 0);
+  random_payload(78, k);
+  db_send(k, &cfg.entry, e, -3.5, 2.0, 78, cb);
+  void *dec = wk_dec_open(&cfg, cb);
+  memset(ext, 0, sizeof ext);
+  memset(dec_bits, 0, sizeof dec_bits);
+  for (int h = 0; h < 8; h++) {
+    int code = h & 1;
+    wk_dec_run_half(dec, h);
+    for (int j = 0; j < n; j++) {
+      int c = code ? wk_db_pi(k, &cfg.entry, j) : j, x = code && (j & 1);
+      for (int ee = 0; ee < 2; ee++) {
+        int t = 2 * j + ee;
+        bad += wk_dec_in(dec, WK_IN_SYS, t) != wk_stream_llr_code(WK_CODE_DB, k, cb, 0, 2 * c + (ee ^ x));
+        bad += wk_dec_in(dec, WK_IN_PAR, t) != wk_stream_llr_code(WK_CODE_DB, k, cb, 1 + code, t);
+        bad += wk_dec_in(dec, WK_IN_APR, t) != ext[3 * c + (ee ^ x)];
+        bad += wk_dec_in(dec, WK_IN_OTH, t) != dec_bits[2 * c + (ee ^ x)];
+        int out = wk_dec_out(dec, WK_OUT_EXT, t), bit = wk_dec_out(dec, WK_OUT_DEC, t);
+        range += out < -127 || out > 127 || (bit != 0 && bit != 1);
+      }
+      bad += wk_dec_in(dec, WK_IN_APR11, j) != ext[3 * c + 2];
+      int out11 = wk_dec_out(dec, WK_OUT_EXT11, j);
+      range += out11 < -127 || out11 > 127;
+    }
+    /* The planes this half-iteration wrote, in natural couples */
+    for (int j = 0; j < n; j++) {
+      int c = code ? wk_db_pi(k, &cfg.entry, j) : j, x = code && (j & 1);
+      for (int ee = 0; ee < 2; ee++) {
+        ext[3 * c + (ee ^ x)] = (int16_t)wk_dec_out(dec, WK_OUT_EXT, 2 * j + ee);
+        dec_bits[2 * c + (ee ^ x)] = (int16_t)wk_dec_out(dec, WK_OUT_DEC, 2 * j + ee);
+      }
+      ext[3 * c + 2] = (int16_t)wk_dec_out(dec, WK_OUT_EXT11, j);
+    }
+  }
+  int tail = 0;
+  for (int s = 0; s < 8; s++) tail += wk_dec_tail_beta(dec, 0, s) != 0 || wk_dec_tail_beta(dec, 1, s) != 0;
+  int conflict = 1, limit = wk_dec_limit(dec, &conflict);
+  wk_dec_close(dec);
+  check(!bad, "double-binary step inputs follow the channel and the previous planes (%d "
+        "mismatches)", bad);
+  check(!range, "double-binary step outputs in range (%d out of range)", range);
+  check(!tail && !conflict && limit == 4, "double-binary decoder: no tail beta, no conflict, "
+        "limit %d", limit);
+}
+
+/* Saturated inputs keep every compare under 512 */
+static void test_db_saturation(void) {
+  int max_span = 0;
+  for (int trial = 0; trial < 8; trial++) {
+    int k = trial < 4 ? 1024 : 256;
+    wk_rng rng;
+    wk_rng_seed(&rng, (uint64_t)trial + 1900);
+    for (int p = 0; p < 3 * k; p++) {
+      uint64_t r = wk_rng_next(&rng);
+      int value = (r & 1) ? WK_LLR_MAX : -WK_LLR_MAX;
+      cb[p] = (int8_t)(trial % 2 == 0 && (r & 6) == 0 ? 0 : value);
+    }
+    wk_dec_cfg cfg = db_config(k, trial & 1 ? 2 : 8, 16, 0);
+    wk_dec_res res;
+    int rc = wk_decode(&cfg, cb, decoded, &res);
+    check(rc == 0 && res.max_span < 512, "double-binary saturated inputs trial %d: span %d", trial,
+          res.max_span);
+    if (res.max_span > max_span) max_span = res.max_span;
+  }
+  /* Correct codeword at full scale, so that the extrinsics reach their limit */
+  for (int win = 0; win < 2; win++) {
+    int k = 1024;
+    wk_dec_cfg cfg = db_config(k, win ? 2 : 8, 16, 0);
+    random_payload(8 + (uint64_t)win, k);
+    wk_encode_code(WK_CODE_DB, k, &cfg.entry, payload, cbits);
+    for (int p = 0; p < 3 * k; p++) burst_llr[p] = cbits[p] ? -127 : 127;
+    wk_derate_code(WK_CODE_DB, k, 0, 3 * k, burst_llr, NULL, cb);
+    wk_dec_res res;
+    wk_decode(&cfg, cb, decoded, &res);
+    void *dec = wk_dec_open(&cfg, cb);
+    int saturated = 0;
+    for (int h = 0; h < 4; h++) wk_dec_run_half(dec, h);
+    for (int t = 0; t < k; t++) saturated += abs(wk_dec_out(dec, WK_OUT_EXT, t)) == 127;
+    wk_dec_close(dec);
+    check(res.crc_pass && res.max_span < 512 && saturated > 0,
+          "double-binary saturated codeword nwin=%d: span %d, %d saturated extrinsics",
+          cfg.nwin, res.max_span, saturated);
+    if (res.max_span > max_span) max_span = res.max_span;
+  }
+  printf("db saturation: largest candidate span %d of 511 (R=%d)\n", max_span, WK_DB_APR_CLIP);
+}
+
+/* Floating-point symbol log-MAP decoder */
+static void test_db_float(void) {
+  static double llr[NCB_MAX], cbf[NCB_MAX];
+  static const int sizes[] = {256, 1024, 6144};
+  for (int s = 0; s < 3; s++) {
+    int k = sizes[s], e = 3 * k;
+    wk_entry entry;
+    wk_db_tbl_default(k / 64 - 1, &entry);
+    random_payload(13 + (uint64_t)k, k);
+    wk_encode_code(WK_CODE_DB, k, &entry, payload, cbits);
+    wk_rate_match_code(WK_CODE_DB, k, 0, e, cbits, burst_bits);
+    wk_awgn(13, -3.0, 1.0, e, burst_bits, NULL, llr);
+    wk_derate_float_code(WK_CODE_DB, k, 0, e, llr, cbf);
+    int pass = wk_db_decode_float(k, &entry, 8, cbf, decoded);
+    check(pass && payload_match(k), "double-binary floating-point decoder K=%d at Es/N0 -3 dB",
+          k);
+  }
+}
+
 int main(void) {
   test_basics();
   test_positions();
@@ -1006,6 +1282,14 @@ int main(void) {
   test_db_rate_matching();
   test_code_binary();
   test_db_records();
+
+  /* Double-binary code: decoder */
+  test_db_relabelling();
+  test_db_decode();
+  test_db_early_termination();
+  test_db_step_api();
+  test_db_saturation();
+  test_db_float();
 
   if (known) printf("%d known failures, listed in the known issues\n", known);
   printf("%d passed, %d failed\n", passed, failed);
