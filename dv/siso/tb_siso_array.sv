@@ -222,6 +222,13 @@ module tb_siso_array;
             end
             mismatches++;
           end
+        end else if (smem.wr_ext11[lane] != '0) begin
+          if (mismatches < MaxReports) begin
+            $display("MISMATCH K=%0d seed=%0d h=%0d pair=%0d lane=%0d: binary value of 11 %0d",
+                     current_k, current_seed, current_h, smem.wr_pair, lane,
+                     signed'(smem.wr_ext11[lane]));
+          end
+          mismatches++;
         end
       end
     end
