@@ -511,7 +511,7 @@ Symbol extrinsics and a-priori values
   pi(j), with the values of 01 and 10 exchanged when j is odd. The stored
   value e becomes the a-priori value
   ``La(xy) = clip(sign(e) * floor((3*|e| + 2)/4), R)``, where clip limits
-  to [-R, R]. La is 0 in h=0. R = 31 (see the span bound below).
+  to [-R, R]. La is 0 in h=0. R = 58 (see the span bound below).
 
 Branch metric
   A transition with couple value xy and redundancy (Y, W) has
@@ -556,11 +556,61 @@ Output of a step
 Span bound
   The four candidates of one compare must differ by less than 512. Within a
   step the 16 branch metrics differ by at most 2*31 + 2*31 + 2R, and the
-  candidate spans depend on R. The model's exhaustive search over reachable
-  metric vectors with LLRs at +-31 and a-priori values at +-R (``make
-  span-db``) gives the largest span for each R it can decide, and R is the
-  largest value it proves keeps every span under 512. The model checks the
-  span of every compare of every decode it runs, as for the binary code.
+  candidate spans depend on R. R = 58 is the largest value for which the
+  model's span search (``make span-db``) proves every span under 512: the
+  largest span is then exactly 511, in both directions, and R = 59 reaches
+  515.
+
+  Every path metric is a sum of step inputs, each with the coefficient 0 or
+  1, so the difference of two candidates, a difference of two maxima of such
+  sums, is monotone in every single input. Its largest value over
+  [-31, 31] and [-R, R] is therefore taken with every input at an end, and
+  the search uses the 128 combinations of LA, LB, LY and LW at +-31 and the
+  three a-priori values at +-R. It bounds the span of alpha and of beta from
+  both sides:
+
+  * From above. Every metric vector of the decoder is the uniform start of
+    iteration 0 taken through some t steps, counted across iterations
+    through the saved boundaries. For t >= k >= 2, the survivor of a state
+    passes through some state r at time t-k, every state is reached from r
+    in k steps, and so every candidate difference is at most the same
+    difference for the vector that starts at r alone and takes the same k
+    steps. B(k) is the largest span over those vectors for every r and all
+    128^k input sequences, and it does not grow with k. The compares at
+    t < k are enumerated from the uniform start.
+  * From below. A beam search from the uniform start keeps the 5,000 metric
+    vectors with the largest next span at each of 24 steps. A span it finds
+    is reached by a real input sequence.
+
+  R passes when the bound from above is under 512, with B(k) for k up to 4,
+  and fails when a span of 512 or more is reached. The search bisects from
+  R = 31 to R = 62 and took 522 s on two threads of a shared two-core
+  machine:
+
+  =====  ==============================  ==============================  ========  ======
+  R      alpha: reached / bound          beta: reached / bound           result    time
+  =====  ==============================  ==============================  ========  ======
+  31     403 / 403 (B(2))                372 / 403 (B(2))                pass      17 s
+  62     527 reached at step 9           not run                         fail      9 s
+  46     463 / 493 (B(2))                462 / 493 (B(2))                pass      16 s
+  54     495 / 495 (B(4))                495 / 510 (B(3))                pass      204 s
+  58     511 / 511 (B(4))                511 / 511 (B(4))                pass      260 s
+  60     519 reached at step 9           not run                         fail      8 s
+  59     515 reached at step 9           not run                         fail      8 s
+  =====  ==============================  ==============================  ========  ======
+
+  B(4) at R = 58 runs over the 3.1 million (alpha) and 3.5 million (beta)
+  vectors that one state reaches in three steps. A plain enumeration of
+  every metric vector reachable from the uniform start agrees where it
+  finishes: 403 for alpha at R = 31 (261,501 vectors) and 527 at R = 62
+  (3,065,793 vectors). At any R that is not a multiple of 31 the reachable
+  vectors exceed 30 million within four steps, so that enumeration decides
+  no other R. The same search bounds the difference of two metrics of one
+  time: at R = 58 they lie within 302 (alpha) and 333 (beta) of each other,
+  so the normalized metrics an and bn of the output stage are exact in 10
+  bits (``make span-db SPAN_R=58,59``, 152 s). The model checks the span of
+  every compare of every decode it runs, as for the binary code, and its
+  saturated-input test reaches 473.
 
 State relabelling
   The hardware keeps the double-binary metrics in the state slots of the

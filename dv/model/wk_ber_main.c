@@ -848,8 +848,17 @@ static int db_next_span(const db_trellis_in *tr, const db_vec *v) {
   return best;
 }
 
-/* Exact spans of the uniform start at times 0 to depth-1 */
-static int db_uniform_spans(const db_trellis_in *tr, int depth, long *vectors) {
+/* Largest metric difference of one vector (its largest metric is 0) */
+static int db_spread(const db_vec *v) {
+  int low = 0;
+  for (int s = 0; s < NUM_STATES; s++)
+    if (v->m[s] < low) low = v->m[s];
+  return -low;
+}
+
+/* Exact spans of the uniform start at times 0 to depth-1, and the metric differences at
+   times 0 to depth */
+static int db_uniform_spans(const db_trellis_in *tr, int depth, long *vectors, int *spread) {
   db_set cur, next;
   if (!db_set_init(&cur)) return -1;
   db_vec zero;
@@ -857,10 +866,12 @@ static int db_uniform_spans(const db_trellis_in *tr, int depth, long *vectors) {
   db_set_insert(&cur, &zero);
   int worst = 0;
   *vectors = 0;
+  *spread = 0;
   for (int t = 0; t < depth; t++) {
     for (uint64_t q = 0; q < cur.n; q++) {
       int span = db_next_span(tr, &cur.v[q]);
       if (span > worst) worst = span;
+      if (db_spread(&cur.v[q]) > *spread) *spread = db_spread(&cur.v[q]);
     }
     *vectors += (long)cur.n;
     if (t + 1 == depth) break;
@@ -883,25 +894,30 @@ typedef struct {
   const db_set *level;
   uint64_t first, last;
   int worst;
+  int spread;
 } db_job;
+
 
 static void *db_bound_worker(void *arg) {
   db_job *job = (db_job *)arg;
   job->worst = 0;
+  job->spread = 0;
   for (uint64_t q = job->first; q < job->last; q++)
     for (int c = 0; c < 128; c++) {
       db_vec v;
       db_step(job->tr, &job->level->v[q], c, &v);
       int span = db_next_span(job->tr, &v);
       if (span > job->worst) job->worst = span;
+      if (db_spread(&v) > job->spread) job->spread = db_spread(&v);
     }
   return NULL;
 }
 
 /* B(k) for k = 2 to max_depth until it is under the limit; returns the last B(k), with the
-   depth and the vectors of the deepest stored level */
+   depth, the vectors of the deepest stored level and the same bound on the difference of two
+   metrics of one time */
 static int db_window_bound(const db_trellis_in *tr, int max_depth, int threads, int *depth,
-                           long *vectors) {
+                           long *vectors, int *spread) {
   db_set level, next;
   if (!db_set_init(&level)) return -1;
   for (int r = 0; r < NUM_STATES; r++) {
@@ -937,9 +953,11 @@ static int db_window_bound(const db_trellis_in *tr, int max_depth, int threads, 
     }
     (void)started;
     bound = 0;
+    *spread = 0;
     for (int w = 0; w < threads; w++) {
       pthread_join(id[w], NULL);
       if (jobs[w].worst > bound) bound = jobs[w].worst;
+      if (jobs[w].spread > *spread) *spread = jobs[w].spread;
     }
     *depth = k + 1;
     *vectors = (long)level.n;
@@ -1017,19 +1035,21 @@ static int db_span_r(int r, int max_depth, int threads) {
       verdict = DB_FAIL;
       break;
     }
-    int depth = 0;
+    int depth = 0, spread = 0, uniform_spread = 0;
     long window_vectors = 0, uniform_vectors = 0;
-    int bound = db_window_bound(&tr, max_depth, threads, &depth, &window_vectors);
-    int uniform = bound >= 0 ? db_uniform_spans(&tr, depth, &uniform_vectors) : -1;
+    int bound = db_window_bound(&tr, max_depth, threads, &depth, &window_vectors, &spread);
+    int uniform =
+        bound >= 0 ? db_uniform_spans(&tr, depth, &uniform_vectors, &uniform_spread) : -1;
     if (bound < 0 || uniform < 0) {
       printf("span-db: out of memory\n");
       return DB_UNDECIDED;
     }
     int upper = bound > uniform ? bound : uniform;
     printf("span-db: R=%d %s: largest span from %d (reached at depth %d) to %d (window bound "
-           "B(%d) %d from %ld vectors at depth %d, uniform start %d over %ld vectors at t < %d)\n",
+           "B(%d) %d from %ld vectors at depth %d, uniform start %d over %ld vectors at t < %d); "
+           "metrics of one time within %d\n",
            r, dir, reached, beam_depth, upper, depth, bound, window_vectors, depth - 1, uniform,
-           uniform_vectors, depth);
+           uniform_vectors, depth, spread > uniform_spread ? spread : uniform_spread);
     if (upper >= DB_SPAN_LIMIT) verdict = DB_UNDECIDED;
     fflush(stdout);
   }
