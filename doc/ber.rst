@@ -62,8 +62,10 @@ A run is started with ``make ber`` and these variables:
 ===========  ==============================================  =========
 variable     meaning                                         default
 ===========  ==============================================  =========
+``CODE``     ``db`` for the double-binary code               binary
 ``K``        block size                                      1024
-``E``        burst length, which sets the rate               3K + 12
+``E``        burst length, which sets the rate               3K + 12,
+                                                             3K for db
 ``ITER``     iterations                                      8
 ``SCALE``    fixed-point LLR scale                           4
 ``START``    first Eb/N0 point in dB, or one per decoder     0.5
@@ -145,6 +147,77 @@ would need 11-bit state metrics. The code definition is unchanged, and these
 comparison runs are not a make target.
 
 Iteration counts other than eight were not run.
+
+Double-binary code
+------------------
+
+``make ber CODE=db`` runs the same comparison for the double-binary
+tail-biting code (code definition, Double-binary tail-biting code). The set-up
+is the one above, with the default entry of the double-binary bank. The
+circular buffer has 3K positions, so rate 1/3 is E = 3K (3072 and 18432), and
+rate 3/4 is again E = ceil(4K/3) (1366 and 8192). The fixed-point decoder uses
+eight windows and the a-priori clip R = 58, and its log is
+``build/model/ber_db_k<K>_e<E>_i<ITER>_s<SCALE>.log``. The target runs no span
+search after the sweep; that is ``make span-db`` (code definition, Span
+bound).
+
+The floating-point decoder is the symbol log-MAP decoder
+``wk_db_decode_float``. Each component decoder runs the whole trellis of N
+couples with exact symbol MAP: its recursions run on probabilities scaled to
+sum 1 at every step, which is the log-sum-exp over all paths (max* with its
+log correction). The tail-biting is handled by a wrap-around pre-run in every
+half-iteration: the alpha at couple 0 is what the alpha recursion reaches over
+the last 256 couples from uniform metrics, and the beta at couple N what the
+beta recursion reaches over the first 256 couples (the whole block when N is
+smaller). The decoders exchange the three symbol extrinsics of a couple
+unscaled and unclipped, with the exchange of odd steps of the fixed-point
+decoder, and the bit decisions come from decoder 2's symbol probabilities.
+It runs eight iterations without early stop.
+
+All four runs used eight iterations, LLR scale 4 and two workers, two runs at
+a time on a two-core machine shared with other jobs, on the reference model
+of commit deab454. Every gap is within the 0.2 dB of the requirements:
+
+======  ======  =====  ==========  ==========  ========  ================================================
+K       E       rate   fixed (dB)  float (dB)  gap (dB)  command
+======  ======  =====  ==========  ==========  ========  ================================================
+1024    3072    1/3    1.129       0.978       0.151     ``make ber CODE=db START=0.6 WORKERS=2``
+1024    1366    3/4    3.011       2.907       0.104     ``make ber CODE=db E=1366 START=2.4 WORKERS=2``
+6144    18432   1/3    1.078       0.956       0.123     ``make ber CODE=db K=6144 START=0.5 WORKERS=2``
+6144    8192    3/4    2.753       2.621       0.132     ``make ber CODE=db K=6144 E=8192 START=2.2
+                                                         WORKERS=2``
+======  ======  =====  ==========  ==========  ========  ================================================
+
+The K=1024 runs took about 4 minutes each and the K=6144 runs about 14
+minutes. As for the binary code, a point of 100 errors near 1e-2 moves the
+interpolated crossing by a few hundredths of a dB.
+
+We looked at where the loss goes at K=1024 and rate 1/3 by decoding the same
+2,000 blocks at 1.0 dB with modified copies of the model (not a make target).
+These are the block error counts:
+
+===========================================================  ======
+decoder                                                      errors
+===========================================================  ======
+fixed point as defined (eight windows, 32-couple             64
+sub-windows)
+fixed point, one window, 32-couple sub-windows               56
+fixed point, one window and no sub-windows                   40
+floating-point max-log-MAP, a-priori scale 3/4, whole        36
+trellis with the wrap-around pre-run
+floating-point symbol log-MAP                                18
+===========================================================  ======
+
+The quantization costs little (40 against 36). The split into 32-couple
+sub-windows, whose betas start from the previous iteration, costs the most,
+and the max-log approximation the rest. In 400 blocks at 0.9 dB with one
+window, a clip of 127 in place of R = 58 (and the span check off) changed no
+count, with or without sub-windows, so the clip is not the cause either.
+
+The double-binary search for the a-priori clip is ``make span-db``, with the
+variables ``SPAN_R`` (the range of R to bisect, ``31,62``), ``SPAN_DEPTH``
+(the deepest window, 4) and ``WORKERS`` (threads, 2). It fails when the R it
+finds is not ``WK_DB_APR_CLIP``, and writes ``build/model/span_db.log``.
 
 Comparing window splits
 -----------------------
