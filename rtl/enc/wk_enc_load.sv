@@ -1,7 +1,9 @@
 // Payload load of one encode job. The payload bytes stream in from the read
 // client and are taken one per clock. Each byte updates the CRC-24 and runs
-// encoder 1 for eight steps, and its bits and parity go to the job's stores.
-// The three CRC bytes follow the same path, then encoder 1 runs its tail.
+// encoder 1 for eight binary steps or four couples, and its bits and parity go
+// to the job's stores. The three CRC bytes follow the same path. A binary
+// encoder 1 then runs its tail, and a double-binary one, which started in state
+// 0, reports the circulation state of its end state for rate matching.
 module wk_enc_load
   import wk_pkg::*;
   import wk_enc_pkg::*;
@@ -9,18 +11,20 @@ module wk_enc_load
     input logic clk,
     input logic rst_n,
 
-    input logic                 start,
-    input logic                 start_slot,
-    input logic [   KWidth-1:0] start_k,
-    input logic [AddrWidth-1:0] start_addr,
-    input logic                 stop,
+    input logic                  start,
+    input logic                  start_slot,
+    input code_e                 start_code,
+    input logic  [   KWidth-1:0] start_k,
+    input logic  [AddrWidth-1:0] start_addr,
+    input logic                  stop,
 
-    output logic                    busy,
-    output logic                    slot,
-    output logic                    done,
-    output logic                    done_error,
-    output logic [TailHalfBits-1:0] tail,
-    output logic                    waiting,
+    output logic                     busy,
+    output logic                     slot,
+    output logic                     done,
+    output logic                     done_error,
+    output logic [ TailHalfBits-1:0] tail,
+    output logic [RscStateWidth-1:0] circ,
+    output logic                     waiting,
 
     wk_dma_rd_if.client pay_rd,
 
@@ -42,6 +46,8 @@ module wk_enc_load
   } load_state_e;
 
   load_state_e state;
+  code_e code;
+  logic [Mod7Width-1:0] couples_mod7;
   logic [ByteRowWidth-1:0] last_payload;
   logic [ByteRowWidth-1:0] byte_index;
   logic [CrcStepWidth-1:0] crc_step;
@@ -82,7 +88,7 @@ module wk_enc_load
     end
   end
 
-  assign rsc = rsc_steps(rsc_state, bits);
+  assign rsc = (code == CodeDoubleBinary) ? db_steps(rsc_state, bits) : rsc_steps(rsc_state, bits);
 
   assign store_we = payload_take || crc_take;
   assign store_index = byte_index;
@@ -108,6 +114,7 @@ module wk_enc_load
       crc <= CrcInit;
       rsc_state <= '0;
       tail <= '0;
+      circ <= '0;
     end else begin
       done <= 1'b0;
       done_error <= 1'b0;
@@ -180,6 +187,7 @@ module wk_enc_load
             busy  <= 1'b0;
             done  <= 1'b1;
             tail  <= rsc_tail(rsc_state);
+            circ  <= (code == CodeDoubleBinary) ? circulation_state(couples_mod7, rsc_state) : '0;
           end
           default: begin
             state <= LoadIdle;
@@ -193,6 +201,8 @@ module wk_enc_load
   always_ff @(posedge clk) begin
     if (start) begin
       pay_rd.req_addr <= start_addr;
+      code <= start_code;
+      couples_mod7 <= mod7(Mod7InWidth'(start_k >> 1));
       pay_rd.req_len <= XferLenWidth'(start_k >> 3) - XferLenWidth'(CrcBytes);
       last_payload <= ByteRowWidth'((start_k >> 3) - KWidth'(CrcBytes + 1));
     end

@@ -3,6 +3,8 @@
 // one systematic column, up to sixteen interlaced parity positions of one
 // column pair, or the twelve tail bits. The pieces go through a short FIFO to
 // the packer, which writes them most significant bit first into output beats.
+// A double-binary buffer has no tail region, and each parity bit read gets the
+// zero-input response of its encoder's circulation state added.
 module wk_enc_match
   import wk_pkg::*;
   import wk_enc_pkg::*;
@@ -10,14 +12,17 @@ module wk_enc_match
     input logic clk,
     input logic rst_n,
 
-    input logic                 start,
-    input logic                 start_slot,
-    input logic [   KWidth-1:0] start_k,
-    input logic [   EWidth-1:0] start_e,
-    input logic [          1:0] start_rv,
-    input logic [AddrWidth-1:0] start_addr,
-    input logic [  NumTail-1:0] start_tail,
-    input logic                 stop,
+    input logic                      start,
+    input logic                      start_slot,
+    input code_e                     start_code,
+    input logic  [       KWidth-1:0] start_k,
+    input logic  [       EWidth-1:0] start_e,
+    input logic  [              1:0] start_rv,
+    input logic  [    AddrWidth-1:0] start_addr,
+    input logic  [      NumTail-1:0] start_tail,
+    input logic  [RscStateWidth-1:0] start_circ1,
+    input logic  [RscStateWidth-1:0] start_circ2,
+    input logic                      stop,
 
     output logic busy,
     output logic slot,
@@ -46,7 +51,8 @@ module wk_enc_match
 
   // Ncb/4 = 24R + 3 with R = K/32 rows and R >= 8, so every redundancy
   // version starts on a fixed column and row: rv 1 at systematic position
-  // 24R + 3, rv 2 at parity pair 8R + 3, rv 3 at the second bit of pair 20R + 4
+  // 24R + 3, rv 2 at parity pair 8R + 3, rv 3 at the second bit of pair 20R + 4.
+  // A double-binary Ncb/4 is 24R, which starts on the same columns at row 0.
   localparam logic [ColumnWidth-1:0] Rv1Column = ColumnWidth'(24);
   localparam logic [RowWidth-1:0] Rv1Row = RowWidth'(3);
   localparam logic [ColumnWidth-1:0] Rv2Column = ColumnWidth'(8);
@@ -75,6 +81,10 @@ module wk_enc_match
   match_state_e state;
   logic [RowWidth-1:0] rows;
   logic [NumTail-1:0] tail;
+  code_e code;
+  logic start_db;
+  db_response_t response1;
+  db_response_t response2;
 
   // Walk position
   region_e region;
@@ -96,6 +106,9 @@ module wk_enc_match
   logic [GroupWidth-1:0] group;
   logic [HalfGroupWidth-1:0] pair_even;
   logic [HalfGroupWidth-1:0] pair_odd;
+  logic [Mod7Width-1:0] fix_phase;
+  logic [Lanes-1:0] fix1;
+  logic [Lanes-1:0] fix2;
 
   // Read stage, piece stage and FIFO
   logic read_valid;
@@ -106,6 +119,8 @@ module wk_enc_match
   logic [LaneWidth-1:0] read_row;
   logic read_group_odd;
   logic read_last;
+  logic [Lanes-1:0] read_fix1;
+  logic [Lanes-1:0] read_fix2;
   logic [Lanes-1:0] group_sys;
   logic [Lanes-1:0] group_par1;
   logic [Lanes-1:0] group_par2;
@@ -196,6 +211,24 @@ module wk_enc_match
   assign store_addr[0] = {slot, pair_even, data_column[ColumnWidth-1:LaneWidth]};
   assign store_addr[1] = {slot, pair_odd, data_column[ColumnWidth-1:LaneWidth]};
 
+  // Circulation fix of the rows of a parity piece. Row row+i holds couple
+  // 16(row+i) + column/2, Y in an even column and W in an odd one.
+  function automatic logic [Lanes-1:0] row_fix(input logic [CirculationPeriod-1:0] pattern,
+                                               input logic [Mod7Width-1:0] phase);
+    logic [2*CirculationPeriod-1:0] doubled;
+    logic [Lanes-1:0] fix;
+    doubled = {pattern, pattern} >> phase;
+    for (int i = 0; i < Lanes; i++) begin
+      fix[i] = doubled[(2*i)%CirculationPeriod];
+    end
+    return fix;
+  endfunction
+
+  assign start_db = (start_code == CodeDoubleBinary);
+  assign fix_phase = mod7(Mod7InWidth'({row, 1'b0}) + Mod7InWidth'(data_column[ColumnWidth-1:1]));
+  assign fix1 = row_fix(data_column[0] ? response1.w : response1.y, fix_phase);
+  assign fix2 = row_fix(data_column[0] ? response2.w : response2.y, fix_phase);
+
   // Walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,20 +260,20 @@ module wk_enc_match
           2'd1: begin
             region <= RegionSys;
             column <= Rv1Column;
-            row <= Rv1Row;
+            row <= start_db ? '0 : Rv1Row;
             half <= 1'b0;
           end
           2'd2: begin
             region <= RegionPar;
             column <= Rv2Column;
-            row <= Rv2Row;
+            row <= start_db ? '0 : Rv2Row;
             half <= 1'b0;
           end
           default: begin
             region <= RegionPar;
             column <= Rv3Column;
-            row <= Rv3Row;
-            half <= 1'b1;
+            row <= start_db ? '0 : Rv3Row;
+            half <= !start_db;
           end
         endcase
       end else if (stop_now) begin
@@ -269,7 +302,7 @@ module wk_enc_match
               if (column_end) begin
                 column <= column + 1'b1;
                 if (column == LastColumn) begin
-                  region <= RegionTail;
+                  region <= (code == CodeDoubleBinary) ? RegionSys : RegionTail;
                 end
               end
             end
@@ -293,6 +326,9 @@ module wk_enc_match
     if (start) begin
       rows <= RowWidth'(start_k >> ColumnWidth);
       tail <= start_tail;
+      code <= start_code;
+      response1 <= start_db ? zero_response(start_circ1) : '0;
+      response2 <= start_db ? zero_response(start_circ2) : '0;
     end
   end
 
@@ -306,6 +342,8 @@ module wk_enc_match
       read_row <= row[LaneWidth-1:0];
       read_group_odd <= group[0];
       read_last <= issue_last;
+      read_fix1 <= fix1;
+      read_fix2 <= fix2;
     end
   end
 
@@ -322,8 +360,8 @@ module wk_enc_match
       logic [LaneWidth-1:0] position;
       position = read_row + LaneWidth'(i);
       row_sys[i] = group_sys[position];
-      row_par1[i] = group_par1[position];
-      row_par2[i] = group_par2[position];
+      row_par1[i] = group_par1[position] ^ read_fix1[i];
+      row_par2[i] = group_par2[position] ^ read_fix2[i];
       interlaced[2*i] = row_par1[i];
       interlaced[2*i+1] = row_par2[i];
     end

@@ -2,6 +2,9 @@
 // of read j fetches pi(8j+t), and since pi(8j+t) mod 8 = pi(t) mod 8 for every
 // j, each lane keeps one bank for the whole job. Eight setup clocks compute
 // pi(0) to pi(7) and 8P mod K, after which every lane address steps by 8P mod K.
+// A double-binary read takes the four couples pi(4j) to pi(4j+3), lanes 2r and
+// 2r+1 holding the bits 2pi(4j+r) and 2pi(4j+r)+1 in the order of the A/B swap.
+// These bit addresses also step by 8P mod K, because 8P mod 2N = 2(4P mod N).
 module wk_enc_perm
   import wk_pkg::*;
   import wk_enc_pkg::*;
@@ -11,14 +14,16 @@ module wk_enc_perm
 
     input logic                   start,
     input logic                   start_slot,
+    input code_e                  start_code,
     input logic      [KWidth-1:0] start_k,
     input il_entry_t              start_entry,
     input logic                   stop,
 
-    output logic                    busy,
-    output logic                    slot,
-    output logic                    done,
-    output logic [TailHalfBits-1:0] tail,
+    output logic                     busy,
+    output logic                     slot,
+    output logic                     done,
+    output logic [ TailHalfBits-1:0] tail,
+    output logic [RscStateWidth-1:0] circ,
 
     output logic                                      store_re,
     output logic [       Lanes-1:0][ByteRowWidth-1:0] store_addr,
@@ -41,6 +46,8 @@ module wk_enc_perm
   } perm_state_e;
 
   perm_state_e state;
+  code_e code;
+  logic [Mod7Width-1:0] couples_mod7;
   logic [KWidth-1:0] k;
   il_entry_t entry;
   logic [StepsWidth-1:0] setup_step;
@@ -66,6 +73,10 @@ module wk_enc_perm
   logic [RscStateWidth-1:0] rsc_state;
   rsc_out_t rsc;
 
+  logic [KWidth-1:0] setup_p;
+  logic [KWidth-1:0] setup_q;
+  logic setup_swap;
+  logic setup_advance;
   logic [KWidth-1:0] base_next;
   logic [KWidth-1:0] pi_setup;
   logic [KWidth-1:0] stride_double;
@@ -81,8 +92,24 @@ module wk_enc_perm
     return reduced[SumWidth-1] ? KWidth'(sum) : KWidth'(reduced);
   endfunction
 
-  assign base_next = add_mod(base, KWidth'(entry.p), k);
-  assign pi_setup = add_mod(base, KWidth'(entry.q[setup_step[1:0]]), k);
+  // Set-up lane t takes couple t/2 of a double-binary job, at bit addresses 2P and 2Q modulo K,
+  // and its B first when that couple is odd
+  always_comb begin
+    if (code == CodeDoubleBinary) begin
+      setup_p = KWidth'({entry.p, 1'b0});
+      setup_q = KWidth'({entry.q[setup_step[2:1]], 1'b0});
+      setup_swap = setup_step[0] ^ setup_step[1];
+      setup_advance = setup_step[0];
+    end else begin
+      setup_p = KWidth'(entry.p);
+      setup_q = KWidth'(entry.q[setup_step[1:0]]);
+      setup_swap = 1'b0;
+      setup_advance = 1'b1;
+    end
+  end
+
+  assign base_next = add_mod(base, setup_p, k);
+  assign pi_setup = add_mod(base, setup_q, k) | KWidth'(setup_swap);
   assign stride_double = add_mod(stride, stride, k);
 
   assign issue = busy && (state == PermRun);
@@ -107,6 +134,7 @@ module wk_enc_perm
       read_valid <= 1'b0;
       lane_valid <= 1'b0;
       tail <= '0;
+      circ <= '0;
     end else begin
       done <= 1'b0;
       read_valid <= issue;
@@ -145,6 +173,7 @@ module wk_enc_perm
               busy  <= 1'b0;
               done  <= 1'b1;
               tail  <= rsc_tail(rsc.state);
+              circ  <= (code == CodeDoubleBinary) ? circulation_state(couples_mod7, rsc.state) : '0;
             end
           end
           default: begin
@@ -159,13 +188,17 @@ module wk_enc_perm
   always_ff @(posedge clk) begin
     if (start) begin
       k <= start_k;
+      code <= start_code;
+      couples_mod7 <= mod7(Mod7InWidth'(start_k >> 1));
       entry <= start_entry;
       base <= '0;
       stride <= KWidth'(start_entry.p);
       last_index <= ByteRowWidth'((start_k >> 3) - 1'b1);
       last_row_index <= ByteRowWidth'((start_k >> 3) - KWidth'(WordsPerRow));
     end else if (state == PermSetup) begin
-      base <= base_next;
+      if (setup_advance) begin
+        base <= base_next;
+      end
       lane_addr[setup_step] <= pi_setup;
       lane_bank[setup_step] <= pi_setup[LaneWidth-1:0];
       bank_lane[pi_setup[LaneWidth-1:0]] <= setup_step;
@@ -196,7 +229,11 @@ module wk_enc_perm
     end
   end
 
-  assign rsc = rsc_steps(rsc_state, lane_bits);
+  assign rsc = (code == CodeDoubleBinary) ? db_steps(
+      rsc_state, lane_bits
+  ) : rsc_steps(
+      rsc_state, lane_bits
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin

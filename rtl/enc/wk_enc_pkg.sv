@@ -103,4 +103,72 @@ package wk_enc_pkg;
     end
     return reversed;
   endfunction
+
+  // Double-binary code
+  localparam int CoupleLanes = Lanes / 2;
+  localparam int CirculationPeriod = 7;
+  localparam int Mod7Width = 3;
+  localparam int Mod7InWidth = 15;
+  localparam int Mod7Passes = 3;
+
+  typedef struct packed {
+    logic [CirculationPeriod-1:0] w;
+    logic [CirculationPeriod-1:0] y;
+  } db_response_t;
+
+  // Four couple steps, couple i on bits 2i (A) and 2i+1 (B), Y on parity bit 2i and W on 2i+1
+  function automatic rsc_out_t db_steps(input logic [RscStateWidth-1:0] state,
+                                        input logic [Lanes-1:0] bits);
+    rsc_out_t result;
+    logic a1;
+    logic a2;
+    logic a3;
+    logic feedback;
+    logic couple_a;
+    logic couple_b;
+    {a1, a2, a3} = state;
+    for (int i = 0; i < CoupleLanes; i++) begin
+      couple_a = bits[2*i];
+      couple_b = bits[2*i+1];
+      feedback = couple_a ^ couple_b ^ a1 ^ a3;
+      result.parity[2*i] = feedback ^ a2 ^ a3;
+      result.parity[2*i+1] = feedback ^ a3;
+      a3 = a2 ^ couple_b;
+      a2 = a1 ^ couple_b;
+      a1 = feedback;
+    end
+    result.state = {a1, a2, a3};
+    return result;
+  endfunction
+
+  // Residue modulo 7 by adding octal digits, since 8 = 1 modulo 7. Three passes bring any
+  // 15-bit value to 0..7, and 7 reads as 0.
+  function automatic logic [Mod7Width-1:0] mod7(input logic [Mod7InWidth-1:0] value);
+    logic [Mod7InWidth-1:0] folded;
+    logic [Mod7InWidth-1:0] sum;
+    folded = value;
+    for (int pass = 0; pass < Mod7Passes; pass++) begin
+      sum = '0;
+      for (int digit = 0; digit < Mod7InWidth; digit += Mod7Width) begin
+        sum = sum + Mod7InWidth'(folded[digit+:Mod7Width]);
+      end
+      folded = sum;
+    end
+    return (folded[Mod7Width-1:0] == 3'd7) ? 3'd0 : folded[Mod7Width-1:0];
+  endfunction
+
+  // Redundancy of the zero-input run from a state, couple j mod 7 in bit j
+  function automatic db_response_t zero_response(input logic [RscStateWidth-1:0] state);
+    db_response_t response;
+    logic a1;
+    logic a2;
+    logic a3;
+    {a1, a2, a3} = state;
+    for (int j = 0; j < CirculationPeriod; j++) begin
+      response.y[j] = a1 ^ a2;
+      response.w[j] = a1;
+      {a1, a2, a3}  = {a1 ^ a3, a1, a2};
+    end
+    return response;
+  endfunction
 endpackage

@@ -4,6 +4,11 @@
 // serves one buffer at a time, so the next job loads while the current one is
 // encoded and written. Each buffer offers its result as soon as its job ends,
 // so a failed job does not wait for an older one in the other buffer.
+//
+// A double-binary job runs both encoders from state 0, and each engine reports
+// the circulation state Sc of its encoder. Rate matching then adds the
+// zero-input response of Sc to Y and W as it reads them, which equals encoding
+// from Sc and takes no second pass over the block.
 module wk_encoder
   import wk_pkg::*;
   import wk_enc_pkg::*;
@@ -32,6 +37,8 @@ module wk_encoder
   job_t [NumSlots-1:0] slot_job;
   logic [NumSlots-1:0][TailHalfBits-1:0] slot_tail1;
   logic [NumSlots-1:0][TailHalfBits-1:0] slot_tail2;
+  logic [NumSlots-1:0][RscStateWidth-1:0] slot_circ1;
+  logic [NumSlots-1:0][RscStateWidth-1:0] slot_circ2;
   status_e [NumSlots-1:0] slot_status;
   phase_e [NumSlots-1:0] slot_detail;
   logic head;
@@ -59,6 +66,7 @@ module wk_encoder
   logic load_done;
   logic load_error;
   logic [TailHalfBits-1:0] load_tail;
+  logic [RscStateWidth-1:0] load_circ;
   logic load_waiting;
   logic load_we;
   logic [ByteRowWidth-1:0] load_index;
@@ -73,6 +81,7 @@ module wk_encoder
   logic perm_slot;
   logic perm_done;
   logic [TailHalfBits-1:0] perm_tail;
+  logic [RscStateWidth-1:0] perm_circ;
   logic perm_re;
   logic [Lanes-1:0][ByteRowWidth-1:0] perm_addr;
   logic [Lanes-1:0] perm_bits;
@@ -254,6 +263,7 @@ module wk_encoder
     for (int s = 0; s < NumSlots; s++) begin
       if (load_done && (load_slot == 1'(s))) begin
         slot_tail1[s] <= load_tail;
+        slot_circ1[s] <= load_circ;
         if (load_error) begin
           slot_status[s] <= StatusDmaReadError;
           slot_detail[s] <= PhasePayloadRead;
@@ -261,6 +271,7 @@ module wk_encoder
       end
       if (perm_done && (perm_slot == 1'(s))) begin
         slot_tail2[s] <= perm_tail;
+        slot_circ2[s] <= perm_circ;
       end
       if (match_done && (match_slot == 1'(s)) && match_error) begin
         slot_status[s] <= StatusDmaWriteError;
@@ -312,6 +323,7 @@ module wk_encoder
       .rst_n         (rst_n),
       .start         (load_start),
       .start_slot    (load_pick),
+      .start_code    (slot_job[load_pick].code),
       .start_k       (slot_job[load_pick].k),
       .start_addr    (slot_job[load_pick].in_addr),
       .stop          (load_stop),
@@ -320,6 +332,7 @@ module wk_encoder
       .done          (load_done),
       .done_error    (load_error),
       .tail          (load_tail),
+      .circ          (load_circ),
       .waiting       (load_waiting),
       .pay_rd        (pay_rd),
       .store_we      (load_we),
@@ -334,6 +347,7 @@ module wk_encoder
       .rst_n         (rst_n),
       .start         (perm_start),
       .start_slot    (perm_pick),
+      .start_code    (slot_job[perm_pick].code),
       .start_k       (slot_job[perm_pick].k),
       .start_entry   (slot_job[perm_pick].entry),
       .stop          (perm_stop),
@@ -341,6 +355,7 @@ module wk_encoder
       .slot          (perm_slot),
       .done          (perm_done),
       .tail          (perm_tail),
+      .circ          (perm_circ),
       .store_re      (perm_re),
       .store_addr    (perm_addr),
       .store_bits    (perm_bits),
@@ -351,27 +366,30 @@ module wk_encoder
   );
 
   wk_enc_match u_match (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (match_start),
-      .start_slot(match_pick),
-      .start_k   (slot_job[match_pick].k),
-      .start_e   (slot_job[match_pick].e),
-      .start_rv  (slot_job[match_pick].rv),
-      .start_addr(slot_job[match_pick].out_addr),
-      .start_tail({slot_tail2[match_pick], slot_tail1[match_pick]}),
-      .stop      (match_stop),
-      .busy      (match_busy),
-      .slot      (match_slot),
-      .done      (match_done),
-      .done_error(match_error),
-      .waiting   (match_waiting),
-      .store_re  (match_re),
-      .store_addr(match_addr),
-      .store_sys (match_sys),
-      .store_par1(match_par1),
-      .store_par2(match_par2),
-      .enc_wr    (enc_wr)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (match_start),
+      .start_slot (match_pick),
+      .start_code (slot_job[match_pick].code),
+      .start_k    (slot_job[match_pick].k),
+      .start_e    (slot_job[match_pick].e),
+      .start_rv   (slot_job[match_pick].rv),
+      .start_addr (slot_job[match_pick].out_addr),
+      .start_tail ({slot_tail2[match_pick], slot_tail1[match_pick]}),
+      .start_circ1(slot_circ1[match_pick]),
+      .start_circ2(slot_circ2[match_pick]),
+      .stop       (match_stop),
+      .busy       (match_busy),
+      .slot       (match_slot),
+      .done       (match_done),
+      .done_error (match_error),
+      .waiting    (match_waiting),
+      .store_re   (match_re),
+      .store_addr (match_addr),
+      .store_sys  (match_sys),
+      .store_par1 (match_par1),
+      .store_par2 (match_par2),
+      .enc_wr     (enc_wr)
   );
 
   // Stores of both payload buffers
