@@ -1,6 +1,6 @@
 // Unit testbench of wk_encoder with the real DMA and a random AXI memory,
 // checked byte for byte against the reference model's encoder, rate matching
-// and packing
+// and packing for both codes
 module tb_enc;
   import wk_pkg::*;
   import wk_model_dpi_pkg::*;
@@ -24,6 +24,7 @@ module tb_enc;
     phase_e detail;
     bit aborted;
     int serial;
+    int circ[2];
   endclass
 
   logic clk = 1'b0;
@@ -156,7 +157,8 @@ module tb_enc;
   byte unsigned bits[NcbMax];
   byte unsigned packed_bytes[MaxOutBytes];
 
-  function automatic void entry_for(input int k, input bit use_default, output il_entry_t entry);
+  function automatic void entry_for(input code_e code, input int k, input bit use_default,
+                                    output il_entry_t entry);
     int p;
     int q0;
     int q1;
@@ -164,7 +166,9 @@ module tb_enc;
     int q3;
     int cf;
     int spread;
-    if (use_default) begin
+    if (code == CodeDoubleBinary) begin
+      db_entry_for(k, use_default, p, q0, q1, q2, q3);
+    end else if (use_default) begin
       void'(wk_dpi_tbl_default(k / 64 - 1, p, q0, q1, q2, q3));
     end else begin
       do begin
@@ -184,9 +188,37 @@ module tb_enc;
     entry.q[3] = IlWidth'(q3);
   endfunction
 
+  // Double-binary bank: the default entry, or a random one the model takes as a bijection
+  function automatic void db_entry_for(input int k, input bit use_default, output int p,
+                                       output int q0, output int q1, output int q2, output int q3);
+    int spread;
+    if (use_default) begin
+      void'(wk_dpi_db_tbl_default(k / 64 - 1, p, q0, q1, q2, q3));
+    end else begin
+      do begin
+        p  = 2 * $urandom_range(k / 4 - 1) + 1;
+        q0 = $urandom_range(k / 2 - 1);
+        q1 = $urandom_range(k / 2 - 1);
+        q2 = $urandom_range(k / 2 - 1);
+        q3 = $urandom_range(k / 2 - 1);
+      end while (wk_dpi_db_tbl_check(
+          k, p, q0, q1, q2, q3, spread
+      ) != 1);
+    end
+  endfunction
+
+  // Expected burst bits of a job
+  function automatic void model_encode(input code_e code, input int k, input il_entry_t entry,
+                                       input int rv, input int e);
+    wk_dpi_encode_code(int'(code), k, int'(entry.p), int'(entry.q[0]), int'(entry.q[1]),
+                       int'(entry.q[2]), int'(entry.q[3]), payload, cbits);
+    wk_dpi_rate_match_code(int'(code), k, rv, e, cbits, bits);
+  endfunction
+
   // Builds a job with its payload in memory and its expected output
   function automatic enc_job make_job(input int k, input int e, input int rv, input bit use_default,
-                                      input int in_skew, input int out_skew);
+                                      input int in_skew, input int out_skew,
+                                      input code_e code = CodeBinary);
     enc_job item = new();
     longint in_offset;
     longint out_offset;
@@ -199,12 +231,13 @@ module tb_enc;
     item.job = '0;
     item.job.ctx = CtxWidth'(item.serial);
     item.job.opcode = OpEncode;
+    item.job.code = code;
     item.job.k = KWidth'(k);
     item.job.e = EWidth'(e);
     item.job.rv = 2'(rv);
     item.job.in_addr = Base + AddrWidth'(in_offset);
     item.job.out_addr = Base + AddrWidth'(out_offset);
-    entry_for(k, use_default, item.job.entry);
+    entry_for(code, k, use_default, item.job.entry);
     item.status = StatusOk;
     item.detail = PhaseNone;
     item.nbytes = (e + 7) / 8;
@@ -216,9 +249,23 @@ module tb_enc;
     for (int n = -GuardBytes; n < item.nbytes + GuardBytes; n++) begin
       u_mem.mem[out_offset+n] = GuardByte;
     end
-    wk_dpi_encode(k, int'(item.job.entry.p), int'(item.job.entry.q[0]), int'(item.job.entry.q[1]),
-                  int'(item.job.entry.q[2]), int'(item.job.entry.q[3]), payload, cbits);
-    wk_dpi_rate_match(k, rv, e, cbits, bits);
+    model_encode(code, k, item.job.entry, rv, e);
+    if (code == CodeDoubleBinary) begin
+      int start[2];
+      void'(wk_dpi_db_encode_states(
+          k,
+          int'(item.job.entry.p),
+          int'(item.job.entry.q[0]),
+          int'(item.job.entry.q[1]),
+          int'(item.job.entry.q[2]),
+          int'(item.job.entry.q[3]),
+          payload,
+          start[0],
+          item.circ[0],
+          start[1],
+          item.circ[1]
+      ));
+    end
     wk_dpi_pack_bits(e, bits, packed_bytes);
     item.expected = new[item.nbytes];
     for (int n = 0; n < item.nbytes; n++) begin
@@ -231,19 +278,37 @@ module tb_enc;
     return (6 * k + 4) / 5;
   endfunction
 
+  function automatic int ncb(input code_e code, input int k);
+    return (code == CodeDoubleBinary) ? 3 * k : 3 * k + 12;
+  endfunction
+
+  // Double-binary jobs take a K with a circulation state, N = K/2 not a multiple of 7
+  function automatic int random_k(input code_e code);
+    int k;
+    do begin
+      k = 64 * $urandom_range(128, 4);
+    end while (code == CodeDoubleBinary && k % DbNoCirculationK == 0);
+    return k;
+  endfunction
+
+  // Both codes at random, a third of the jobs double-binary
+  int db_pct = 33;
+
   function automatic enc_job random_job();
     int k;
     int e;
-    k = 64 * $urandom_range(128, 4);
+    code_e code;
+    code = ($urandom_range(99) < db_pct) ? CodeDoubleBinary : CodeBinary;
+    k = random_k(code);
     case ($urandom_range(
         3
     ))
       0: e = e_min(k);
-      1: e = 3 * k + 12;
-      default: e = $urandom_range(3 * k + 12, e_min(k));
+      1: e = ncb(code, k);
+      default: e = $urandom_range(ncb(code, k), e_min(k));
     endcase
     return make_job(
-        k, e, $urandom_range(3), $urandom_range(1), $urandom_range(63), $urandom_range(63)
+        k, e, $urandom_range(3), $urandom_range(1), $urandom_range(63), $urandom_range(63), code
     );
   endfunction
 
@@ -262,8 +327,9 @@ module tb_enc;
       end
     end
     check(wrong == 0, $sformatf(
-          "job %0d K=%0d E=%0d rv=%0d: %0d of %0d bytes wrong, first %0d (got %02x, expected %02x)",
+          "job %0d %s K=%0d E=%0d rv=%0d: %0d of %0d bytes wrong, first %0d (got %02x, expected %02x)",
           item.serial,
+          item.job.code.name(),
           item.job.k,
           item.job.e,
           item.job.rv,
@@ -345,6 +411,31 @@ module tb_enc;
       end
       enc.result_ready <= take_results && ($urandom_range(99) < result_pct);
     end
+  end
+
+  // Circulation state that each encoder of a double-binary job reports as it ends
+  int circ_checks = 0;
+
+  task automatic check_circ(input logic slot, input int encoder, input logic [2:0] circ);
+    foreach (inflight[i]) begin
+      if (!inflight[i].aborted && inflight[i].job.ctx == dut.slot_job[slot].ctx
+          && inflight[i].job.code == CodeDoubleBinary) begin
+        circ_checks++;
+        check(int'(circ) == inflight[i].circ[encoder], $sformatf(
+              "job %0d K=%0d: encoder %0d circulation state %0d, expected %0d",
+              inflight[i].serial,
+              inflight[i].job.k,
+              encoder + 1,
+              circ,
+              inflight[i].circ[encoder]
+              ));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && dut.load_done && !dut.load_error) check_circ(dut.load_slot, 0, dut.load_circ);
+    if (rst_n && dut.perm_done) check_circ(dut.perm_slot, 1, dut.perm_circ);
   end
 
   task automatic wait_idle(input longint limit);
@@ -433,6 +524,93 @@ module tb_enc;
         item = make_job(k, $urandom_range(3 * k + 12, e_min(k)), rv, 1'b0, 17, 9);
         start_job(item);
       end
+      wait_idle(200_000);
+    end
+  endtask
+
+  // Double-binary encodes at the named sizes and at one K for each N mod 7 from 1
+  // to 6 (K=832, 576, 320, 512, 640, 768), every rv with E at both ends and between
+  task automatic test_db();
+    int sizes[9] = '{256, 576, 1024, 6144, 8192, 320, 512, 640, 768};
+    int k;
+    foreach (sizes[i]) begin
+      k = sizes[i];
+      for (int rv = 0; rv < 4; rv++) begin
+        enc_job item;
+        item = make_job(k, e_min(k), rv, 1'b1, rv * 3 + 2, rv * 7 + 1, CodeDoubleBinary);
+        start_job(item);
+        item = make_job(k, 3 * k, rv, 1'b0, 31 - rv, rv, CodeDoubleBinary);
+        start_job(item);
+        item = make_job(k, $urandom_range(3 * k, e_min(k)), rv, 1'b0, 5, 60, CodeDoubleBinary);
+        start_job(item);
+      end
+      wait_idle(200_000);
+    end
+    k = 832;
+    for (int rv = 0; rv < 4; rv++) begin
+      start_job(make_job(k, 3 * k, rv, 1'b1, 0, 0, CodeDoubleBinary));
+    end
+    wait_idle(200_000);
+  endtask
+
+  // Binary and double-binary jobs back to back in both orders, at one K and at two
+  task automatic test_mixed();
+    code_e first;
+    code_e second;
+    for (int n = 0; n < 8; n++) begin
+      int k1;
+      int k2;
+      first = (n % 2 == 0) ? CodeBinary : CodeDoubleBinary;
+      second = (first == CodeBinary) ? CodeDoubleBinary : CodeBinary;
+      k1 = random_k(CodeDoubleBinary);
+      k2 = (n < 4) ? k1 : random_k(CodeDoubleBinary);
+      for (int m = 0; m < 3; m++) begin
+        start_job(make_job(k1, ncb(first, k1), m, 1'b1, m, 2 * m, first));
+        start_job(make_job(k2, e_min(k2), 3 - m, 1'b0, 3 * m, m, second));
+      end
+      wait_idle(200_000);
+    end
+  endtask
+
+  // An abort of a double-binary job in each engine, with a binary job in the
+  // other buffer, and clean jobs of both codes after it
+  task automatic test_db_abort();
+    enc_job victim;
+    enc_job other;
+    for (int n = 0; n < 6; n++) begin
+      int k;
+      int engine;
+      int slot;
+      bit hit;
+      longint stop_at;
+      engine = n % 3;
+      victim = make_job(8192, 3 * 8192, n % 4, 1'b1, 0, 0, CodeDoubleBinary);
+      other  = make_job(1024, e_min(1024), 1, 1'b1, 0, 0, CodeBinary);
+      if (n < 3) begin
+        start_job(victim);
+        start_job(other);
+      end else begin
+        start_job(other);
+        start_job(victim);
+      end
+      hit = 1'b0;
+      stop_at = cycle + 50_000;
+      while (!hit && cycle < stop_at) begin
+        @(negedge clk);
+        slot = (dut.slot_job[0].ctx == victim.job.ctx && enc.slot_busy[0]) ? 0 : 1;
+        case (engine)
+          0: hit = dut.load_busy && dut.load_slot == 1'(slot) && dut.u_load.byte_index > 100;
+          1: hit = dut.perm_busy && dut.perm_slot == 1'(slot) && dut.u_perm.read_index > 100;
+          default: hit = dut.match_busy && dut.match_slot == 1'(slot) && dut.u_match.region != 0;
+        endcase
+      end
+      check(hit, $sformatf("double-binary job reaches engine %0d for its abort", engine));
+      take_results = 1'b0;
+      abort_job(victim);
+      take_results = 1'b1;
+      k = random_k(CodeDoubleBinary);
+      start_job(make_job(k, 3 * k, 2, 1'b0, 1, 1, CodeDoubleBinary));
+      start_job(make_job(512, 3 * 512 + 12, 3, 1'b0, 2, 2, CodeBinary));
       wait_idle(200_000);
     end
   endtask
@@ -767,23 +945,25 @@ module tb_enc;
     wait_idle(100_000);
   endtask
 
-  task automatic test_perf(input int k, input int count);
-    real rate;
+  task automatic test_perf(input int k, input int count, input code_e code = CodeBinary);
+    real   rate;
+    string name;
+    name = (code == CodeDoubleBinary) ? " double-binary" : "";
     bus_setup(80, 80, 100);
     result_pct = 100;
     result_cycles.delete();
     for (int n = 0; n < count; n++) begin
       enc_job item;
-      item = make_job(k, 3 * k + 12, 0, 1'b1, 0, 0);
+      item = make_job(k, ncb(code, k), 0, 1'b1, 0, 0, code);
       start_job(item);
     end
     wait_idle(longint'(count) * 20_000);
     if (result_cycles.size() == count) begin
       rate = real'(k) * real'(count - 2) / real'(result_cycles[count-1] - result_cycles[1]);
-      $display("perf K=%0d rate 1/3: %0.3f encoded information bits per clock over %0d jobs", k,
-               rate, count - 2);
+      $display("perf%s K=%0d rate 1/3: %0.3f encoded information bits per clock over %0d jobs",
+               name, k, rate, count - 2);
     end
-    check(result_cycles.size() == count, $sformatf("perf K=%0d: all results seen", k));
+    check(result_cycles.size() == count, $sformatf("perf%s K=%0d: all results seen", name, k));
   endtask
 
   initial begin
@@ -804,9 +984,12 @@ module tb_enc;
     case (test)
       "all": begin
         test_directed();
+        test_db();
+        test_mixed();
         test_random(40);
         test_errors(12);
         test_abort(12);
+        test_db_abort();
         test_stall();
         test_reset();
         test_fault_order();
@@ -815,6 +998,9 @@ module tb_enc;
         test_same_cycle();
       end
       "directed": test_directed();
+      "db": test_db();
+      "mixed": test_mixed();
+      "db_abort": test_db_abort();
       "random": test_random(60);
       "errors": test_errors(20);
       "abort": test_abort(20);
@@ -827,6 +1013,8 @@ module tb_enc;
       "perf": begin
         test_perf(6144, 8);
         test_perf(512, 24);
+        test_perf(6144, 8, CodeDoubleBinary);
+        test_perf(512, 24, CodeDoubleBinary);
       end
       default: check(1'b0, {"unknown test ", test});
     endcase
@@ -834,6 +1022,7 @@ module tb_enc;
     repeat (100) @(posedge clk);
     check(u_mem.protocol_errors == 0, "memory model saw no protocol error");
     $display("results returned ahead of an older job: %0d", results_ahead);
+    $display("circulation states checked: %0d", circ_checks);
     $display("both payload buffers finished in one cycle: %0d", same_cycle_ends);
     $display("%s: %0d passed, %0d failed", test, passed, failed);
     $finish;

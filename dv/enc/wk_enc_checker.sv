@@ -27,6 +27,10 @@ module wk_enc_checker
     input logic match_busy,
     input logic match_slot,
 
+    input logic match_db,
+    input logic match_issue,
+    input logic match_store_re,
+
     input logic piece_push,
     input logic piece_push_ready,
     input logic [8:0] pack_fill,
@@ -134,6 +138,14 @@ module wk_enc_checker
   else begin
     failures++;
     $error("two encoder engines on one payload buffer");
+  end
+
+  // A double-binary circular buffer has no tail region
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_busy && match_db && match_issue |-> match_store_re)
+  else begin
+    failures++;
+    $error("double-binary rate matching reads the tail region");
   end
 
   // Piece FIFO and packer
