@@ -33,8 +33,9 @@ unit                          job
 ``wk_iter_ctrl``              half-iteration sequencing, CRC lanes,
                               stopping, output pass, output reorder store
 ``wk_encoder``                two payload buffers, CRC attach, two RSCs
-                              at 8 bits per clock, interleaved read,
-                              rate matching, bit packing
+                              at 8 bits or 4 couples per clock,
+                              interleaved read, rate matching, bit
+                              packing
 ============================  ===========================================
 
 Boundary metric storage sits inside the SISO array next to the recursions
@@ -348,6 +349,52 @@ is taken, then aborts the stream. ``slot_waiting`` is high for a buffer while
 its load or output engine has its request refused, has a beat refused, or has
 bursts outstanding with no beat or response arriving. A job that waits for
 an engine busy with the other buffer does not count as waiting.
+
+A double-binary job runs through the same engines and stores at the same
+rate. Each byte the load takes is four couples, and encoder 1 steps over
+them in one clock, writing Y of couple j to first-parity bit 2j and W to bit
+2j+1, so the stream stores keep their layout. Encoder 2 takes the couples
+pi(4j) to pi(4j+3) in read j. Lanes 2r and 2r+1 read the two bits of couple
+pi(4j+r), B first when r is odd, which is the A/B swap of odd couples. Their
+bit addresses 2pi(4j+r) and 2pi(4j+r)+1 step by 8P mod K as in the binary
+read, because 8P mod 2N = 2(4P mod N), and the eight lanes again use eight
+different arrays for every bijective entry. The set-up computes the bit
+address 2pi(r) = (2rP + 2Q[r]) mod K of couple r and sets bit 0 in the lane
+that reads B.
+
+We encode from state 0 and correct afterwards, rather than run a first pass
+for S0. Both encoders start in state 0, and at the end of its block each
+engine looks up its circulation state Sc = circulation_state(N mod 7, S0) in
+the table of the code definition. N mod 7 comes from a mod-7 reduction of
+K/2 that adds its octal digits, since 8 = 1 modulo 7. Because the code is
+linear, encoding from Sc differs only by the zero-input response of Sc,
+which repeats every 7 couples. Rate matching builds the 7-couple Y and W
+patterns of both encoders at the start of the walk and adds them as it reads
+a parity piece. Row r of column c holds couple 16r + c/2 (Y in an even
+column, W in an odd one), so the piece of rows r to r+7 takes the pattern
+from phase (2r + c/2) mod 7 on, two couples further for each row. The
+correction costs no clocks and no second read of the block, and the load,
+encoder 2 and the stores are shared unchanged with binary jobs.
+
+The double-binary circular buffer has no tail region, so after the last
+parity column the walk goes straight back to systematic column 0. With
+Ncb/4 = 24R every redundancy version starts at row 0 of the binary start
+column:
+
+==  ==============  ======  ===
+rv  region          column  row
+==  ==============  ======  ===
+0   systematic      0       0
+1   systematic      24      0
+2   parity, first   8       0
+3   parity, first   20      0
+==  ==============  ======  ===
+
+A double-binary job whose K is a multiple of 448 never reaches the encoder,
+because the scheduler refuses it. At rate 1/3 with the 80-cycle memory of
+``make perf-enc``, back-to-back double-binary encodes reach 3.752 encoded
+information bits per clock at K=6144 and 2.221 at K=512, the same as binary
+encodes in that run.
 
 Decoder core
 ------------

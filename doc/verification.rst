@@ -96,7 +96,12 @@ reported as KNOWN and does not fail the run.
        phase, reset in traffic, a failed younger job beside a K=8192 job with
        slowed output writes, pairs of jobs with errors and aborts in either
        payload buffer, results held until both buffers have finished, and
-       both buffers finishing in one cycle
+       both buffers finishing in one cycle. Double-binary encodes at K=256,
+       576, 1024, 6144, 8192 and one K for each N mod 7 from 1 to 6, every
+       redundancy version with E at ceil(6K/5), 3K and between, binary and
+       double-binary jobs back to back in both orders, an abort of a
+       double-binary job in each engine, and the circulation state that each
+       encoder reports against the model's
 
 ``make test`` also repeats some tests in the second simulator (see the tools
 README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144

@@ -96,8 +96,8 @@ module wk_enc_perm
   // and its B first when that couple is odd
   always_comb begin
     if (code == CodeDoubleBinary) begin
-      setup_p = KWidth'({entry.p, 1'b0});
-      setup_q = KWidth'({entry.q[setup_step[2:1]], 1'b0});
+      setup_p = {entry.p, 1'b0};
+      setup_q = {entry.q[setup_step[2:1]], 1'b0};
       setup_swap = setup_step[0] ^ setup_step[1];
       setup_advance = setup_step[0];
     end else begin
