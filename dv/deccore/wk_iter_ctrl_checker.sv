@@ -8,29 +8,35 @@ module wk_iter_ctrl_checker
     input logic rst_n,
 
     // Scheduler side
-    input logic                     start_valid,
-    input logic                     start_ready,
-    input logic [              4:0] start_max_iter,
-    input logic                     released,
-    input logic                     result_valid,
-    input logic                     result_ready,
-    input logic [     CtxWidth-1:0] result_ctx,
-    input logic [              7:0] result_status,
-    input logic [HalfIterWidth-1:0] result_half_iters,
-    input logic [             23:0] result_crc_rem,
-    input logic                     abort_valid,
-    input logic                     abort_done,
+    input logic                      start_valid,
+    input logic                      start_ready,
+    input logic  [              4:0] start_max_iter,
+    input code_e                     start_code,
+    input logic                      start_entry_cf,
+    input logic                      released,
+    input logic                      result_valid,
+    input logic                      result_ready,
+    input logic  [     CtxWidth-1:0] result_ctx,
+    input logic  [              7:0] result_status,
+    input logic  [HalfIterWidth-1:0] result_half_iters,
+    input logic  [             23:0] result_crc_rem,
+    input logic                      abort_valid,
+    input logic                      abort_done,
 
     // Decoder core
-    input logic sctl_job_start,
-    input logic sctl_hi_start,
-    input logic sctl_hi_done,
-    input logic sctl_abort,
-    input logic sctl_busy,
-    input logic mctl_prepare,
-    input logic mctl_hi_start,
-    input logic mctl_pl_valid,
-    input logic mctl_pl_data_valid,
+    input logic  sctl_job_start,
+    input logic  sctl_hi_start,
+    input logic  sctl_hi_done,
+    input logic  sctl_abort,
+    input logic  sctl_busy,
+    input logic  mctl_prepare,
+    input logic  mctl_hi_start,
+    input logic  mctl_pl_valid,
+    input logic  mctl_pl_data_valid,
+    input code_e sctl_code,
+    input code_e mctl_code,
+    input logic  mctl_serialize,
+    input logic  mctl_conflict,
 
     // Output stream
     input logic                      req_valid,
@@ -83,6 +89,9 @@ module wk_iter_ctrl_checker
       && (start_max_iter <= 5'(MaxIterations)));
   a_abort_one :
   assume property (abort_valid |-> !abort_pending);
+  a_db_entry_cf :
+  assume property (start_valid && start_ready && (start_code == CodeDoubleBinary)
+      |-> start_entry_cf);
 
   // Pulses
   a_released_pulse :
@@ -166,6 +175,16 @@ module wk_iter_ctrl_checker
   assert property (mctl_pl_valid |-> ##2 mctl_pl_data_valid);
   a_fill_free :
   assert property (issue |-> !fill_block);
+
+  // Both sides run the job's code, and a double-binary job is never serialized
+  a_code_both :
+  assert property (sctl_hi_start |-> sctl_code == mctl_code);
+  a_code_held :
+  assert property (running && $past(running) |-> $stable(mctl_code));
+  a_db_no_serial :
+  assert property (mctl_hi_start && (mctl_code == CodeDoubleBinary) |-> !mctl_serialize);
+  a_db_no_conflict :
+  assert property (running && (mctl_code == CodeDoubleBinary) |-> !mctl_conflict);
 
   // The last write is counted only after hi_done, so no stop check is decided while running
   a_no_stop_in_run :

@@ -7,7 +7,8 @@
 // the half-iteration's last write is counted. A stop on decoder 2 is taken at
 // the end of the natural half-iteration after it. The output pass then copies
 // the delivered plane into the reorder store, and the drain sends it while the
-// next job decodes.
+// next job decodes. A double-binary job runs the same sequence on couples, and
+// its entry is never serialized.
 module wk_iter_ctrl
   import wk_pkg::*;
   import wk_iter_pkg::*;
@@ -75,6 +76,8 @@ module wk_iter_ctrl
   logic [HalfIterWidth-1:0] last_half;
   logic [LimitWidth-1:0] accept_limit;
   logic [LimitWidth-1:0] conflict_cap;
+  logic [LimitWidth-1:0] job_limit;
+  logic entry_serial;
   logic [LenWidth-1:0] seg_len;
   logic [PairCountWidth-1:0] seg_pairs;
 
@@ -156,6 +159,10 @@ module wk_iter_ctrl
   assign conflict_cap = conflict_limit(dec.job.k);
   assign accept_limit = (dec.job.entry_cf || (dec.job.max_iter < conflict_cap)) ? dec.job.max_iter
       : conflict_cap;
+
+  // Serialized interleaved steps and the lowered limit are for binary entries only
+  assign entry_serial = !dec.job.entry_cf && (dec.job.code == CodeBinary);
+  assign job_limit = (dec.job.code == CodeDoubleBinary) ? dec.job.max_iter : accept_limit;
 
   assign seg_len = LenWidth'(job_k >> LaneShift);
   assign seg_pairs = PairCountWidth'(seg_len >> 1);
@@ -278,8 +285,8 @@ module wk_iter_ctrl
       job_k <= dec.job.k;
       job_out_addr <= dec.job.out_addr;
       job_early_term <= dec.job.early_term;
-      job_entry_cf <= dec.job.entry_cf;
-      last_half <= {accept_limit, 1'b0} - 1'b1;
+      job_entry_cf <= !entry_serial;
+      last_half <= {job_limit, 1'b0} - 1'b1;
       last_pair <= PairWidth'(dec.job.k >> (LaneShift + 1)) - 1'b1;
     end
   end
@@ -288,7 +295,7 @@ module wk_iter_ctrl
     if (!rst_n) begin
       job_conflict <= 1'b0;
     end else if (accept) begin
-      job_conflict <= !dec.job.entry_cf;
+      job_conflict <= entry_serial;
     end else if (mctl.conflict && (state != SeqIdle)) begin
       job_conflict <= 1'b1;
     end
@@ -322,9 +329,11 @@ module wk_iter_ctrl
   always_ff @(posedge clk) begin
     if (accept) begin
       mctl.buf_sel <= dec.buf_sel;
+      mctl.code <= dec.job.code;
       mctl.k <= dec.job.k;
       mctl.seg_len <= SegLenWidth'(dec.job.k >> LaneShift);
       mctl.entry <= dec.job.entry;
+      sctl.code <= dec.job.code;
       sctl.seg_len <= SegLenWidth'(dec.job.k >> LaneShift);
     end
     if (prepare) begin
