@@ -399,3 +399,22 @@ and comparing their segments with the crossbar selects.
 
 The plane read port gives the output pass two decisions of every window per
 cycle.
+
+A double-binary job runs through iteration control exactly like a binary one.
+The job's code goes out with the job, on ``code`` of ``wk_siso_ctl_if`` and
+``wk_mem_ctl_if``, and holds until the next job is accepted. L stays K/8
+positions (K/2 in the two-decoder build), so a window holds L/2 couples and
+the SISO array writes one couple of every window per clock, at the pair
+address where a binary step pair would go. The write stream then has as many
+transfers as for a binary job of the same K, and the two decisions of couple
+j land on bits 2j and 2j+1. The CRC lanes, the agreement check, the stopping
+rules and the output pass therefore run unchanged.
+
+A double-binary sub-window is 32 couples, which takes 32 clocks where a binary
+sub-window of 16 step pairs takes 16, so the first backward pass of every
+half-iteration adds 16 clocks of fill. The allowance for one half-iteration,
+from one ``hi_start`` to the next, is then K/16 + 56 clocks against K/16 + 40
+for the binary code (L/2 + 56 and L/2 + 40 in general). Double-binary entries
+are always contention-free, so iteration control never sets ``serialize`` for
+a double-binary job and does not lower its iteration limit, whatever the CF
+bit that comes with the entry.

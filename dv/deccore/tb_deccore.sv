@@ -2,17 +2,26 @@
 module tb_deccore;
   import wk_pkg::*;
   import wk_model_dpi_pkg::*;
+  import wk_deccore_pkg::*;
 
   parameter int NumSiso = 8;
 
   localparam int LaneBits = KMax / NumSiso;
   localparam int PairWidth = $clog2(LaneBits / 2);
-  localparam int MaxJobs = 96;
+  localparam int MaxJobs = 160;
   localparam int MaxPayload = (KMax - 24) / 8;
   localparam int NumSlots = 4;
   localparam longint OutBase = 48'h1000_0000;
   localparam longint OutStride = 48'h1_0000;
   localparam int JobWatchdog = 200000;
+  localparam int MaxReports = 8;
+
+  // Fill and drain allowance of a half-iteration per code
+  localparam int BinaryFill = 40;
+  localparam int DoubleBinaryFill = 56;
+
+  // Stored extrinsic whose scaled value exceeds the double-binary a-priori clip
+  localparam int DbClipFrom = (4 * DbAprClip + 2) / 3 + 1;
 
   localparam int ChanAwgn = 0;
   localparam int ChanRandom = 1;
@@ -32,6 +41,7 @@ module tb_deccore;
 
   typedef struct {
     string name;
+    int code;
     int k;
     int rv;
     int e;
@@ -82,10 +92,17 @@ module tb_deccore;
     bit next_decoded;
     longint hold_release;
     bit pass_behind_hold;
+    int model_half;
+    int reads_checked;
+    int writes_checked;
+    int mismatches;
+    int saturated_ext;
+    int clipped_apr;
   } job_rec_t;
 
   case_t cases[$];
   job_rec_t jobs[MaxJobs];
+  chandle step_model[MaxJobs];
   int num_jobs;
   bit long_run;
   string long_text;
@@ -180,6 +197,7 @@ module tb_deccore;
                                    real snr, int seed, int want = WantAny, int rv = 0, int e = 0);
     case_t c;
     c.name = name;
+    c.code = ModelBinary;
     c.k = k;
     c.rv = rv;
     c.e = (e == 0) ? 3 * k + 12 : e;
@@ -198,6 +216,14 @@ module tb_deccore;
     c.need_cf = 1'b0;
     c.hold_drain = 1'b0;
     cases.push_back(c);
+  endfunction
+
+  // Double-binary case, whose full burst is Ncb = 3K
+  function automatic void add_db_case(string name, int k, int max_iter, bit early_term, int channel,
+                                      real snr, int seed, int want = WantAny, int rv = 0,
+                                      int e = 0);
+    add_case(name, k, max_iter, early_term, channel, snr, seed, want, rv, (e == 0) ? 3 * k : e);
+    cases[$].code = ModelDoubleBinary;
   endfunction
 
   function automatic void set_entry(int p, int q0, int q1, int q2, int q3);
@@ -256,6 +282,7 @@ module tb_deccore;
       add_case("k4096_drain_held", 4096, 2, 0, ChanAwgn, -1.0, 47);
       cases[$].hold_drain = 1'b1;
       add_case("k6144_pass_after_held", 6144, 2, 0, ChanAwgn, -1.0, 48);
+      add_db_cases_n8();
       if (long_run) begin
         add_case("k8192_limit16", 8192, 16, 0, ChanAwgn, -3.0, 44);
         add_case("k8192_stop_dec2", 8192, 8, 1, ChanAwgn, -3.5, 500, WantDecoder2);
@@ -277,9 +304,94 @@ module tb_deccore;
       add_case("n2_k2048_drain_held", 2048, 2, 0, ChanAwgn, -1.0, 57);
       cases[$].hold_drain = 1'b1;
       add_case("n2_k2048_pass_after_held", 2048, 2, 0, ChanAwgn, -1.0, 58);
+      add_db_cases_n2();
     end
     if (long_run) begin
       add_sweep(48);
+      add_db_sweep(24);
+    end
+  endfunction
+
+  // Double-binary decodes. K=256 gives each decoder one sub-window of 16 couples and K=576
+  // a last sub-window of 4. Binary and double-binary jobs of one K alternate, so that the
+  // boundary storage and the third extrinsic array of one job meet the next.
+  function automatic void add_db_cases_n8();
+    add_db_case("db_k256_et", 256, 8, 1, ChanAwgn, -1.0, 111);
+    add_db_case("db_k576_et_off", 576, 3, 0, ChanAwgn, -1.0, 112);
+    add_db_case("db_k576_et", 576, 8, 1, ChanAwgn, -2.0, 113);
+    add_db_case("db_k1024_et", 1024, 8, 1, ChanAwgn, -2.0, 114);
+    add_db_case("db_k1024_et_off", 1024, 2, 0, ChanAwgn, -1.0, 115);
+    add_db_case("db_k6144_et", 6144, 4, 1, ChanAwgn, -1.0, 116);
+    add_db_case("db_k8192_et_off", 8192, 2, 0, ChanAwgn, -1.0, 117);
+    add_db_case("db_k8192_et", 8192, 3, 1, ChanAwgn, -1.0, 118);
+    add_db_case("db_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 1100, WantDecoder1);
+    add_db_case("db_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 1200, WantDecoder2);
+    add_db_case("db_k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 1300, WantDecoder2);
+    add_db_case("db_k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 1400, WantDecoder1);
+    add_db_case("db_k1024_limit", 1024, 3, 1, ChanAwgn, -5.0, 1500, WantLimit);
+    add_db_case("db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 122);
+    add_db_case("db_k256_saturated_et", 256, 6, 1, ChanSaturated, 0.0, 123);
+    add_db_case("db_k384_zero_burst", 384, 3, 1, ChanZero, 0.0, 124);
+    add_db_case("db_k640_random_llr", 640, 2, 1, ChanRandom, 0.0, 125);
+    add_db_case("db_k1024_entry_p45", 1024, 3, 1, ChanAwgn, -2.0, 127);
+    set_entry(45, 0, 8, 4, 12);
+    add_db_case("db_k1088_rv3_wrap", 1088, 3, 1, ChanAwgn, 1.0, 126, WantAny, 3, 1306);
+    add_case("mix_k1024_bin_a", 1024, 3, 0, ChanAwgn, -1.0, 130);
+    add_db_case("mix_k1024_db_a", 1024, 3, 0, ChanAwgn, -1.0, 131);
+    add_case("mix_k1024_bin_b", 1024, 3, 1, ChanAwgn, -2.0, 132);
+    add_db_case("mix_k1024_db_b", 1024, 3, 1, ChanAwgn, -2.0, 133);
+    add_db_case("mix_k1024_db_c", 1024, 3, 0, ChanSaturated, 0.0, 134);
+    add_case("mix_k1024_bin_c", 1024, 2, 0, ChanAwgn, -1.0, 135);
+    add_db_case("mix_k256_db", 256, 2, 0, ChanAwgn, -1.0, 136);
+    add_case("mix_k256_bin", 256, 2, 0, ChanAwgn, -1.0, 137);
+    add_db_case("db_k6144_six_iter_a", 6144, 6, 0, ChanAwgn, -1.0, 140);
+    add_db_case("db_k6144_six_iter_b", 6144, 6, 0, ChanAwgn, -1.0, 141);
+    add_db_case("db_k512_six_iter_a", 512, 6, 0, ChanAwgn, -1.0, 142);
+    add_db_case("db_k512_six_iter_b", 512, 6, 0, ChanAwgn, -1.0, 143);
+    if (long_run) begin
+      add_db_case("db_k8192_limit16", 8192, 16, 0, ChanAwgn, -3.0, 144);
+      add_db_case("db_k8192_stop_dec2", 8192, 8, 1, ChanAwgn, -3.5, 1600, WantDecoder2);
+      add_db_case("db_k6144_stop_dec1", 6144, 8, 1, ChanAwgn, -3.5, 1700, WantDecoder1);
+    end
+  endfunction
+
+  // The reduced build has L = K/4 couples, so its last sub-window holds 16 or 32 couples
+  function automatic void add_db_cases_n2();
+    add_db_case("n2_db_k256_et", 256, 6, 1, ChanAwgn, -1.0, 151);
+    add_db_case("n2_db_k576_et_off", 576, 3, 0, ChanAwgn, -1.0, 152);
+    add_db_case("n2_db_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 1520, WantDecoder2);
+    add_db_case("n2_db_k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 1530, WantDecoder1);
+    add_db_case("n2_db_k3968_limit1", 3968, 1, 1, ChanAwgn, -1.0, 153);
+    add_db_case("n2_db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 154);
+    add_db_case("n2_db_k384_zero_burst", 384, 3, 1, ChanZero, 0.0, 155);
+    add_case("n2_mix_k1024_bin", 1024, 2, 0, ChanAwgn, -1.0, 156);
+    add_db_case("n2_mix_k1024_db", 1024, 2, 1, ChanAwgn, -1.0, 157);
+    add_case("n2_mix_k1024_bin_after", 1024, 2, 1, ChanAwgn, -1.0, 158);
+    add_db_case("n2_db_k512_six_iter", 512, 6, 0, ChanAwgn, -1.0, 159);
+  endfunction
+
+  // Seeded random double-binary jobs, binary ones between them, K a multiple of 448 skipped
+  function automatic void add_db_sweep(int count);
+    int unsigned state;
+    int k;
+    int k_max;
+    state = 32'h0DB0_5EED;
+    k_max = (NumSiso == 2) ? 4032 : KMax;
+    for (int n = 0; n < count; n++) begin
+      do begin
+        state = state * 32'd1664525 + 32'd1013904223;
+        k = 256 + 64 * int'((state >> 8) % 32'((k_max - 256) / 64 + 1));
+      end while (k % DbNoCirculationK == 0);
+      state = state * 32'd1664525 + 32'd1013904223;
+      if (n % 3 == 2) begin
+        add_case($sformatf("db_sweep_bin_%0d", n), k, 1 + int'((state >> 8) % 32'd4),
+                 (state >> 20) % 2 == 1, ChanAwgn, -3.0 + real'((state >> 24) % 32'd40) / 10.0,
+                 2000 + n);
+      end else begin
+        add_db_case($sformatf("db_sweep_%0d", n), k, 1 + int'((state >> 8) % 32'd8),
+                    (state >> 20) % 2 == 1, ChanAwgn, -4.0 + real'((state >> 24) % 32'd50) / 10.0,
+                    2000 + n);
+      end
     end
   endfunction
 
@@ -339,15 +451,21 @@ module tb_deccore;
     int pass_over;
     string hi_worst;
     string pass_worst;
+    int db_hi_over;
+    string db_hi_worst;
+    bit db_seen;
     passed = 0;
     failed = 0;
     hi_over = -1000000;
     pass_over = -1000000;
+    db_hi_over = -1000000;
+    db_seen = 1'b0;
     $display("");
     $display("%-24s %5s %3s %2s %9s %5s %6s %5s %6s %6s %6s  %s", "case", "K", "N", "ET", "halfs",
              "hi", "budget", "pass", "switch", "budget", "job", "verdict");
     for (int j = 0; j < num_jobs; j++) begin
-      budget_hi   = jobs[j].c.k / (2 * NumSiso) + 40;
+      budget_hi = jobs[j].c.k / (2 * NumSiso)
+          + ((jobs[j].c.code == ModelDoubleBinary) ? DoubleBinaryFill : BinaryFill);
       budget_pass = jobs[j].c.k / (2 * NumSiso) + 50;
       pass_switch = int'(jobs[j].t_released - jobs[j].t_pass);
       if (jobs[j].next_waiting) begin
@@ -357,7 +475,13 @@ module tb_deccore;
         job_fail(j, watchdog ? "not finished at the watchdog" : "not finished");
       end
       if (jobs[j].retired && !jobs[j].aborted) begin
-        if (!jobs[j].interleaved_serial && jobs[j].max_hi - budget_hi > hi_over) begin
+        if (jobs[j].c.code == ModelDoubleBinary) begin
+          db_seen = 1'b1;
+          if (jobs[j].max_hi - budget_hi > db_hi_over) begin
+            db_hi_over  = jobs[j].max_hi - budget_hi;
+            db_hi_worst = jobs[j].c.name;
+          end
+        end else if (!jobs[j].interleaved_serial && jobs[j].max_hi - budget_hi > hi_over) begin
           hi_over  = jobs[j].max_hi - budget_hi;
           hi_worst = jobs[j].c.name;
         end
@@ -384,6 +508,24 @@ module tb_deccore;
       failed++;
     end
 
+    // Step monitor totals
+    begin
+      longint reads;
+      longint writes;
+      longint mismatches;
+      reads = 0;
+      writes = 0;
+      mismatches = 0;
+      for (int j = 0; j < num_jobs; j++) begin
+        reads += jobs[j].reads_checked;
+        writes += jobs[j].writes_checked;
+        mismatches += jobs[j].mismatches;
+      end
+      $display("");
+      $display("step monitor: %0d reads and %0d writes checked against the model, %0d mismatches",
+               reads, writes, mismatches);
+    end
+
     // Throughput budget, worst case over the decodes that are not serialized
     $display("");
     $display("budget half-iteration: worst %0d clocks over K/%0d+40 (%s), serialized jobs excluded",
@@ -408,6 +550,18 @@ module tb_deccore;
       $display("pass budget_pass_switch");
       passed++;
     end
+    if (db_seen) begin
+      report_db_timing();
+      $display("budget double-binary half-iteration: worst %0d clocks over K/%0d+%0d (%s)",
+               db_hi_over, 2 * NumSiso, DoubleBinaryFill, db_hi_worst);
+      if (db_hi_over > 0) begin
+        $display("FAIL budget_db_half_iteration");
+        failed++;
+      end else begin
+        $display("pass budget_db_half_iteration");
+        passed++;
+      end
+    end
     $display("");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
@@ -416,9 +570,28 @@ module tb_deccore;
     $finish;
   endtask
 
+  // Clocks per half-iteration of the six-iteration double-binary decodes, beside the binary
+  // decodes of the same K
+  task automatic report_db_timing();
+    int fill;
+    string code;
+    $display("");
+    for (int j = 0; j < num_jobs; j++) begin
+      fill = (jobs[j].c.code == ModelDoubleBinary) ? DoubleBinaryFill : BinaryFill;
+      code = code_name(jobs[j].c.code);
+      if (jobs[j].c.max_iter == 6 && !jobs[j].c.early_term && jobs[j].retired
+          && !jobs[j].aborted && jobs[j].c.channel == ChanAwgn) begin
+        $display("%s K=%0d: %0d clocks per half-iteration against K/%0d+%0d = %0d (%s)", code,
+                 jobs[j].c.k, jobs[j].max_hi, 2 * NumSiso, fill,
+                 jobs[j].c.k / (2 * NumSiso) + fill, jobs[j].c.name);
+      end
+    end
+  endtask
+
   // Table registers side
-  task automatic commit_entry(int index, int p, int q0, int q1, int q2, int q3);
+  task automatic commit_entry(int index, int p, int q0, int q1, int q2, int q3, int bank = 0);
     tbl.commit_valid <= 1'b1;
+    tbl.commit_bank <= 1'(bank);
     tbl.commit_index <= TableIndexWidth'(index);
     tbl.commit_entry.p <= IlWidth'(p);
     tbl.commit_entry.q[0] <= IlWidth'(q0);
@@ -494,8 +667,13 @@ module tb_deccore;
     for (int n = 0; n < (c.k - 24) / 8; n++) begin
       payload[n] = 8'(lcg_next());
     end
-    wk_dpi_encode(c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
-    wk_dpi_rate_match(c.k, c.rv, c.e, cbits, burst_bits);
+    if (c.code == ModelDoubleBinary) begin
+      wk_dpi_encode_code(c.code, c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
+      wk_dpi_rate_match_code(c.code, c.k, c.rv, c.e, cbits, burst_bits);
+    end else begin
+      wk_dpi_encode(c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
+      wk_dpi_rate_match(c.k, c.rv, c.e, cbits, burst_bits);
+    end
     case (c.channel)
       ChanAwgn: wk_dpi_awgn(longint'(seed), c.snr, 2.0, c.e, burst_bits, burst_llr);
       ChanRandom: begin
@@ -515,6 +693,32 @@ module tb_deccore;
         end
       end
     endcase
+    if (c.code == ModelDoubleBinary) begin
+      wk_dpi_derate_code(c.code, c.k, c.rv, c.e, burst_llr, no_store, 0, cb);
+      rc = wk_deccore_decode(
+          c.code,
+          c.k,
+          NumSiso,
+          p,
+          q[0],
+          q[1],
+          q[2],
+          q[3],
+          c.max_iter,
+          int'(c.early_term),
+          cb,
+          decoded,
+          half_iters,
+          crc_pass,
+          crc_rem,
+          conflict
+      );
+      jobs[j].exp_half_iters = half_iters;
+      jobs[j].exp_crc_pass = crc_pass;
+      jobs[j].exp_crc_rem = crc_rem;
+      jobs[j].exp_conflict = conflict;
+      return rc;
+    end
     wk_dpi_derate(c.k, c.rv, c.e, burst_llr, no_store, 0, cb);
     rc = wk_dpi_decode(
         c.k,
@@ -554,10 +758,18 @@ module tb_deccore;
     if (c.custom) begin
       p = c.p;
       q = c.q;
+    end else if (c.code == ModelDoubleBinary) begin
+      rc = wk_dpi_db_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
     end else begin
       rc = wk_dpi_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
     end
-    ok = wk_dpi_tbl_check(c.k, p, q[0], q[1], q[2], q[3], cf, spread);
+    if (c.code == ModelDoubleBinary) begin
+      // Every double-binary bijection is contention-free
+      ok = wk_dpi_db_tbl_check(c.k, p, q[0], q[1], q[2], q[3], spread);
+      cf = ok;
+    end else begin
+      ok = wk_dpi_tbl_check(c.k, p, q[0], q[1], q[2], q[3], cf, spread);
+    end
     if (ok != 1) begin
       job_fail(j, "entry is not a bijection in the model");
       return 1'b0;
@@ -579,13 +791,31 @@ module tb_deccore;
         return 1'b0;
       end
     end
-    for (int stream = 0; stream < 3; stream++) begin
-      for (int i = 0; i < c.k; i++) begin
-        slot_llr[jobs[j].slot][stream][i] = 8'(wk_dpi_stream_llr(c.k, cb, stream, i));
+    if (c.code == ModelDoubleBinary) begin
+      for (int stream = 0; stream < 3; stream++) begin
+        for (int i = 0; i < c.k; i++) begin
+          slot_llr[jobs[j].slot][stream][i] =
+              8'(wk_dpi_stream_llr_code(c.code, c.k, cb, stream, i));
+        end
+      end
+      // The code has no tail, so the tail LLRs get junk that the decode must not see
+      for (int m = 0; m < NumTail; m++) begin
+        slot_llr[jobs[j].slot][3][m] = 8'(int'(lcg_next() % 63) - 31);
+      end
+    end else begin
+      for (int stream = 0; stream < 3; stream++) begin
+        for (int i = 0; i < c.k; i++) begin
+          slot_llr[jobs[j].slot][stream][i] = 8'(wk_dpi_stream_llr(c.k, cb, stream, i));
+        end
+      end
+      for (int m = 0; m < NumTail; m++) begin
+        slot_llr[jobs[j].slot][3][m] = 8'(wk_dpi_stream_llr(c.k, cb, 3, m));
       end
     end
-    for (int m = 0; m < NumTail; m++) begin
-      slot_llr[jobs[j].slot][3][m] = 8'(wk_dpi_stream_llr(c.k, cb, 3, m));
+    step_model[j] =
+        wk_deccore_dec_open(c.code, c.k, NumSiso, p, q[0], q[1], q[2], q[3], c.max_iter, cb);
+    if (step_model[j] == null) begin
+      job_fail(j, "the step-level model refused the job");
     end
     for (int n = 0; n < (c.k - 24) / 8; n++) begin
       slot_bytes[jobs[j].slot][n] = decoded[n];
@@ -624,9 +854,10 @@ module tb_deccore;
     // Table entry: commit, look up, restore
     if (jobs[j].c.custom) begin
       commit_entry(index, jobs[j].c.p, jobs[j].c.q[0], jobs[j].c.q[1], jobs[j].c.q[2],
-                   jobs[j].c.q[3]);
+                   jobs[j].c.q[3], jobs[j].c.code);
     end
     tbl.lk_valid <= 1'b1;
+    tbl.lk_bank  <= 1'(jobs[j].c.code);
     tbl.lk_index <= TableIndexWidth'(index);
     @(posedge clk);
     tbl.lk_valid <= 1'b0;
@@ -653,8 +884,12 @@ module tb_deccore;
           || (int'(tbl.lk_entry.q[1]) != jobs[j].c.q[1])) begin
         job_fail(j, "table lookup did not return the committed entry");
       end
-      rc = wk_dpi_tbl_default(index, p, q[0], q[1], q[2], q[3]);
-      commit_entry(index, p, q[0], q[1], q[2], q[3]);
+      if (jobs[j].c.code == ModelDoubleBinary) begin
+        rc = wk_dpi_db_tbl_default(index, p, q[0], q[1], q[2], q[3]);
+      end else begin
+        rc = wk_dpi_tbl_default(index, p, q[0], q[1], q[2], q[3]);
+      end
+      commit_entry(index, p, q[0], q[1], q[2], q[3], jobs[j].c.code);
     end
 
     load_llrs(j);
@@ -662,6 +897,7 @@ module tb_deccore;
     // Start
     dec.job.ctx <= CtxWidth'(jobs[j].slot);
     dec.job.opcode <= OpDecode;
+    dec.job.code <= code_e'(jobs[j].c.code);
     dec.job.k <= KWidth'(jobs[j].c.k);
     dec.job.max_iter <= 5'(jobs[j].c.max_iter);
     dec.job.early_term <= jobs[j].c.early_term;
@@ -709,6 +945,10 @@ module tb_deccore;
     jobs[j].retired = 1'b1;
     jobs[j].released = 1'b1;
     abort_busy = 1'b0;
+    if (step_model[j] != null) begin
+      wk_dpi_dec_close(step_model[j]);
+      step_model[j] = null;
+    end
     last_progress = cycle;
   endtask
 
@@ -763,6 +1003,178 @@ module tb_deccore;
           if (OutBase + OutStride * j == longint'(dec.job.out_addr)) begin
             decode_job = j;
           end
+        end
+      end
+    end
+  end
+
+  // Every read and write of the SISO array against the step-level model. The model runs
+  // half-iteration h when the array starts it, so that a wrong result points at the first
+  // half-iteration, decoder and step that went wrong, and reads against writes tell the
+  // memories from the SISO array. The other decoder's decisions are not compared in h=0,
+  // where the memories return whatever the copy held before and no stop rule looks at them.
+  int monitor_job;
+  bit monitor_on;
+  int monitor_seg;
+  int read_pairs  [$];
+
+  function automatic string code_name(int code);
+    return (code == ModelDoubleBinary) ? "double-binary" : "binary";
+  endfunction
+
+  function automatic void monitor_fail(int j, string what);
+    jobs[j].mismatches++;
+    if (jobs[j].mismatches <= MaxReports) begin
+      $display("MISMATCH job %0d (%s) %s K=%0d seed=%0d h=%0d: %s", j, jobs[j].c.name, code_name(
+               jobs[j].c.code), jobs[j].c.k, jobs[j].seed, jobs[j].model_half - 1, what);
+    end
+    if (!jobs[j].failed) begin
+      job_fail(j, $sformatf("h=%0d %s", jobs[j].model_half - 1, what));
+    end
+  endfunction
+
+  function automatic void check_read(int j, int pair);
+    chandle model;
+    int h;
+    bit db;
+    model = step_model[j];
+    h = jobs[j].model_half - 1;
+    db = (jobs[j].c.code == ModelDoubleBinary);
+    jobs[j].reads_checked++;
+    for (int lane = 0; lane < NumSiso; lane++) begin
+      for (int e = 0; e < 2; e++) begin
+        int t;
+        int got [4];
+        int want[4];
+        t = lane * monitor_seg + 2 * pair + e;
+        got[0] = int'(signed'(siso_mem.rd_sys[lane][e]));
+        got[1] = int'(signed'(siso_mem.rd_par[lane][e]));
+        got[2] = int'(signed'(siso_mem.rd_apr[lane][e]));
+        got[3] = int'(siso_mem.rd_oth[lane][e]);
+        want[0] = wk_dpi_dec_in(model, InSys, t);
+        want[1] = wk_dpi_dec_in(model, InPar, t);
+        want[2] = wk_dpi_dec_in(model, InApr, t);
+        want[3] = wk_dpi_dec_in(model, InOth, t);
+        if (db && (want[2] >= DbClipFrom || want[2] <= -DbClipFrom)) jobs[j].clipped_apr++;
+        if (got[0] != want[0] || got[1] != want[1] || got[2] != want[2]
+            || (h > 0 && got[3] != want[3])) begin
+          monitor_fail(j, $sformatf(
+                       "read decoder %0d pair %0d step %0d: sys %0d par %0d apr %0d oth %0d, %s",
+                       lane,
+                       pair,
+                       t,
+                       got[0],
+                       got[1],
+                       got[2],
+                       got[3],
+                       $sformatf(
+                           "model %0d %0d %0d %0d", want[0], want[1], want[2], want[3]
+                       )
+                       ));
+        end
+      end
+      if (db) begin
+        int got11;
+        int want11;
+        got11  = int'(signed'(siso_mem.rd_apr11[lane]));
+        want11 = wk_dpi_dec_in(model, InApr11, lane * monitor_seg / 2 + pair);
+        if (want11 >= DbClipFrom || want11 <= -DbClipFrom) jobs[j].clipped_apr++;
+        if (got11 != want11) begin
+          monitor_fail(
+              j, $sformatf(
+              "read decoder %0d couple %0d: apr11 %0d, model %0d", lane, pair, got11, want11));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_write(int j, int pair);
+    chandle model;
+    int h;
+    bit db;
+    model = step_model[j];
+    h = jobs[j].model_half - 1;
+    db = (jobs[j].c.code == ModelDoubleBinary);
+    jobs[j].writes_checked++;
+    for (int lane = 0; lane < NumSiso; lane++) begin
+      for (int e = 0; e < 2; e++) begin
+        int t;
+        int got [3];
+        int want[3];
+        t = lane * monitor_seg + 2 * pair + e;
+        got[0] = int'(signed'(siso_mem.wr_ext[lane][e]));
+        got[1] = int'(siso_mem.wr_dec[lane][e]);
+        got[2] = int'(siso_mem.wr_oth[lane][e]);
+        want[0] = wk_dpi_dec_out(model, OutExt, t);
+        want[1] = wk_dpi_dec_out(model, OutDec, t);
+        want[2] = wk_dpi_dec_in(model, InOth, t);
+        if (want[0] == ExtMax || want[0] == -ExtMax) jobs[j].saturated_ext++;
+        if (got[0] != want[0] || got[1] != want[1] || (h > 0 && got[2] != want[2])) begin
+          monitor_fail(j, $sformatf(
+                       "write decoder %0d pair %0d step %0d: ext %0d dec %0d oth %0d, %s",
+                       lane,
+                       pair,
+                       t,
+                       got[0],
+                       got[1],
+                       got[2],
+                       $sformatf(
+                           "model %0d %0d %0d", want[0], want[1], want[2]
+                       )
+                       ));
+        end
+      end
+      if (db) begin
+        int got11;
+        int want11;
+        got11  = int'(signed'(siso_mem.wr_ext11[lane]));
+        want11 = wk_dpi_dec_out(model, OutExt11, lane * monitor_seg / 2 + pair);
+        if (want11 == ExtMax || want11 == -ExtMax) jobs[j].saturated_ext++;
+        if (got11 != want11) begin
+          monitor_fail(
+              j, $sformatf(
+              "write decoder %0d couple %0d: ext11 %0d, model %0d", lane, pair, got11, want11));
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_on = 1'b0;
+      read_pairs.delete();
+    end else begin
+      if (siso_ctl.abort) begin
+        monitor_on = 1'b0;
+        read_pairs.delete();
+      end
+      if (siso_ctl.hi_start) begin
+        monitor_job = decode_job;
+        monitor_seg = jobs[decode_job].c.k / NumSiso;
+        monitor_on  = (step_model[decode_job] != null);
+        if (read_pairs.size() != 0) begin
+          job_fail(decode_job, $sformatf(
+                   "%0d reads of the last half-iteration never returned", read_pairs.size()));
+          read_pairs.delete();
+        end
+        if (monitor_on) begin
+          wk_dpi_dec_run_half(step_model[decode_job], jobs[decode_job].model_half);
+        end
+        jobs[decode_job].model_half++;
+      end
+      if (monitor_on && !siso_mem.stall) begin
+        if (siso_mem.rd_data_valid) begin
+          if (read_pairs.size() == 0) begin
+            job_fail(monitor_job, "read data without a read");
+          end else begin
+            check_read(monitor_job, read_pairs.pop_front());
+          end
+        end
+        if (siso_mem.rd_valid) begin
+          read_pairs.push_back(int'(siso_mem.rd_pair));
+        end
+        if (siso_mem.wr_valid) begin
+          check_write(monitor_job, int'(siso_mem.wr_pair));
         end
       end
     end
@@ -951,6 +1363,37 @@ module tb_deccore;
     if (jobs[j].num_hi > 2 * jobs[j].c.max_iter) begin
       job_fail(j, $sformatf("%0d half-iterations started", jobs[j].num_hi));
     end
+    check_monitor(j);
+  endfunction
+
+  // The step monitor saw every read and write, and a saturated double-binary case reached
+  // both the extrinsic limit and the a-priori clip
+  function automatic void check_monitor(int j);
+    int steps;
+    steps = jobs[j].num_hi * jobs[j].c.k / (2 * NumSiso);
+    if (step_model[j] == null) begin
+      job_fail(j, "no step-level model");
+      return;
+    end
+    if (jobs[j].reads_checked != steps || jobs[j].writes_checked != steps) begin
+      job_fail(j, $sformatf(
+               "%0d reads and %0d writes checked for %0d",
+               jobs[j].reads_checked,
+               jobs[j].writes_checked,
+               steps
+               ));
+    end
+    if (jobs[j].c.code == ModelDoubleBinary && jobs[j].c.channel == ChanSaturated) begin
+      if (jobs[j].saturated_ext == 0 || jobs[j].clipped_apr == 0) begin
+        job_fail(j, $sformatf(
+                 "%0d saturated extrinsics and %0d clipped a-priori reads",
+                 jobs[j].saturated_ext,
+                 jobs[j].clipped_apr
+                 ));
+      end
+    end
+    wk_dpi_dec_close(step_model[j]);
+    step_model[j] = null;
   endfunction
 
   // Main sequence
@@ -978,10 +1421,13 @@ module tb_deccore;
     llr_wr.tail_index = '0;
     llr_wr.tail_data = '0;
     tbl.commit_valid = 1'b0;
+    tbl.commit_bank = 1'b0;
     tbl.commit_index = '0;
     tbl.commit_entry = '0;
     tbl.rb_index = '0;
+    tbl.rb_bank = 1'b0;
     tbl.lk_valid = 1'b0;
+    tbl.lk_bank = 1'b0;
     tbl.lk_index = '0;
 
     build_cases();
