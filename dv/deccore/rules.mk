@@ -3,10 +3,9 @@ DECCORE_BUILD := $(BUILD)/iter
 DECCORE_SRC := rtl/pkg/wk_pkg.sv $(sort $(wildcard rtl/if/*.sv)) rtl/common/wk_ram_1p.sv \
 	rtl/common/wk_ram_1r1w.sv rtl/common/wk_fifo.sv
 DECCORE_F := rtl/il/il.f rtl/mem/mem.f rtl/siso/siso.f rtl/iter/iter.f
-DECCORE_TB := dv/model/wk_model_dpi_pkg.sv dv/deccore/wk_deccore_pkg.sv \
-	dv/deccore/wk_iter_ctrl_checker.sv \
+DECCORE_TB := dv/model/wk_model_dpi_pkg.sv dv/deccore/wk_iter_ctrl_checker.sv \
 	dv/deccore/wk_iter_ctrl_bind.sv dv/deccore/tb_deccore.sv
-DECCORE_C := dv/deccore/wk_deccore_dpi.c $(MODEL_SRC)
+DECCORE_C := $(MODEL_SRC)
 DECCORE_DEPS = $(DECCORE_SRC) $(DECCORE_TB) $(DECCORE_C) $(DECCORE_F) \
 	$(shell cat $(DECCORE_F) 2>/dev/null)
 

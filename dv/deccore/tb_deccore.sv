@@ -2,7 +2,6 @@
 module tb_deccore;
   import wk_pkg::*;
   import wk_model_dpi_pkg::*;
-  import wk_deccore_pkg::*;
 
   parameter int NumSiso = 8;
 
@@ -20,8 +19,8 @@ module tb_deccore;
   localparam int BinaryFill = 40;
   localparam int DoubleBinaryFill = 56;
 
-  // Stored extrinsic whose scaled value exceeds the double-binary a-priori clip
-  localparam int DbClipFrom = (4 * DbAprClip + 2) / 3 + 1;
+  // Smallest stored extrinsic whose scaled value exceeds the double-binary a-priori clip
+  localparam int DbClipFrom = (4 * DbAprClip + 4) / 3;
 
   localparam int ChanAwgn = 0;
   localparam int ChanRandom = 1;
@@ -197,7 +196,7 @@ module tb_deccore;
                                    real snr, int seed, int want = WantAny, int rv = 0, int e = 0);
     case_t c;
     c.name = name;
-    c.code = ModelBinary;
+    c.code = int'(CodeBinary);
     c.k = k;
     c.rv = rv;
     c.e = (e == 0) ? 3 * k + 12 : e;
@@ -223,7 +222,7 @@ module tb_deccore;
                                       real snr, int seed, int want = WantAny, int rv = 0,
                                       int e = 0);
     add_case(name, k, max_iter, early_term, channel, snr, seed, want, rv, (e == 0) ? 3 * k : e);
-    cases[$].code = ModelDoubleBinary;
+    cases[$].code = int'(CodeDoubleBinary);
   endfunction
 
   function automatic void set_entry(int p, int q0, int q1, int q2, int q3);
@@ -465,7 +464,7 @@ module tb_deccore;
              "hi", "budget", "pass", "switch", "budget", "job", "verdict");
     for (int j = 0; j < num_jobs; j++) begin
       budget_hi = jobs[j].c.k / (2 * NumSiso)
-          + ((jobs[j].c.code == ModelDoubleBinary) ? DoubleBinaryFill : BinaryFill);
+          + ((jobs[j].c.code == int'(CodeDoubleBinary)) ? DoubleBinaryFill : BinaryFill);
       budget_pass = jobs[j].c.k / (2 * NumSiso) + 50;
       pass_switch = int'(jobs[j].t_released - jobs[j].t_pass);
       if (jobs[j].next_waiting) begin
@@ -475,7 +474,7 @@ module tb_deccore;
         job_fail(j, watchdog ? "not finished at the watchdog" : "not finished");
       end
       if (jobs[j].retired && !jobs[j].aborted) begin
-        if (jobs[j].c.code == ModelDoubleBinary) begin
+        if (jobs[j].c.code == int'(CodeDoubleBinary)) begin
           db_seen = 1'b1;
           if (jobs[j].max_hi - budget_hi > db_hi_over) begin
             db_hi_over  = jobs[j].max_hi - budget_hi;
@@ -577,7 +576,7 @@ module tb_deccore;
     string code;
     $display("");
     for (int j = 0; j < num_jobs; j++) begin
-      fill = (jobs[j].c.code == ModelDoubleBinary) ? DoubleBinaryFill : BinaryFill;
+      fill = (jobs[j].c.code == int'(CodeDoubleBinary)) ? DoubleBinaryFill : BinaryFill;
       code = code_name(jobs[j].c.code);
       if (jobs[j].c.max_iter == 6 && !jobs[j].c.early_term && jobs[j].retired
           && !jobs[j].aborted && jobs[j].c.channel == ChanAwgn) begin
@@ -667,7 +666,7 @@ module tb_deccore;
     for (int n = 0; n < (c.k - 24) / 8; n++) begin
       payload[n] = 8'(lcg_next());
     end
-    if (c.code == ModelDoubleBinary) begin
+    if (c.code == int'(CodeDoubleBinary)) begin
       wk_dpi_encode_code(c.code, c.k, p, q[0], q[1], q[2], q[3], payload, cbits);
       wk_dpi_rate_match_code(c.code, c.k, c.rv, c.e, cbits, burst_bits);
     end else begin
@@ -693,9 +692,9 @@ module tb_deccore;
         end
       end
     endcase
-    if (c.code == ModelDoubleBinary) begin
+    if (c.code == int'(CodeDoubleBinary)) begin
       wk_dpi_derate_code(c.code, c.k, c.rv, c.e, burst_llr, no_store, 0, cb);
-      rc = wk_deccore_decode(
+      rc = wk_dpi_decode_code(
           c.code,
           c.k,
           NumSiso,
@@ -758,12 +757,12 @@ module tb_deccore;
     if (c.custom) begin
       p = c.p;
       q = c.q;
-    end else if (c.code == ModelDoubleBinary) begin
+    end else if (c.code == int'(CodeDoubleBinary)) begin
       rc = wk_dpi_db_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
     end else begin
       rc = wk_dpi_tbl_default(c.k / 64 - 1, p, q[0], q[1], q[2], q[3]);
     end
-    if (c.code == ModelDoubleBinary) begin
+    if (c.code == int'(CodeDoubleBinary)) begin
       // Every double-binary bijection is contention-free
       ok = wk_dpi_db_tbl_check(c.k, p, q[0], q[1], q[2], q[3], spread);
       cf = ok;
@@ -791,7 +790,7 @@ module tb_deccore;
         return 1'b0;
       end
     end
-    if (c.code == ModelDoubleBinary) begin
+    if (c.code == int'(CodeDoubleBinary)) begin
       for (int stream = 0; stream < 3; stream++) begin
         for (int i = 0; i < c.k; i++) begin
           slot_llr[jobs[j].slot][stream][i] =
@@ -813,7 +812,7 @@ module tb_deccore;
       end
     end
     step_model[j] =
-        wk_deccore_dec_open(c.code, c.k, NumSiso, p, q[0], q[1], q[2], q[3], c.max_iter, cb);
+        wk_dpi_dec_open_code(c.code, c.k, NumSiso, p, q[0], q[1], q[2], q[3], c.max_iter, 0, cb);
     if (step_model[j] == null) begin
       job_fail(j, "the step-level model refused the job");
     end
@@ -884,7 +883,7 @@ module tb_deccore;
           || (int'(tbl.lk_entry.q[1]) != jobs[j].c.q[1])) begin
         job_fail(j, "table lookup did not return the committed entry");
       end
-      if (jobs[j].c.code == ModelDoubleBinary) begin
+      if (jobs[j].c.code == int'(CodeDoubleBinary)) begin
         rc = wk_dpi_db_tbl_default(index, p, q[0], q[1], q[2], q[3]);
       end else begin
         rc = wk_dpi_tbl_default(index, p, q[0], q[1], q[2], q[3]);
@@ -1019,7 +1018,7 @@ module tb_deccore;
   int read_pairs  [$];
 
   function automatic string code_name(int code);
-    return (code == ModelDoubleBinary) ? "double-binary" : "binary";
+    return (code == int'(CodeDoubleBinary)) ? "double-binary" : "binary";
   endfunction
 
   function automatic void monitor_fail(int j, string what);
@@ -1039,7 +1038,7 @@ module tb_deccore;
     bit db;
     model = step_model[j];
     h = jobs[j].model_half - 1;
-    db = (jobs[j].c.code == ModelDoubleBinary);
+    db = (jobs[j].c.code == int'(CodeDoubleBinary));
     jobs[j].reads_checked++;
     for (int lane = 0; lane < NumSiso; lane++) begin
       for (int e = 0; e < 2; e++) begin
@@ -1094,7 +1093,7 @@ module tb_deccore;
     bit db;
     model = step_model[j];
     h = jobs[j].model_half - 1;
-    db = (jobs[j].c.code == ModelDoubleBinary);
+    db = (jobs[j].c.code == int'(CodeDoubleBinary));
     jobs[j].writes_checked++;
     for (int lane = 0; lane < NumSiso; lane++) begin
       for (int e = 0; e < 2; e++) begin
@@ -1383,7 +1382,7 @@ module tb_deccore;
                steps
                ));
     end
-    if (jobs[j].c.code == ModelDoubleBinary && jobs[j].c.channel == ChanSaturated) begin
+    if (jobs[j].c.code == int'(CodeDoubleBinary) && jobs[j].c.channel == ChanSaturated) begin
       if (jobs[j].saturated_ext == 0 || jobs[j].clipped_apr == 0) begin
         job_fail(j, $sformatf(
                  "%0d saturated extrinsics and %0d clipped a-priori reads",
