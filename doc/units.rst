@@ -127,9 +127,12 @@ validation, which takes some cycles while ``commit_busy`` is high. A commit is
 not issued while busy. Read-back and lookup return the entry, its bijection
 bit (``ok``) and its contention-free bit (``cf``) one cycle after the index.
 A lookup in the same cycle as the table write that ends a commit returns the
-old entry. ``commit_bank``, ``rb_bank`` and ``lk_bank`` go with their index and
-select the binary bank (0) or the double-binary bank (1). A double-binary
-commit is checked over N = K/2 couples and its ``cf`` equals its ``ok``.
+old entry. Each access names its bank with its index: ``commit_bank`` and
+``rb_bank`` carry TBL_INDEX.BANK from the register block (the commit's own bank
+while it borrows the read-back port), and ``lk_bank`` the code of the job that
+the scheduler validates. Bank 0 is the binary bank and bank 1 the
+double-binary bank. A double-binary commit is checked over N = K/2 couples and
+its ``cf`` equals its ``ok``.
 
 ``wk_load_if``: the scheduler starts a load of one job into input buffer
 ``buf_sel``. ``done`` is a pulse with ``StatusOk`` or ``StatusDmaReadError``.
@@ -154,9 +157,10 @@ until then. ``waiting`` is high while the unit waits on its record writes
 with bursts outstanding.
 
 ``wk_sb_if``: rate recovery starts the record read of a combining load with
-``rd_start`` and the job's PID, K, NDI and SEQ. The soft-buffer manager pulses
-``hdr_valid`` once the header is in, with ``hdr_ok`` when MAGIC, PID, K, NDI
-and SEQ all match. After an accepted header the Ncb LLR bytes follow as beats
+``rd_start`` and the job's PID, K, NDI, SEQ and code (``rd_code``). The
+soft-buffer manager pulses ``hdr_valid`` once the header is in, with ``hdr_ok``
+when MAGIC, PID, K, NDI, CODE and SEQ all match. Ncb is that of the job's
+code, 3K+12 or 3K. After an accepted header the Ncb LLR bytes follow as beats
 on ``rd_valid`` and ``rd_ready``, every beat full except the last, and
 ``rd_done`` pulses once the CRC-32 has covered the last byte, with
 ``rd_crc_ok``. A read error ends the read at any point with ``rd_done`` and
@@ -165,20 +169,24 @@ the read itself. ``rd_abort`` stops the read wherever it is, and ``rd_busy``
 stays high until the manager is idle again. ``rd_pending`` and ``rd_beat``
 show the record stream to the load's watchdog.
 
-For a write-back the manager raises ``ro_valid`` with the buffer and K, and
+For a write-back the manager raises ``ro_valid`` with the buffer, K and the
+code (``ro_code``), and
 rate recovery takes it with ``ro_ready`` when it is idle, ahead of any load
 that has not started. An abort of the write-back withdraws a request that has
 not been taken, so that it does not wait for a load to finish. The buffer
 comes back in circular-buffer order as words of eight bytes on ``wb_valid``
-and ``wb_ready``. Every word is full except the last (``wb_last``), which
-holds the four bytes left over from Ncb. ``ro_done`` pulses once per read-out,
+and ``wb_ready``. Every word is full except the last (``wb_last``) of a
+binary job, which holds the four bytes left over from Ncb = 3K+12. The last
+word of a double-binary job is full. ``ro_done`` pulses once per read-out,
 after the last word or once ``ro_abort`` has stopped it, and the buffer is no
 longer read from then on.
 
 ``wk_llr_rb_if``: rate recovery reads one word of an input buffer per cycle,
 addressed like a write on ``wk_llr_wr_if`` (``buf_sel``, ``stream``, ``pair``,
 ``odd``), and the word returns two cycles later with ``data_valid``. ``tail``
-shows the twelve tail LLRs of buffer ``buf_sel``. The port never stalls. It is
+shows the twelve tail LLRs of buffer ``buf_sel``. A double-binary load
+writes no tail LLR, so the tail of its buffer keeps what an earlier binary
+load wrote, and its read-out does not read it. The port never stalls. It is
 only used on a buffer that no decode or load uses, and a decoder read of the
 same array would take precedence.
 
@@ -357,8 +365,10 @@ Decoder core
 The SISO array, the memories and the address generator run in lockstep on a
 common step stream. ``wk_siso_ctl_if`` starts a job (``job_start`` computes
 both tail betas from ``tail_llr``) and each half-iteration (``hi_start`` with
-the code, the iteration index of that code and L). The SISO array pulses
-``hi_done`` after the last write of the half-iteration.
+the code, the iteration index of that code and L). ``code`` names the code
+family of the job and must be valid with ``job_start`` and with every
+``hi_start``. The SISO array pulses ``hi_done`` after the last write of the
+half-iteration.
 
 On ``wk_siso_mem_if`` the SISO array issues one read and one write per cycle
 at most. ``stall`` comes from the memory side. In a cycle with ``stall`` high
@@ -377,6 +387,57 @@ Reads follow the sub-window order: sub-windows in ascending order, and inside
 each the pairs in descending order. Writes come in ascending pair order. The
 address generator relies on both orders to step its permutation
 incrementally.
+
+In the double-binary mode the SISO array decodes one couple per clock on the
+same radix-4 datapath, and a read or write slot carries the couple at pair
+offset o of every segment. ``rd_sys`` returns LA and LB, ``rd_par`` LY and LW,
+``rd_apr`` the stored values of 10 and 01 and ``rd_apr11`` that of 11, all
+already exchanged for odd interleaved steps by the memories. A write carries
+the values of 10 and 01 in ``wr_ext``, that of 11 in ``wr_ext11`` and the A
+and B decisions in ``wr_dec``, and the memories exchange them the same way.
+The binary code writes zero to ``wr_ext11``.
+
+A double-binary sub-window is 32 couples, so the slot order is the binary one
+with 32 in place of 16. With P = L/2 pairs or couples per window and the
+sub-window length S, read slot s belongs to sub-window w = floor(s/S) of
+n(w) = min(S, P - wS) entries and reads entry wS + n(w) - 1 - (s mod S). The
+table gives the timing in cycles without stall after the cycle of
+``hi_start``, when the SISO array is idle at ``hi_start``.
+
+=========================  ====================  =======================
+event                      binary (S = 16)       double-binary (S = 32)
+=========================  ====================  =======================
+read request of slot s     3 + s                 3 + s
+write of entry c           34 + c                50 + c
+``hi_done``                34 + P                50 + P
+=========================  ====================  =======================
+
+Requests and writes each come one per cycle with no gap. For example the
+double-binary code at K=576 with eight decoders has P = 36 and reads couples
+31 down to 0 in slots 0 to 31 and couples 35 down to 32 in slots 32 to 35.
+
+Each candidate of the add-compare-select adds a branch metric that is chosen
+and registered before the recursion: the sum over the two steps of a binary
+pair, or gamma(xy, Y, W) of a couple under the state relabelling of the code
+definition. The loop itself is the binary one. The a-priori values of a couple
+are the scaled stored values clipped to ``DbAprClip``. The output unit takes
+M(xy) from the four path maxima and writes the saturated extrinsics of 10, 01
+and 11 and the A and B decisions with the latency of the binary outputs. The
+reversal buffer holds 32 entries per half, of which the binary code uses 16.
+
+The boundary storage closes the chain of the double-binary code into a ring.
+Decoder 0 starts from the alpha that the last decoder reached at couple N in
+the previous iteration of the same component code, and the last sub-window of
+the last decoder from the beta that decoder 0 stored for its first sub-window,
+both uniform in iteration 0. The tail metric unit stays idle for a
+double-binary job and ``tail_llr`` is not read.
+
+A double-binary half-iteration takes 16 clocks more than a binary one, the
+extra half sub-window of the first backward pass, which leaves it at P + 50
+clocks against the P + 56 of the throughput budget. The first backward pass
+does not overlap the drain of the previous half-iteration, because the
+a-priori values it reads through the interleaver can be among the last
+extrinsics that the previous half-iteration writes.
 
 ``wk_mem_ctl_if`` tells the memories and the address generator which buffer,
 code, copy and entry the half-iteration uses, whether the a-priori value is
