@@ -68,8 +68,13 @@ reported as KNOWN and does not fail the run.
        random, zero, saturated and AWGN inputs, 0 to 30% stalls, an abort
    * - ``make test-deccore``
      - ``tb_deccore``
-     - 32 cases with eight decoders and 7 with two, through the SISO array,
-       memories, address generator and iteration control
+     - 66 cases with eight decoders and 21 with two, through the SISO array,
+       memories, address generator and iteration control, with every read
+       and write of the SISO array against the step-level model; 27 and 9 of
+       them double-binary (K=256 to 8192, stops on each decoder, saturated,
+       zero and random bursts, a wrapping redundancy version, a committed
+       entry of the double-binary bank), and binary and double-binary jobs of
+       one K back to back
    * - ``make test-model``
      - C self-test, ``tb_model_smoke``
      - the reference model's own checks and the DPI layer
@@ -359,13 +364,19 @@ Iteration control and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 :Tests: ``make test-deccore`` (k512_stop_dec1 and _dec2, k1024_stop_dec1 and
-   _dec2, limits of 1 and 16, early termination on and off, zero bursts),
-   every decode of ``make test-top``.
-:Checks: half-iteration counts, CRC and bytes against the model,
+   _dec2, limits of 1 and 16, early termination on and off, zero bursts, and
+   the same for the double-binary code: db_k512_stop_dec1 and _dec2,
+   db_k1024_stop_dec1 and _dec2, db_k1024_limit, db_k384_zero_burst, the
+   mix cases), every decode of ``make test-top``.
+:Checks: half-iteration counts, CRC and bytes against the model, every read
+   and write of the SISO array against the step-level model in each
+   half-iteration (the other decoder's decisions from h=1 on),
    ``wk_iter_ctrl_checker`` (``a_limit_kept``, ``a_limit_range``,
    ``a_writes_per_half``, ``a_hi_start_pulse``, ``a_hi_done_follows``,
-   ``a_prepare_ahead``, ``a_weights_in_time``, ``a_no_stop_in_run``, handshake
-   holds).
+   ``a_prepare_ahead``, ``a_weights_in_time``, ``a_no_stop_in_run``,
+   ``a_code_both``, ``a_code_held``, ``a_db_no_serial``,
+   ``a_db_no_conflict``, handshake holds), and the clocks per half-iteration
+   against K/16+40 (binary) and K/16+56 (double-binary).
 :Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_limit``,
    ``cp_decode_one_iteration``, ``cp_decode_max_iterations``,
    ``cp_status_ok``, ``cp_status_crc_fail``, ``cp_flag_crc_pass``.

@@ -1383,6 +1383,8 @@ module tb_deccore;
                ));
     end
     if (jobs[j].c.code == int'(CodeDoubleBinary) && jobs[j].c.channel == ChanSaturated) begin
+      $display("%s: %0d saturated extrinsics written, %0d a-priori reads past the clip",
+               jobs[j].c.name, jobs[j].saturated_ext, jobs[j].clipped_apr);
       if (jobs[j].saturated_ext == 0 || jobs[j].clipped_apr == 0) begin
         job_fail(j, $sformatf(
                  "%0d saturated extrinsics and %0d clipped a-priori reads",
