@@ -68,13 +68,14 @@ reported as KNOWN and does not fail the run.
        random, zero, saturated and AWGN inputs, 0 to 30% stalls, an abort
    * - ``make test-deccore``
      - ``tb_deccore``
-     - 66 cases with eight decoders and 21 with two, through the SISO array,
+     - 68 cases with eight decoders and 21 with two, through the SISO array,
        memories, address generator and iteration control, with every read
-       and write of the SISO array against the step-level model; 27 and 9 of
+       and write of the SISO array against the step-level model; 29 and 9 of
        them double-binary (K=256 to 8192, stops on each decoder, saturated,
        zero and random bursts, a wrapping redundancy version, a committed
-       entry of the double-binary bank), and binary and double-binary jobs of
-       one K back to back
+       entry of the double-binary bank, an abort in the interleaved
+       half-iteration), and binary and double-binary jobs of one K back to
+       back
    * - ``make test-model``
      - C self-test, ``tb_model_smoke``
      - the reference model's own checks and the DPI layer

@@ -335,6 +335,11 @@ module tb_deccore;
     add_db_case("db_k1024_entry_p45", 1024, 3, 1, ChanAwgn, -2.0, 127);
     set_entry(45, 0, 8, 4, 12);
     add_db_case("db_k1088_rv3_wrap", 1088, 3, 1, ChanAwgn, 1.0, 126, WantAny, 3, 1306);
+    // Aborted in the interleaved half-iteration with reads and writes in flight
+    add_db_case("db_k1024_abort_decode", 1024, 8, 0, ChanAwgn, -1.0, 128);
+    cases[$].abort_at = AbortDecode;
+    cases[$].abort_cycles = 170;
+    add_db_case("db_k1024_after_abort", 1024, 3, 1, ChanAwgn, -1.0, 129);
     add_case("mix_k1024_bin_a", 1024, 3, 0, ChanAwgn, -1.0, 130);
     add_db_case("mix_k1024_db_a", 1024, 3, 0, ChanAwgn, -1.0, 131);
     add_case("mix_k1024_bin_b", 1024, 3, 1, ChanAwgn, -2.0, 132);
