@@ -143,16 +143,19 @@ package wk_pkg;
     CodeDoubleBinary = 1'b1
   } code_e;
 
-  // Circulation state of the double-binary code from N mod 7 (1 to 6) and S0
+  // Circulation state of the double-binary code from N mod 7 (1 to 6) and S0. Rows 0 and
+  // 7 have no circulation state and give 0.
   function automatic logic [2:0] circulation_state(logic [2:0] n_mod7, logic [2:0] s0);
-    logic [5:0][7:0][2:0] table_sc;
-    table_sc[0] = {3'd5, 3'd3, 3'd1, 3'd7, 3'd2, 3'd4, 3'd6, 3'd0};
-    table_sc[1] = {3'd1, 3'd2, 3'd6, 3'd5, 3'd4, 3'd7, 3'd3, 3'd0};
-    table_sc[2] = {3'd4, 3'd1, 3'd7, 3'd2, 3'd6, 3'd3, 3'd5, 3'd0};
-    table_sc[3] = {3'd3, 3'd7, 3'd2, 3'd6, 3'd5, 3'd1, 3'd4, 3'd0};
-    table_sc[4] = {3'd6, 3'd4, 3'd3, 3'd1, 3'd7, 3'd5, 3'd2, 3'd0};
-    table_sc[5] = {3'd2, 3'd5, 3'd4, 3'd3, 3'd1, 3'd6, 3'd7, 3'd0};
-    return (n_mod7 == 3'd0 || n_mod7 == 3'd7) ? 3'd0 : table_sc[n_mod7-3'd1][s0];
+    logic [7:0][7:0][2:0] table_sc;
+    table_sc[0] = '0;
+    table_sc[1] = {3'd5, 3'd3, 3'd1, 3'd7, 3'd2, 3'd4, 3'd6, 3'd0};
+    table_sc[2] = {3'd1, 3'd2, 3'd6, 3'd5, 3'd4, 3'd7, 3'd3, 3'd0};
+    table_sc[3] = {3'd4, 3'd1, 3'd7, 3'd2, 3'd6, 3'd3, 3'd5, 3'd0};
+    table_sc[4] = {3'd3, 3'd7, 3'd2, 3'd6, 3'd5, 3'd1, 3'd4, 3'd0};
+    table_sc[5] = {3'd6, 3'd4, 3'd3, 3'd1, 3'd7, 3'd5, 3'd2, 3'd0};
+    table_sc[6] = {3'd2, 3'd5, 3'd4, 3'd3, 3'd1, 3'd6, 3'd7, 3'd0};
+    table_sc[7] = '0;
+    return table_sc[n_mod7][s0];
   endfunction
 
   // Detail codes of DMA errors and TIMEOUT
