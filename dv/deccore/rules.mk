@@ -4,6 +4,7 @@ DECCORE_SRC := rtl/pkg/wk_pkg.sv $(sort $(wildcard rtl/if/*.sv)) rtl/common/wk_r
 	rtl/common/wk_ram_1r1w.sv rtl/common/wk_fifo.sv
 DECCORE_F := rtl/il/il.f rtl/mem/mem.f rtl/siso/siso.f rtl/iter/iter.f
 DECCORE_TB := dv/model/wk_model_dpi_pkg.sv dv/deccore/wk_iter_ctrl_checker.sv \
+	dv/siso/wk_siso_array_chk.sv dv/siso/wk_siso_array_bind.sv \
 	dv/deccore/wk_iter_ctrl_bind.sv dv/deccore/tb_deccore.sv
 DECCORE_C := $(MODEL_SRC)
 DECCORE_DEPS = $(DECCORE_SRC) $(DECCORE_TB) $(DECCORE_C) $(DECCORE_F) \
