@@ -155,3 +155,44 @@ Second review
        definition, Interleaver).
      - ``make test-model``, ``make test-deccore`` (K=8192, 14
        half-iterations, IL_CONFLICT) and ``make test-top``, test validation
+
+Review of the double-binary tail-biting codes
+---------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DB-1
+     - Channel LLRs of A, B, Y and W at +-31 and symbol a-priori values at
+       +-R. A search over reachable metric vectors finds candidate spans of
+       403 at R = 31 and at least 527 at R = 62 and 659 at R = 95, so the
+       binary code's a-priori range of 95 makes the 10-bit compare keep the
+       wrong survivor.
+     - breaks function
+     - The symbol a-priori values are clipped to R = 58 before the branch
+       metrics, the largest value that the model's span search proves keeps
+       every compare under 512 (code definition, Span bound). Metrics stay
+       10 bits.
+     - ``make span-db`` (R = 58 passes with 511, R = 59 reaches 515);
+       ``make test-siso`` and ``make test-deccore``, double-binary decodes
+       with saturated LLRs and extrinsics and the clip taken, bit-exact, with
+       the span assertion bound in both and in ``make test-top``; ``make ber
+       CODE=db`` at the four points (Error-rate runs)
+   * - DB-2
+     - A 32-couple sub-window takes 32 clocks, so the fill grows from 40 to
+       56 clocks, and the budget puts double-binary K=512 at 0.4499 bits per
+       clock against 0.45.
+     - misses a target on paper
+     - Double-binary rows in the throughput budget and runs in ``make
+       perf``. The built array fills a double-binary half-iteration in 51
+       clocks, so the overlap of the first backward pass with the previous
+       drain was not needed.
+     - ``make perf``, db_perf_512 (0.482) and db_perf_6144 (1.089);
+       ``make test-deccore``, 86 clocks per half-iteration at K=512 against
+       88 and 438 at K=6144 against 440
