@@ -138,6 +138,9 @@ package wk_top_env_pkg;
     int tbl_p [TableEntries];
     int tbl_q [TableEntries] [4];
     bit tbl_ok[TableEntries];
+    int db_tbl_p [TableEntries];
+    int db_tbl_q [TableEntries] [4];
+    bit db_tbl_ok[TableEntries];
 
     function void tbl_reset();
       for (int i = 0; i < TableEntries; i++) begin
@@ -146,7 +149,39 @@ package wk_top_env_pkg;
         tbl_p[i]  = p;
         tbl_q[i]  = '{q0, q1, q2, q3};
         tbl_ok[i] = rc >= 0;
+        rc = wk_top_db_tbl_default(i, p, q0, q1, q2, q3);
+        db_tbl_p[i]  = p;
+        db_tbl_q[i]  = '{q0, q1, q2, q3};
+        db_tbl_ok[i] = rc >= 0;
       end
+    endfunction
+
+    // Entry of a job of either code, from the bank that its CODE bit selects
+    function void table_entry(bit code, int index, output int p, output int q[4]);
+      p = code ? db_tbl_p[index] : tbl_p[index];
+      q = code ? db_tbl_q[index] : tbl_q[index];
+    endfunction
+
+    function bit table_ok(bit code, int index);
+      return code ? db_tbl_ok[index] : tbl_ok[index];
+    endfunction
+
+    // Circular buffer length of a code
+    function int ncb(int k, bit code = 1'b0);
+      return code ? 3 * k : 3 * k + 12;
+    endfunction
+
+    // Double-binary blocks whose K is a multiple of 448 have no circulation state
+    function bit db_refused(int k);
+      return k % DbNoCirculationK == 0;
+    endfunction
+
+    // Share of double-binary jobs in the random generators, 0 for binary traffic alone
+    int db_pct = 0;
+
+    function bit pick_code(int k);
+      if (db_pct == 0) return 1'b0;
+      return $urandom_range(99) < db_pct && !db_refused(k);
     endfunction
 
     // Register access
@@ -469,9 +504,9 @@ package wk_top_env_pkg;
     endfunction
 
     // Job generation
-    function int e_for_rate(int k, int rate);
+    function int e_for_rate(int k, int rate, bit code = 1'b0);
       case (rate)
-        0: return 3 * k + 12;
+        0: return ncb(k, code);
         1: return 2 * k;
         2: return (3 * k + 1) / 2;
         3: return (4 * k + 2) / 3;
@@ -503,27 +538,37 @@ package wk_top_env_pkg;
 
     // A decode job with its burst in memory and its expected record and output
     function wk_top_job decode_job(int q, int k, int e, int rv, int max_iter, bit early_term,
-                                   channel_e channel, real snr, int misalign = 0);
+                                   channel_e channel, real snr, int misalign = 0,
+                                   bit code = 1'b0);
       wk_top_job job = new_job(q, k, e, rv, max_iter, early_term, misalign);
       int index = k / KStep - 1;
       int rc;
-      rc = wk_top_gen(
-          k,
-          rv,
-          e,
-          tbl_p[index],
-          tbl_q[index][0],
-          tbl_q[index][1],
-          tbl_q[index][2],
-          tbl_q[index][3],
-          int'(channel),
-          snr,
-          int'($urandom()),
-          max_iter,
-          int'(early_term),
-          nwin
-      );
-      check(rc == e, $sformatf("model refused K=%0d E=%0d rv=%0d", k, e, rv));
+      job.code = code;
+      if (code) begin
+        int p;
+        int qe[4];
+        table_entry(1'b1, index, p, qe);
+        rc = wk_top_gen_code(1, k, rv, e, p, qe[0], qe[1], qe[2], qe[3], int'(channel), snr,
+                             int'($urandom()), max_iter, int'(early_term), nwin);
+      end else begin
+        rc = wk_top_gen(
+            k,
+            rv,
+            e,
+            tbl_p[index],
+            tbl_q[index][0],
+            tbl_q[index][1],
+            tbl_q[index][2],
+            tbl_q[index][3],
+            int'(channel),
+            snr,
+            int'($urandom()),
+            max_iter,
+            int'(early_term),
+            nwin
+        );
+      end
+      check(rc == e, $sformatf("model refused %s", job.name()));
       for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(wk_top_llr(i)));
       job.expect_out = new[job.out_bytes];
       for (int i = 0; i < job.out_bytes; i++) job.expect_out[i] = 8'(wk_top_decoded(i));
@@ -554,15 +599,25 @@ package wk_top_env_pkg;
     endfunction
 
     function wk_top_job random_decode(int q, int k);
+      bit code = pick_code(k);
       int rate = $urandom_range(4);
-      int e = e_for_rate(k, rate);
+      int e = e_for_rate(k, rate, code);
       int rv = $urandom_range(3);
       int roll = $urandom_range(19);
       channel_e channel = roll < 16 ? ChanAwgn : roll == 16 ? ChanRandom :
           roll == 17 ? ChanSaturated : roll == 18 ? ChanZero : ChanAwgn;
       real snr = snr_for(k, e, 1.5 + real'($urandom_range(30)) / 10.0);
       return decode_job(
-          q, k, e, rv, $urandom_range(1, 6), $urandom_range(1), channel, snr, $urandom_range(63)
+          q,
+          k,
+          e,
+          rv,
+          $urandom_range(1, 6),
+          $urandom_range(1),
+          channel,
+          snr,
+          $urandom_range(63),
+          code
       );
     endfunction
 

@@ -36,6 +36,119 @@ package wk_top_pkg;
     input int  early_term,
     input int  nwin
   );
+  import "DPI-C" function int wk_top_gen_code(
+    input int  code,
+    input int  k,
+    input int  rv,
+    input int  e,
+    input int  p,
+    input int  q0,
+    input int  q1,
+    input int  q2,
+    input int  q3,
+    input int  channel,
+    input real es_n0_db,
+    input int  seed,
+    input int  max_iter,
+    input int  early_term,
+    input int  nwin
+  );
+  import "DPI-C" function int wk_top_db_tbl_default(
+    input  int index,
+    output int p,
+    output int q0,
+    output int q1,
+    output int q2,
+    output int q3
+  );
+  import "DPI-C" function int wk_top_db_tbl_check(
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3
+  );
+
+  // HARQ steps of either code
+  import "DPI-C" function void wk_top_hq_encode(
+    input int code,
+    input int k,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input byte unsigned payload[],
+    output byte unsigned cbits[]
+  );
+  import "DPI-C" function void wk_top_hq_rate_match(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte unsigned cbits[],
+    output byte unsigned bits[]
+  );
+  import "DPI-C" function void wk_top_hq_derate(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input byte stored[],
+    input int combine,
+    output byte cb[]
+  );
+  import "DPI-C" function int wk_top_hq_decode(
+    input int code,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[],
+    output byte unsigned payload[],
+    output int half_iters,
+    output int crc_pass,
+    output int crc_rem,
+    output int conflict
+  );
+  import "DPI-C" function void wk_top_hq_record_build(
+    input int code,
+    input int pid,
+    input int ndi,
+    input int k,
+    input int seq,
+    input byte cb[],
+    output byte unsigned record[]
+  );
+  import "DPI-C" function int wk_top_hq_record_check(
+    input int code,
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int k,
+    input int seq
+  );
+  import "DPI-C" function int wk_top_hq_record_load(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input int combine,
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int seq,
+    output byte cb[]
+  );
+
   import "DPI-C" function int wk_top_llr(input int index);
   import "DPI-C" function int wk_top_decoded(input int index);
   import "DPI-C" function int wk_top_res(input int field);
@@ -160,6 +273,7 @@ package wk_top_pkg;
     int index;
     logic [15:0] tag;
     logic [7:0] opcode = OpDecode;
+    bit code;
     int k;
     int e;
     int rv;
@@ -204,7 +318,10 @@ package wk_top_pkg;
     function logic [31:0] word(int w);
       logic [31:0] value;
       case (w)
-        0: value = {4'd0, 4'(rv), 3'd0, 5'(max_iter), 4'd0, early_term, ndi, harq, combine, opcode};
+        0:
+        value = {
+          4'd0, 4'(rv), 3'd0, 5'(max_iter), 3'd0, code, early_term, ndi, harq, combine, opcode
+        };
         1: value = {tag, 2'd0, 14'(k)};
         2: value = 32'(e);
         3: value = {seq, 8'd0, pid};
@@ -223,6 +340,7 @@ package wk_top_pkg;
       if (combine || harq) flags = $sformatf(" pid %0d", pid);
       if (combine) flags = {flags, " COMBINE"};
       if (harq) flags = {flags, " HARQ"};
+      if (code) flags = {flags, " DB"};
       return $sformatf(
           "q%0d[%0d] tag %04h K=%0d E=%0d rv=%0d%s", queue, index, tag, k, e, rv, flags
       );
@@ -284,13 +402,15 @@ package wk_top_pkg;
     RecWrongPid = 4,
     RecWrongK = 5,
     RecWrongNdi = 6,
-    RecBadMagic = 7
+    RecBadMagic = 7,
+    RecOtherCode = 8
   } rec_kind_e;
 
   // A HARQ packet: its payload and process, and the record that the model expects in memory
   // (empty when the testbench reads it from memory instead)
   class wk_top_packet;
     int k;
+    bit code;
     logic [7:0] pid;
     bit ndi;
     logic [15:0] seq;

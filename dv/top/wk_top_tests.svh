@@ -31,6 +31,7 @@ task run_test(input string name);
       if (!found) run_test_order(name, found);
       if (!found) run_test_abort(name, found);
       if (!found) run_test_config(name, found);
+      if (!found) run_test_db(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -42,6 +43,7 @@ endtask
 `include "wk_top_tests_order.svh"
 `include "wk_top_tests_abort.svh"
 `include "wk_top_tests_config.svh"
+`include "wk_top_tests_db.svh"
 
 // Common tasks
 
@@ -104,12 +106,13 @@ task wait_released();
   while (cycle < latest + 100) @(posedge vif.clk);
 endtask
 
-task tbl_commit(input int index, input int p, input int q[4], output logic [31:0] result);
+task tbl_commit(input int index, input int p, input int q[4], output logic [31:0] result,
+                input bit bank = 1'b0);
   longint unsigned start;
   logic [31:0] value;
   int cf;
   int ok;
-  reg_write(RegTblIndex, index);
+  reg_write(RegTblIndex, index | (int'(bank) << 7));
   reg_write(RegTblP, p);
   reg_write(RegTblQ01, q[0] | (q[1] << 16));
   reg_write(RegTblQ23, q[2] | (q[3] << 16));
@@ -119,9 +122,16 @@ task tbl_commit(input int index, input int p, input int q[4], output logic [31:0
     reg_read(RegTblCommit, result);
   end while (result[0] && cycle - start < 500);
   check(!result[0], $sformatf("table commit of entry %0d still busy after 500 cycles", index));
-  ok = wk_top_tbl_check(KStep * (index + 1), p, q[0], q[1], q[2], q[3], cf);
+  if (bank) begin
+    // A double-binary entry is contention-free exactly when it is a bijection
+    ok = wk_top_db_tbl_check(KStep * (index + 1), p, q[0], q[1], q[2], q[3]);
+    cf = ok;
+  end else begin
+    ok = wk_top_tbl_check(KStep * (index + 1), p, q[0], q[1], q[2], q[3], cf);
+  end
   check(result[1] == (ok > 0) && result[2] == (ok > 0 && cf != 0), $sformatf(
-        "entry %0d P=%0d Q=(%0d,%0d,%0d,%0d): commit reads OK=%0b CF=%0b, model %0d %0d",
+        "%sentry %0d P=%0d Q=(%0d,%0d,%0d,%0d): commit reads OK=%0b CF=%0b, model %0d %0d",
+        bank ? "double-binary " : "",
         index,
         p,
         q[0],
@@ -135,10 +145,16 @@ task tbl_commit(input int index, input int p, input int q[4], output logic [31:0
         ));
   reg_read(RegTblRdP, value);
   check(value[12:0] == 13'(p) && value[16] == result[1] && value[17] == result[2], $sformatf(
-        "entry %0d reads back %08h", index, value));
-  tbl_p[index]  = p;
-  tbl_q[index]  = q;
-  tbl_ok[index] = result[1];
+        "%sentry %0d reads back %08h", bank ? "double-binary " : "", index, value));
+  if (bank) begin
+    db_tbl_p[index]  = p;
+    db_tbl_q[index]  = q;
+    db_tbl_ok[index] = result[1];
+  end else begin
+    tbl_p[index]  = p;
+    tbl_q[index]  = q;
+    tbl_ok[index] = result[1];
+  end
 endtask
 
 task read_check(input int addr, input logic [31:0] mask, input logic [31:0] want,
@@ -213,8 +229,9 @@ task test_random(input bit with_faults = 1'b0);
           int kind;
           if (qq == 0 && n == 0) begin
             // rv=3 with the whole buffer, so the burst wraps to position 0
-            job =
-                decode_job(qq, 320, 3 * 320 + 12, 3, 4, 1'b1, ChanAwgn, snr_for(320, 972, 1.5), 3);
+            bit code = db_pct != 0;
+            job = decode_job(qq, 320, ncb(320, code), 3, 4, 1'b1, ChanAwgn,
+                             snr_for(320, ncb(320, code), 1.5), 3, code);
           end else begin
             if (qq == 2 && n == 3) alloc_next = 48'h7FF0_0000_0000;
             kind = $urandom_range(99);
@@ -327,7 +344,7 @@ task test_validation();
   int q[4];
   // Reserved bits as {bit, word}
   logic [15:0] reserved_bits[10] = '{
-      {8'd12, 8'd0},
+      {8'd13, 8'd0},
       {8'd21, 8'd0},
       {8'd28, 8'd0},
       {8'd14, 8'd1},
@@ -986,7 +1003,7 @@ task test_regmap();
       '{RegSbBaseLo, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFE0, 1},
       '{RegSbBaseHi, 32'h0, 32'hFFFF, 32'hFFFF, 1},
       '{RegSbStride, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFE0, 1},
-      '{RegTblIndex, 32'h0, 32'h7F, 32'h7F, 1},
+      '{RegTblIndex, 32'h0, 32'hFF, 32'hFF, 1},
       '{RegTblP, 32'h0, 32'h1FFF, 32'h1FFF, 1},
       '{RegTblQ01, 32'h0, 32'h1FFF_1FFF, 32'h1FFF_1FFF, 1},
       '{RegTblQ23, 32'h0, 32'h1FFF_1FFF, 32'h1FFF_1FFF, 1},
@@ -1234,7 +1251,7 @@ endtask
 
 // Throughput of back-to-back decodes
 
-task test_perf(input int k, input int count, input real target);
+task test_perf(input int k, input int count, input real target, input bit code = 1'b0);
   wk_top_job jobs[$];
   longint unsigned first;
   longint unsigned last;
@@ -1246,7 +1263,7 @@ task test_perf(input int k, input int count, input real target);
   service_on = 1'b1;
   for (int n = 0; n < count; n++) begin
     wk_top_job job = decode_job(
-        0, k, 3 * k + 12, 0, 6, 1'b0, ChanAwgn, snr_for(k, 3 * k + 12, 1.0), n % 32
+        0, k, ncb(k, code), 0, 6, 1'b0, ChanAwgn, snr_for(k, ncb(k, code), 1.0), n % 32, code
     );
     jobs.push_back(job);
   end
@@ -1257,8 +1274,9 @@ task test_perf(input int k, input int count, input real target);
   check(first != 0 && last > first, "records of the throughput run seen");
   if (last > first) begin
     rate = real'(k) * real'(count - 2) / real'(last - first);
-    $display("perf K=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)", k, rate,
-             count - 2, target);
-    check(rate >= target, $sformatf("K=%0d throughput %0.3f below %0.2f", k, rate, target));
+    $display("perf %sK=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)",
+             code ? "double-binary " : "", k, rate, count - 2, target);
+    check(rate >= target, $sformatf(
+          "%sK=%0d throughput %0.3f below %0.2f", code ? "double-binary " : "", k, rate, target));
   end
 endtask

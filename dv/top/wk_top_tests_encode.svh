@@ -20,11 +20,11 @@ endtask
 
 // Encode jobs
 
-function int encode_e(int k, int kind);
+function int encode_e(int k, int kind, bit code = 1'b0);
   case (kind)
     0: return (6 * k + 4) / 5;
-    1: return 3 * k + 12;
-    default: return $urandom_range(3 * k + 12, (6 * k + 4) / 5);
+    1: return ncb(k, code);
+    default: return $urandom_range(ncb(k, code), (6 * k + 4) / 5);
   endcase
 endfunction
 
@@ -36,13 +36,16 @@ endfunction
 
 // An encode job with its payload in memory and its packed burst as the expected output
 function wk_top_job encode_job(int q, int k, int e, int rv, int in_misalign = 0,
-                               int out_misalign = 0);
+                               int out_misalign = 0, bit code = 1'b0);
   wk_top_job job = new();
   int index = k / KStep - 1;
   int bytes = (k - 24) / 8;
   int packed_bytes;
   int cf = 0;
+  int p;
+  int qe[4];
   job.queue = q;
+  job.code = code;
   job.opcode = OpEncode;
   job.k = k;
   job.e = e;
@@ -57,17 +60,24 @@ function wk_top_job encode_job(int q, int k, int e, int rv, int in_misalign = 0,
   job.out_bytes = (e + 7) / 8;
   job.out_addr = alloc(job.out_bytes, out_misalign);
 
-  packed_bytes = wk_top_enc_pkg::wk_top_enc_gen(
-      k,
-      rv,
-      e,
-      tbl_p[index],
-      tbl_q[index][0],
-      tbl_q[index][1],
-      tbl_q[index][2],
-      tbl_q[index][3],
-      int'($urandom())
-  );
+  if (code) begin
+    table_entry(1'b1, index, p, qe);
+    packed_bytes = wk_top_enc_pkg::wk_top_enc_gen_code(
+        1, k, rv, e, p, qe[0], qe[1], qe[2], qe[3], int'($urandom())
+    );
+  end else begin
+    packed_bytes = wk_top_enc_pkg::wk_top_enc_gen(
+        k,
+        rv,
+        e,
+        tbl_p[index],
+        tbl_q[index][0],
+        tbl_q[index][1],
+        tbl_q[index][2],
+        tbl_q[index][3],
+        int'($urandom())
+    );
+  end
   check(packed_bytes == job.out_bytes, $sformatf(
         "model encodes K=%0d E=%0d rv=%0d into %0d bytes", k, e, rv, packed_bytes));
   for (int i = 0; i < bytes; i++) begin
@@ -78,17 +88,20 @@ function wk_top_job encode_job(int q, int k, int e, int rv, int in_misalign = 0,
   job.expect_out[i] = 8'(wk_top_enc_pkg::wk_top_enc_packed(i));
 
   // Record of an encode: OK, nothing decoded
-  job.status = tbl_ok[index] ? StatusOk : StatusTableInvalid;
+  job.status = table_ok(code, index) ? StatusOk : StatusTableInvalid;
   job.detail = FieldNone;
   job.flags = '0;
   job.half_iters = '0;
   job.crc_rem = '0;
-  job.check_output = tbl_ok[index];
-  // IL_CONFLICT is defined for decodes only, so it is not checked on an encode
-  void'(wk_top_tbl_check(
-      k, tbl_p[index], tbl_q[index][0], tbl_q[index][1], tbl_q[index][2], tbl_q[index][3], cf
-  ));
-  if (cf == 0) job.flag_mask[FlagIlConflict] = 1'b0;
+  job.check_output = table_ok(code, index);
+  // IL_CONFLICT is defined for decodes only, so it is not checked on an encode. Every
+  // double-binary bijection is contention-free, so those encodes carry no flag at all.
+  if (!code) begin
+    void'(wk_top_tbl_check(
+        k, tbl_p[index], tbl_q[index][0], tbl_q[index][1], tbl_q[index][2], tbl_q[index][3], cf
+    ));
+    if (cf == 0) job.flag_mask[FlagIlConflict] = 1'b0;
+  end
   allow(job.out_addr, job.out_bytes);
   return job;
 endfunction
@@ -105,12 +118,16 @@ function wk_top_job random_encode_job(int q);
   int rv = $urandom_range(3);
   int in_offset = $urandom_range(31);
   int out_offset = $urandom_range(31);
+  bit code;
   if (roll < 25) k = 256;
   else if (roll < 45) k = 320;
   else if (roll < 75) k = KStep * $urandom_range(5, 40);
   else if (roll < 92) k = KStep * $urandom_range(41, 127);
-  e = encode_e(k, $urandom_range(2));
-  return encode_job(q, k, e, rv, in_offset, out_offset);
+  // A double-binary job moves off a K without a circulation state
+  code = pick_code(db_refused(k) ? k + KStep : k);
+  if (code && db_refused(k)) k = k + KStep;
+  e = encode_e(k, $urandom_range(2), code);
+  return encode_job(q, k, e, rv, in_offset, out_offset, code);
 endfunction
 
 // Turns an encode job into one that stops on a fault
@@ -187,12 +204,13 @@ function void random_entry(int k, bit want_cf, output int p, output int q[4]);
   check(ok > 0 && (cf != 0) == want_cf, $sformatf("no random entry for K=%0d CF=%0b", k, want_cf));
 endfunction
 
-task tbl_restore(input int index);
+task tbl_restore(input int index, input bit bank = 1'b0);
   int p;
   int q[4];
   logic [31:0] result;
-  void'(wk_top_tbl_default(index, p, q[0], q[1], q[2], q[3]));
-  tbl_commit(index, p, q, result);
+  if (bank) void'(wk_top_db_tbl_default(index, p, q[0], q[1], q[2], q[3]));
+  else void'(wk_top_tbl_default(index, p, q[0], q[1], q[2], q[3]));
+  tbl_commit(index, p, q, result, bank);
 endtask
 
 // Long decodes on one queue while the encode tests run, each checked bit for bit
@@ -200,26 +218,27 @@ endtask
 bit traffic_on;
 int traffic_running;
 
-task decode_traffic(input int q, input int k);
+task decode_traffic(input int q, input int k, input bit code = 1'b0);
   traffic_running++;
   while (traffic_on) begin
     if (pending[q].size() < 2) begin
       int  rv = $urandom_range(3);
       int  offset = $urandom_range(31);
-      real snr = snr_for(k, 3 * k + 12, 1.5);
-      post(decode_job(q, k, 3 * k + 12, rv, 4, 1'b0, ChanAwgn, snr, offset));
+      real snr = snr_for(k, ncb(k, code), 1.5);
+      post(decode_job(q, k, ncb(k, code), rv, 4, 1'b0, ChanAwgn, snr, offset, code));
     end
     repeat (200) @(posedge vif.clk);
   end
   traffic_running--;
 endtask
 
-task traffic_start(input int q, input int k);
+task traffic_start(input int q, input int k, input bit code = 1'b0);
   traffic_on = 1'b1;
   fork
     automatic int qq = q;
     automatic int kk = k;
-    decode_traffic(qq, kk);
+    automatic bit cc = code;
+    decode_traffic(qq, kk, cc);
   join_none
   while (traffic_running == 0) @(posedge vif.clk);
 endtask
@@ -390,6 +409,8 @@ endtask
 function wk_top_job loopback_job(int q, wk_top_job enc, int max_iter, int misalign);
   wk_top_job job = new_job(q, enc.k, enc.e, enc.rv, max_iter, 1'b1, misalign);
   int index = enc.k / KStep - 1;
+  int p;
+  int qe[4];
   real snr = snr_for(enc.k, enc.e, 6.0);
   int seed = int'($urandom());
   int wrong = 0;
@@ -398,21 +419,29 @@ function wk_top_job loopback_job(int q, wk_top_job enc, int max_iter, int misali
   for (int i = 0; i < enc.out_bytes; i++) begin
     wk_top_enc_pkg::wk_top_enc_set_packed(i, int'(mem_read_byte(enc.out_addr + addr_t'(i))));
   end
-  rc = wk_top_enc_pkg::wk_top_enc_loopback(
-      enc.k,
-      enc.rv,
-      enc.e,
-      tbl_p[index],
-      tbl_q[index][0],
-      tbl_q[index][1],
-      tbl_q[index][2],
-      tbl_q[index][3],
-      snr,
-      seed,
-      max_iter,
-      1,
-      nwin
-  );
+  job.code = enc.code;
+  if (enc.code) begin
+    table_entry(1'b1, index, p, qe);
+    rc = wk_top_enc_pkg::wk_top_enc_loopback_code(
+        1, enc.k, enc.rv, enc.e, p, qe[0], qe[1], qe[2], qe[3], snr, seed, max_iter, 1, nwin
+    );
+  end else begin
+    rc = wk_top_enc_pkg::wk_top_enc_loopback(
+        enc.k,
+        enc.rv,
+        enc.e,
+        tbl_p[index],
+        tbl_q[index][0],
+        tbl_q[index][1],
+        tbl_q[index][2],
+        tbl_q[index][3],
+        snr,
+        seed,
+        max_iter,
+        1,
+        nwin
+    );
+  end
   check(rc == enc.e, $sformatf("model refused the loopback of %s", enc.name()));
   for (int i = 0; i < enc.e; i++) begin
     mem_write_byte(job.in_addr + addr_t'(i), 8'(wk_top_enc_pkg::wk_top_enc_llr(i)));
@@ -618,7 +647,7 @@ endtask
 
 // Queue reset or global reset in each phase of an encode job
 
-task test_encode_reset(input bit global_reset);
+task test_encode_reset(input bit global_reset, input bit code = 1'b0);
   string phase_names[3] = '{"payload read", "encode", "encoded output"};
   bus_setup(20, 10, 5, 2);
   block_enable();
@@ -637,12 +666,13 @@ task test_encode_reset(input bit global_reset);
     int lines;
 
     note($sformatf("reset in the %s phase", phase_names[phase]));
-    if (!global_reset) traffic_start(3, 6144);
+    if (!global_reset) traffic_start(3, 6144, code);
     else
-      post(decode_job(3, 6144, 3 * 6144 + 12, 1, 4, 1'b0, ChanAwgn, snr_for(6144, 18444, 1.5), 7));
+      post(decode_job(3, 6144, ncb(6144, code), 1, 4, 1'b0, ChanAwgn,
+                      snr_for(6144, ncb(6144, code), 1.5), 7, code));
 
     // rv=2 starts in the parity part, which waits for the whole of encoder 2
-    victim = encode_job(0, 8192, 3 * 8192 + 12, 2, 5, 9);
+    victim = encode_job(0, 8192, ncb(8192, code), 2, 5, 9, code);
     lines  = buffer_lines(victim.in_addr, payload_bytes(victim));
     case (phase)
       0: rule = payload_fault(victim, 2, AxiRespOkay, 8000);
@@ -650,8 +680,8 @@ task test_encode_reset(input bit global_reset);
       default: rule = output_fault(victim, 1, AxiRespOkay, 8000);
     endcase
     output_seen = output_fault(victim, 0, AxiRespOkay);
-    second = encode_job(0, 1088, 2 * 1088, 1, 2, 2);
-    other = encode_job(1, 2048, 3 * 2048 + 12, phase, 3, 4);
+    second = encode_job(0, 1088, 2 * 1088, 1, 2, 2, code);
+    other = encode_job(1, 2048, ncb(2048, code), phase, 3, 4, code);
     queue_polled[0] = 1'b0;
     // The other queue's job takes the second payload buffer, and the second job of queue 0 waits
     post(victim);
@@ -714,9 +744,9 @@ task test_encode_reset(input bit global_reset);
     end
 
     // The queue runs again, with an encode and a decode
-    post(encode_job(0, 8192, 3 * 8192 + 12, 2, 5, 9));
-    post(encode_job(0, 320, 2 * 320, phase, 30, 1));
-    post(decode_job(1, 1088, 2 * 1088, phase, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 5));
+    post(encode_job(0, 8192, ncb(8192, code), 2, 5, 9, code));
+    post(encode_job(0, 320, 2 * 320, phase, 30, 1, code));
+    post(decode_job(1, 1088, 2 * 1088, phase, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 5, code));
     wait_done(300_000);
     wait_released();
     read_check(RegWrDrain, 32'hF, 32'h0, "WR_DRAIN after the held response");
@@ -839,7 +869,7 @@ endtask
 
 // Throughput of back-to-back encodes
 
-task test_perf_encode(input int k, input int count);
+task test_perf_encode(input int k, input int count, input bit code = 1'b0);
   wk_top_job jobs[$];
   int bad = 0;
   longint unsigned first;
@@ -850,7 +880,7 @@ task test_perf_encode(input int k, input int count);
   block_enable();
   queue_setup(0, 64);
   service_on = 1'b1;
-  for (int n = 0; n < count; n++) jobs.push_back(encode_job(0, k, 3 * k + 12, 0, 0, 0));
+  for (int n = 0; n < count; n++) jobs.push_back(encode_job(0, k, ncb(k, code), 0, 0, 0, code));
   foreach (jobs[i]) post(jobs[i]);
   wait_done(longint'(count) * longint'(k) * 4 + 100_000);
   first = record_cycle(0, jobs[1].index);
@@ -858,13 +888,14 @@ task test_perf_encode(input int k, input int count);
   check(first != 0 && last > first, "records of the throughput run seen");
   foreach (jobs[i]) if (!jobs[i].done || jobs[i].record[7:0] != jobs[i].status) bad++;
   if (bad != 0) begin
-    $display("perf encode K=%0d rate 1/3: not measured, %0d of %0d jobs did not end as expected",
-             k, bad, count);
+    $display("perf %sencode K=%0d rate 1/3: not measured, %0d of %0d jobs did not end as expected",
+             code ? "double-binary " : "", k, bad, count);
+    if (code) check(0, $sformatf("double-binary encode K=%0d: %0d jobs ended otherwise", k, bad));
   end else if (last > first) begin
     rate = real'(k) * real'(count - 2) / real'(last - first);
     $display(
-        "perf encode K=%0d rate 1/3: %0.3f encoded information bits per clock over %0d jobs %s", k,
-        rate, count - 2, "(no target)");
+        "perf %sencode K=%0d rate 1/3: %0.3f encoded information bits per clock over %0d jobs %s",
+        code ? "double-binary " : "", k, rate, count - 2, "(no target)");
   end
 endtask
 

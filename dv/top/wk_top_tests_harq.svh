@@ -52,14 +52,15 @@ function addr_t sb_addr(logic [7:0] pid);
   return addr_t'(wk_model_dpi_pkg::wk_dpi_record_addr(64'(sb_base), sb_stride, int'(pid)));
 endfunction
 
-function int record_bytes(int k);
-  return SbHeaderBytes + 3 * k + 12;
+function int record_bytes(int k, bit code = 1'b0);
+  return SbHeaderBytes + ncb(k, code);
 endfunction
 
 // A packet of a process that no other packet of the test uses, unless pid is given
-function wk_top_packet new_packet(int k, int pid = -1);
+function wk_top_packet new_packet(int k, int pid = -1, bit code = 1'b0);
   wk_top_packet pkt = new();
   pkt.k = k;
+  pkt.code = code;
   if (pid < 0) begin
     pid = next_pid;
     next_pid = (next_pid + 1) % NumProcesses;
@@ -69,14 +70,14 @@ function wk_top_packet new_packet(int k, int pid = -1);
   pkt.seq = 16'($urandom());
   pkt.payload = new[(k - 24) / 8];
   foreach (pkt.payload[i]) pkt.payload[i] = 8'($urandom());
-  void'(watch_record(sb_addr(pkt.pid), record_bytes(k)));
-  allow(sb_addr(pkt.pid), record_bytes(k));
+  void'(watch_record(sb_addr(pkt.pid), record_bytes(k, code)));
+  allow(sb_addr(pkt.pid), record_bytes(k, code));
   return pkt;
 endfunction
 
 // A new packet of the same process, K and NDI, as firmware would send after a decode
 function wk_top_packet next_packet(wk_top_packet old);
-  wk_top_packet pkt = new_packet(old.k, int'(old.pid));
+  wk_top_packet pkt = new_packet(old.k, int'(old.pid), old.code);
   pkt.ndi = old.ndi;
   pkt.seq = old.seq + 16'd1;
   pkt.record = old.record;
@@ -86,10 +87,12 @@ endfunction
 // One redundancy version of a packet through the channel into hq_llr
 function void packet_burst(wk_top_packet pkt, int rv, int e, real snr, channel_e channel, int seed);
   int index = pkt.k / KStep - 1;
+  int p;
+  int q[4];
+  table_entry(pkt.code, index, p, q);
   foreach (pkt.payload[i]) hq_payload[i] = pkt.payload[i];
-  wk_model_dpi_pkg::wk_dpi_encode(pkt.k, tbl_p[index], tbl_q[index][0], tbl_q[index][1],
-                                  tbl_q[index][2], tbl_q[index][3], hq_payload, hq_cbits);
-  wk_model_dpi_pkg::wk_dpi_rate_match(pkt.k, rv, e, hq_cbits, hq_bits);
+  wk_top_hq_encode(int'(pkt.code), pkt.k, p, q[0], q[1], q[2], q[3], hq_payload, hq_cbits);
+  wk_top_hq_rate_match(int'(pkt.code), pkt.k, rv, e, hq_cbits, hq_bits);
   if (channel == ChanZero) begin
     for (int i = 0; i < e; i++) hq_llr[i] = 0;
   end else begin
@@ -100,7 +103,7 @@ endfunction
 // The record bytes a job will read into hq_record: the packet's, or memory's when unknown
 function void record_in(wk_top_packet pkt);
   addr_t addr = sb_addr(pkt.pid);
-  int bytes = record_bytes(pkt.k);
+  int bytes = record_bytes(pkt.k, pkt.code);
   for (int i = 0; i < bytes; i++) begin
     hq_record[i] = pkt.record.size() == bytes ? pkt.record[i] : mem_read_byte(addr + addr_t'(i));
   end
@@ -108,7 +111,7 @@ endfunction
 
 function void record_out(wk_top_packet pkt);
   addr_t addr = sb_addr(pkt.pid);
-  pkt.record = new[record_bytes(pkt.k)];
+  pkt.record = new[record_bytes(pkt.k, pkt.code)];
   foreach (pkt.record[i]) begin
     pkt.record[i] = hq_record[i];
     mem_write_byte(addr + addr_t'(i), hq_record[i]);
@@ -118,19 +121,21 @@ endfunction
 // Record check of the model on what memory holds now
 function int record_state(wk_top_packet pkt);
   addr_t addr = sb_addr(pkt.pid);
-  for (int i = 0; i < record_bytes(pkt.k); i++) hq_temp[i] = mem_read_byte(addr + addr_t'(i));
-  return wk_model_dpi_pkg::wk_dpi_record_check(
-      hq_temp, int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq)
+  for (int i = 0; i < record_bytes(pkt.k, pkt.code); i++) begin
+    hq_temp[i] = mem_read_byte(addr + addr_t'(i));
+  end
+  return wk_top_hq_record_check(
+      int'(pkt.code), hq_temp, int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq)
   );
 endfunction
 
 // CRC-32 of hq_record after a header field was changed
-function void record_recrc(int k);
+function void record_recrc(int k, bit code = 1'b0);
   int unsigned crc;
-  int ncb = 3 * k + 12;
+  int length = ncb(k, code);
   for (int i = 0; i < 28; i++) hq_temp[i] = hq_record[i];
-  for (int i = 0; i < ncb; i++) hq_temp[28+i] = hq_record[SbHeaderBytes+i];
-  crc = wk_model_dpi_pkg::wk_dpi_crc32(hq_temp, 28 + ncb, 0);
+  for (int i = 0; i < length; i++) hq_temp[28+i] = hq_record[SbHeaderBytes+i];
+  crc = wk_model_dpi_pkg::wk_dpi_crc32(hq_temp, 28 + length, 0);
   for (int i = 0; i < 4; i++) hq_record[28+i] = crc[8*i+:8];
 endfunction
 
@@ -141,32 +146,40 @@ function void preset_record(wk_top_packet pkt, rec_kind_e kind, real snr, int e 
   int ndi = int'(pkt.ndi);
   int seq = int'(pkt.seq);
   int spot;
-  if (e == 0) e = 3 * k + 12;
+  bit code = pkt.code;
+  if (e == 0) e = ncb(k, code);
   packet_burst(pkt, 0, e, snr, ChanAwgn, int'($urandom()));
-  wk_model_dpi_pkg::wk_dpi_derate(k, 0, e, hq_llr, hq_llr, 0, hq_cb);
+  wk_top_hq_derate(int'(code), k, 0, e, hq_llr, hq_llr, 0, hq_cb);
   case (kind)
     RecStale: seq = (seq + 1 + int'($urandom_range(100))) % 65536;
     RecWrongPid: pid = (pid + 1) % NumProcesses;
     RecWrongNdi: ndi = 1 - ndi;
     default: ;
   endcase
-  wk_model_dpi_pkg::wk_dpi_record_build(pid, ndi, k, seq, hq_cb, hq_record);
-  spot = SbHeaderBytes + $urandom_range(3 * k + 11);
+  // A record of the other code holds the same packet's first buffer positions under a header
+  // that is valid in every field but CODE, with the other code's length and CRC-32
+  wk_top_hq_record_build(int'(kind == RecOtherCode ? !code : code), pid, ndi, k, seq, hq_cb,
+                         hq_record);
+  spot = SbHeaderBytes + $urandom_range(ncb(k, code) - 1);
   case (kind)
-    RecNone:   for (int i = 0; i < record_bytes(k); i++) hq_record[i] = 0;
+    RecNone:   for (int i = 0; i < record_bytes(k, code); i++) hq_record[i] = 0;
     RecBadCrc: hq_record[spot] = hq_record[spot] ^ 8'(1 << $urandom_range(7));
     RecWrongK: begin
       hq_record[6] = 8'(k == KMax ? k - KStep : k + KStep);
       hq_record[7] = 8'((k == KMax ? k - KStep : k + KStep) >> 8);
-      record_recrc(k);
+      record_recrc(k, code);
     end
     RecBadMagic: begin
       hq_record[3] = 8'h32;
-      record_recrc(k);
+      record_recrc(k, code);
     end
     default:   ;
   endcase
   record_out(pkt);
+  if (kind == RecOtherCode) begin
+    addr_t addr = sb_addr(pkt.pid);
+    for (int i = 0; i < record_bytes(k, !code); i++) mem_write_byte(addr + addr_t'(i), hq_record[i]);
+  end
 endfunction
 
 // Spoils the model's copy of a record the way an interrupted write-back does: the header
@@ -184,14 +197,18 @@ function void expect_decode(wk_top_job job);
   int crc_rem;
   int conflict;
   int rc;
-  rc = wk_model_dpi_pkg::wk_dpi_decode(
+  int p;
+  int q[4];
+  table_entry(job.code, index, p, q);
+  rc = wk_top_hq_decode(
+      int'(job.code),
       job.k,
       nwin,
-      tbl_p[index],
-      tbl_q[index][0],
-      tbl_q[index][1],
-      tbl_q[index][2],
-      tbl_q[index][3],
+      p,
+      q[0],
+      q[1],
+      q[2],
+      q[3],
       job.max_iter,
       int'(job.early_term),
       hq_cb,
@@ -223,6 +240,7 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
                              int seed = -1, int misalign = 0);
   wk_top_job job = new_job(q, pkt.k, e, rv, max_iter, early_term, misalign);
   int discarded;
+  job.code = pkt.code;
   job.pid = pkt.pid;
   job.ndi = pkt.ndi;
   job.seq = pkt.seq;
@@ -231,7 +249,8 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
   packet_burst(pkt, rv, e, snr, channel, seed < 0 ? int'($urandom()) : seed);
   for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(hq_llr[i]));
   record_in(pkt);
-  discarded = wk_model_dpi_pkg::wk_dpi_record_load(
+  discarded = wk_top_hq_record_load(
+      int'(pkt.code),
       pkt.k,
       rv,
       e,
@@ -246,13 +265,13 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
   expect_decode(job);
   job.flags[FlagSbDiscarded] = discarded != 0;
   job.rec_addr = sb_addr(pkt.pid);
-  job.rec_bytes = record_bytes(pkt.k);
+  job.rec_bytes = record_bytes(pkt.k, pkt.code);
   job.rec_check = 1'b1;
   job.packet = pkt;
   job.rec_written = harq && !job.flags[FlagCrcPass];
   if (job.rec_written) begin
-    wk_model_dpi_pkg::wk_dpi_record_build(int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq), hq_cb,
-                                          hq_record);
+    wk_top_hq_record_build(int'(pkt.code), int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq),
+                           hq_cb, hq_record);
     job.expect_rec = new[job.rec_bytes];
     foreach (job.expect_rec[i]) job.expect_rec[i] = hq_record[i];
     pkt.record = job.expect_rec;
@@ -457,6 +476,9 @@ endfunction
 function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int max_iter);
   int order[4] = '{0, 2, 1, 3};
   int index = pkt.k / KStep - 1;
+  int p;
+  int q[4];
+  table_entry(pkt.code, index, p, q);
   for (int n = 0; n < 4; n++) begin
     int discarded;
     int half_iters;
@@ -464,7 +486,8 @@ function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int ma
     int crc_rem;
     int conflict;
     packet_burst(pkt, order[n], e, snr, ChanAwgn, seed + n);
-    discarded = wk_model_dpi_pkg::wk_dpi_record_load(
+    discarded = wk_top_hq_record_load(
+        int'(pkt.code),
         pkt.k,
         order[n],
         e,
@@ -476,14 +499,15 @@ function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int ma
         int'(pkt.seq),
         hq_cb
     );
-    void'(wk_model_dpi_pkg::wk_dpi_decode(
+    void'(wk_top_hq_decode(
+        int'(pkt.code),
         pkt.k,
         nwin,
-        tbl_p[index],
-        tbl_q[index][0],
-        tbl_q[index][1],
-        tbl_q[index][2],
-        tbl_q[index][3],
+        p,
+        q[0],
+        q[1],
+        q[2],
+        q[3],
         max_iter,
         1,
         hq_cb,
@@ -494,8 +518,8 @@ function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int ma
         conflict
     ));
     if (crc_pass != 0) return n + 1;
-    wk_model_dpi_pkg::wk_dpi_record_build(int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq), hq_cb,
-                                          hq_record);
+    wk_top_hq_record_build(int'(pkt.code), int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq),
+                           hq_cb, hq_record);
   end
   return 0;
 endfunction
@@ -1145,7 +1169,7 @@ function wk_top_job random_harq(int q, int k);
           1
       ) != 0) begin
     pkt = harq_last[q].packet;
-    e = e_for_rate(pkt.k, rate);
+    e = e_for_rate(pkt.k, rate, pkt.code);
     snr = snr_for(pkt.k, e, -1.0 + real'($urandom_range(40)) / 10.0);
     job = harq_job(
         q,
@@ -1169,10 +1193,13 @@ function wk_top_job random_harq(int q, int k);
             63)
     );
   end else begin
-    pkt = new_packet(k);
-    e   = e_for_rate(k, rate);
+    bit code = pick_code(k);
+    // A double-binary process sometimes finds a record of the binary code
+    if (code && kind == RecWrongNdi && $urandom_range(1) != 0) kind = RecOtherCode;
+    pkt = new_packet(k, -1, code);
+    e   = e_for_rate(k, rate, code);
     snr = snr_for(k, e, -1.0 + real'($urandom_range(40)) / 10.0);
-    preset_record(pkt, kind, snr_for(k, 3 * k + 12, -2.0 + real'($urandom_range(30)) / 10.0));
+    preset_record(pkt, kind, snr_for(k, ncb(k, code), -2.0 + real'($urandom_range(30)) / 10.0));
     job = harq_job(
         q,
         pkt,
