@@ -149,6 +149,19 @@ package wk_top_pkg;
     output byte cb[]
   );
 
+  import "DPI-C" function int wk_top_hq_record_load_code(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte burst[],
+    input int combine,
+    input byte unsigned record[],
+    input int pid,
+    input int ndi,
+    input int seq,
+    output byte cb[]
+  );
   import "DPI-C" function int wk_top_llr(input int index);
   import "DPI-C" function int wk_top_decoded(input int index);
   import "DPI-C" function int wk_top_res(input int field);
@@ -403,7 +416,8 @@ package wk_top_pkg;
     RecWrongK = 5,
     RecWrongNdi = 6,
     RecBadMagic = 7,
-    RecOtherCode = 8
+    RecOtherCode = 8,
+    RecCodeFlag = 9
   } rec_kind_e;
 
   // A HARQ packet: its payload and process, and the record that the model expects in memory

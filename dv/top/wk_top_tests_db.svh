@@ -375,6 +375,7 @@ task test_db_record_code();
   queue_setup(0, 16);
   queue_setup(1, 16);
   service_on = 1'b1;
+  record_code_check = 1'b1;
 
   // A double-binary job finds a binary record of its own PID, K, NDI and SEQ
   pkt = new_packet(k, -1, 1'b1);
@@ -424,6 +425,16 @@ task test_db_record_code();
   job = harq_job(0, pkt, 2, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e));
   check(job.flags[FlagSbDiscarded], "double-binary packet refuses the binary record in the model");
   post(job);
+  wait_done(100_000);
+
+  // Records whose CODE bit alone is wrong, with a CRC-32 that matches their own length
+  for (int n = 0; n < 2; n++) begin
+    pkt = new_packet(n == 0 ? 320 : 1088, -1, n == 0);
+    preset_record(pkt, RecCodeFlag, snr_fail(pkt.k, ncb(pkt.k, pkt.code)));
+    job = harq_job(n, pkt, 1, 2 * pkt.k, 4, 1'b1, 1'b1, 1'b1, snr_fail(pkt.k, 2 * pkt.k));
+    check(job.flags[FlagSbDiscarded], $sformatf("%s: CODE bit refused in the model", job.name()));
+    post(job);
+  end
   wait_done(100_000);
 
   // Every refusal of a double-binary record, failing with a write-back and passing without

@@ -27,6 +27,10 @@ addr_t sb_base = SbBaseDefault;
 int unsigned sb_stride = SbStrideDefault;
 int next_pid = 0;
 
+// Binary jobs check the header's CODE bit like double-binary ones, as the interface
+// specification asks; the binary record functions of the model leave it to the CRC-32
+bit record_code_check = 1'b0;
+
 // Model buffers, of fixed size for the DPI open arrays
 byte unsigned hq_payload[KMax/8];
 byte unsigned hq_cbits[NcbMax];
@@ -173,6 +177,10 @@ function void preset_record(wk_top_packet pkt, rec_kind_e kind, real snr, int e 
       hq_record[3] = 8'h32;
       record_recrc(k, code);
     end
+    RecCodeFlag: begin
+      hq_record[5] = hq_record[5] ^ 8'h02;
+      record_recrc(k, code);
+    end
     default:   ;
   endcase
   record_out(pkt);
@@ -249,19 +257,35 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
   packet_burst(pkt, rv, e, snr, channel, seed < 0 ? int'($urandom()) : seed);
   for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(hq_llr[i]));
   record_in(pkt);
-  discarded = wk_top_hq_record_load(
-      int'(pkt.code),
-      pkt.k,
-      rv,
-      e,
-      hq_llr,
-      int'(combine),
-      hq_record,
-      int'(pkt.pid),
-      int'(pkt.ndi),
-      int'(pkt.seq),
-      hq_cb
-  );
+  if (record_code_check) begin
+    discarded = wk_top_hq_record_load_code(
+        int'(pkt.code),
+        pkt.k,
+        rv,
+        e,
+        hq_llr,
+        int'(combine),
+        hq_record,
+        int'(pkt.pid),
+        int'(pkt.ndi),
+        int'(pkt.seq),
+        hq_cb
+    );
+  end else begin
+    discarded = wk_top_hq_record_load(
+        int'(pkt.code),
+        pkt.k,
+        rv,
+        e,
+        hq_llr,
+        int'(combine),
+        hq_record,
+        int'(pkt.pid),
+        int'(pkt.ndi),
+        int'(pkt.seq),
+        hq_cb
+    );
+  end
   expect_decode(job);
   job.flags[FlagSbDiscarded] = discarded != 0;
   job.rec_addr = sb_addr(pkt.pid);
