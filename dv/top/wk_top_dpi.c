@@ -236,15 +236,6 @@ int wk_top_hq_record_load(int code, int k, int rv, int e, const svOpenArrayHandl
                         hq_llrs(cb));
 }
 
-/* The same with the header check of either code, CODE included, for the binary code as well */
-int wk_top_hq_record_load_code(int code, int k, int rv, int e, const svOpenArrayHandle burst,
-                               int combine, const svOpenArrayHandle record, int pid, int ndi,
-                               int seq, const svOpenArrayHandle cb) {
-  return wk_record_load_code(code == WK_CODE_DB ? WK_CODE_DB : WK_CODE_BINARY, k, rv, e,
-                             hq_llrs(burst), combine, hq_bytes(record), pid, ndi, seq,
-                             hq_llrs(cb));
-}
-
 #ifdef __cplusplus
 }
 #endif

@@ -149,19 +149,6 @@ package wk_top_pkg;
     output byte cb[]
   );
 
-  import "DPI-C" function int wk_top_hq_record_load_code(
-    input int code,
-    input int k,
-    input int rv,
-    input int e,
-    input byte burst[],
-    input int combine,
-    input byte unsigned record[],
-    input int pid,
-    input int ndi,
-    input int seq,
-    output byte cb[]
-  );
   import "DPI-C" function int wk_top_llr(input int index);
   import "DPI-C" function int wk_top_decoded(input int index);
   import "DPI-C" function int wk_top_res(input int field);

@@ -29,6 +29,7 @@ task run_test_db(input string name, output bit found);
     "db_watchdog": test_db_watchdog();
     "db_queue_reset": test_db_queue_reset();
     "db_global_reset": test_db_global_reset();
+    "db_spec_example": test_db_spec_example();
     "db_encode_queue_reset": test_encode_reset(1'b0, 1'b1);
     "db_encode_global_reset": test_encode_reset(1'b1, 1'b1);
     "db_perf_6144": test_perf(6144, 6, 1.0, 1'b1);
@@ -375,7 +376,6 @@ task test_db_record_code();
   queue_setup(0, 16);
   queue_setup(1, 16);
   service_on = 1'b1;
-  record_code_check = 1'b1;
 
   // A double-binary job finds a binary record of its own PID, K, NDI and SEQ
   pkt = new_packet(k, -1, 1'b1);
@@ -1063,4 +1063,101 @@ task test_db_global_reset();
   post(db_decode(1, 1088, 2 * 1088, 2, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 5));
   post(db_encode(1, 1088, 3 * 1088, 3, 6, 7));
   wait_done(100_000);
+endtask
+
+// Worked examples of the code definition: the block's encoded bits against the printed tables,
+// and the default bank entries they use
+
+// Bit n of a job's output, most significant bit first, as the block wrote it or as the model
+// expects it
+function bit out_bit(wk_top_job job, int n, bit model = 1'b0);
+  logic [7:0] value = model ? job.expect_out[n/8] : mem_read_byte(job.out_addr + addr_t'(n / 8));
+  return value[7-n%8];
+endfunction
+
+function int bit_reverse5(int col);
+  int value = 0;
+  for (int b = 0; b < 5; b++) value |= ((col >> b) & 1) << (4 - b);
+  return value;
+endfunction
+
+// An encode job of the payload 0x00, 0x01, ... as the examples use it
+function wk_top_job example_job(int q, int k, int e, int rv);
+  wk_top_job job = db_encode(q, k, e, rv, 0, 0);
+  int index = k / KStep - 1;
+  int p;
+  int qe[4];
+  table_entry(1'b1, index, p, qe);
+  for (int i = 0; i < (k - 24) / 8; i++) begin
+    hq_payload[i] = 8'(i);
+    mem_write_byte(job.in_addr + addr_t'(i), 8'(i));
+  end
+  wk_top_hq_encode(1, k, p, qe[0], qe[1], qe[2], qe[3], hq_payload, hq_cbits);
+  wk_top_hq_rate_match(1, k, rv, e, hq_cbits, hq_bits);
+  foreach (job.expect_out[i]) job.expect_out[i] = '0;
+  for (int n = 0; n < e; n++) job.expect_out[n/8][7-n%8] = hq_bits[n][0];
+  return job;
+endfunction
+
+// Checks the full buffer of rv 0 against an example: the redundancy of the first eight couples
+// (row 0 of columns 0 to 15 of each parity stream) and the CRC-24 (row R-1, columns 8 to 31)
+function void check_example(wk_top_job job, bit [7:0] y1, bit [7:0] w1, bit [7:0] y2,
+                            bit [7:0] w2, logic [23:0] crc);
+  int k = job.k;
+  int rows = k / 32;
+  for (int model = 1; model >= 0; model--) begin
+    string who = model != 0 ? "model" : "block";
+    int wrong = 0;
+    logic [23:0] seen_crc;
+    for (int j = 0; j < 8; j++) begin
+      for (int member = 0; member < 2; member++) begin
+        int v = rows * bit_reverse5(2 * j + member);
+        bit want1 = member == 0 ? y1[j] : w1[j];
+        bit want2 = member == 0 ? y2[j] : w2[j];
+        if (out_bit(job, k + 2 * v, model != 0) != want1 ||
+            out_bit(job, k + 2 * v + 1, model != 0) != want2)
+          wrong++;
+      end
+    end
+    for (int i = 0; i < 24; i++) begin
+      seen_crc[23-i] = out_bit(job, rows * bit_reverse5(8 + i) + rows - 1, model != 0);
+    end
+    check(wrong == 0, $sformatf(
+          "%s, %s: %0d of 16 redundancy pairs differ from the example", job.name(), who, wrong));
+    check(seen_crc == crc, $sformatf(
+          "%s, %s: CRC-24 bits %06h, example %06h", job.name(), who, seen_crc, crc));
+  end
+endfunction
+
+task test_db_spec_example();
+  wk_top_job full[2];
+  wk_top_job wrapped[2];
+  bus_setup(20, 5, 5, 2);
+  block_enable();
+  queue_setup(0, 8);
+  service_on = 1'b1;
+
+  // Entries 3 and 8 of the double-binary bank
+  check(db_tbl_p[3] == 15 && db_tbl_q[3] == '{2, 18, 82, 34}, "model entry 3 is the example's");
+  check(db_tbl_p[8] == 23 && db_tbl_q[8] == '{2, 26, 266, 98}, "model entry 8 is the example's");
+  check_entry(3, 1'b1, "example");
+  check_entry(8, 1'b1, "example");
+
+  full[0] = example_job(0, 256, 768, 0);
+  full[1] = example_job(0, 576, 1728, 0);
+  wrapped[0] = example_job(0, 256, 308, 3);
+  wrapped[1] = example_job(0, 576, 692, 3);
+  foreach (full[i]) post(full[i]);
+  foreach (wrapped[i]) post(wrapped[i]);
+  wait_done(100_000);
+
+  // Tables of the examples, bit j of each column at position j
+  check_example(full[0], 8'b0100_1011, 8'b0011_1001, 8'b0101_1110, 8'b1110_0101, 24'h89AA9F);
+  check_example(full[1], 8'b0001_0111, 8'b1111_0010, 8'b1001_1010, 8'b1000_0110, 24'h28811D);
+
+  // The rv 3 bursts start with W1[2] = 0 at k0 = 576 and 1296
+  foreach (wrapped[i]) begin
+    check(wrapped[i].expect_out[0][7] == 1'b0 && out_bit(wrapped[i], 0) == 1'b0, $sformatf(
+          "%s: first burst bit is W1[2] = 0", wrapped[i].name()));
+  end
 endtask

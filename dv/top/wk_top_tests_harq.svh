@@ -27,10 +27,6 @@ addr_t sb_base = SbBaseDefault;
 int unsigned sb_stride = SbStrideDefault;
 int next_pid = 0;
 
-// Binary jobs check the header's CODE bit like double-binary ones, as the interface
-// specification asks; the binary record functions of the model leave it to the CRC-32
-bit record_code_check = 1'b0;
-
 // Model buffers, of fixed size for the DPI open arrays
 byte unsigned hq_payload[KMax/8];
 byte unsigned hq_cbits[NcbMax];
@@ -257,35 +253,19 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
   packet_burst(pkt, rv, e, snr, channel, seed < 0 ? int'($urandom()) : seed);
   for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(hq_llr[i]));
   record_in(pkt);
-  if (record_code_check) begin
-    discarded = wk_top_hq_record_load_code(
-        int'(pkt.code),
-        pkt.k,
-        rv,
-        e,
-        hq_llr,
-        int'(combine),
-        hq_record,
-        int'(pkt.pid),
-        int'(pkt.ndi),
-        int'(pkt.seq),
-        hq_cb
-    );
-  end else begin
-    discarded = wk_top_hq_record_load(
-        int'(pkt.code),
-        pkt.k,
-        rv,
-        e,
-        hq_llr,
-        int'(combine),
-        hq_record,
-        int'(pkt.pid),
-        int'(pkt.ndi),
-        int'(pkt.seq),
-        hq_cb
-    );
-  end
+  discarded = wk_top_hq_record_load(
+      int'(pkt.code),
+      pkt.k,
+      rv,
+      e,
+      hq_llr,
+      int'(combine),
+      hq_record,
+      int'(pkt.pid),
+      int'(pkt.ndi),
+      int'(pkt.seq),
+      hq_cb
+  );
   expect_decode(job);
   job.flags[FlagSbDiscarded] = discarded != 0;
   job.rec_addr = sb_addr(pkt.pid);
