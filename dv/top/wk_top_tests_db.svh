@@ -413,15 +413,21 @@ task test_db_record_code();
   check(job.rec_written, "double-binary packet fails in the model");
   post(job);
   wait_done(100_000);
+  // The binary job reads 12 bytes more than the double-binary record holds
   other = new_packet(k, int'(pkt.pid), 1'b0);
   other.ndi = pkt.ndi;
   other.seq = pkt.seq;
+  other.record = new[record_bytes(k, 1'b0)];
+  foreach (other.record[i]) begin
+    other.record[i] = i < pkt.record.size() ? pkt.record[i] :
+        mem_read_byte(sb_addr(pkt.pid) + addr_t'(i));
+  end
   job = harq_job(1, other, 0, e, 4, 1'b1, 1'b1, 1'b1, snr_fail(k, e));
   check(job.flags[FlagSbDiscarded] && job.rec_written,
         "binary packet refuses the double-binary record and fails in the model");
   post(job);
   wait_done(100_000);
-  pkt.record.delete();
+  foreach (pkt.record[i]) pkt.record[i] = other.record[i];
   job = harq_job(0, pkt, 2, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e));
   check(job.flags[FlagSbDiscarded], "double-binary packet refuses the binary record in the model");
   post(job);
@@ -588,7 +594,7 @@ task test_db_erased();
   check(job.rec_written, "erased double-binary burst is written back in the model");
   post(job);
   wait_done(200_000);
-  job = harq_job(0, pkt, 2, e, 4, 1'b1, 1'b1, 1'b1, snr_pass(k, e));
+  job = harq_job(0, pkt, 0, e, 4, 1'b1, 1'b1, 1'b1, snr_pass(k, e));
   check(!job.flags[FlagSbDiscarded] && job.status == StatusOk,
         "the erased record combines and the job decodes in the model");
   post(job);
