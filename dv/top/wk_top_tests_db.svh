@@ -6,7 +6,8 @@ task run_test_db(input string name, output bit found);
   case (name)
     "db_decode": test_db_decode();
     "db_encode": test_db_encode();
-    "db_loopback": test_db_loopback();
+    "db_loopback": test_db_loopback(1'b0);
+    "db_loopback_rv12": test_db_loopback(1'b1);
     "db_random_mixed": begin
       db_pct = 50;
       test_random();
@@ -252,20 +253,24 @@ task test_db_encode();
   wait_done(400_000);
 endtask
 
-// Loopback: the block's double-binary bursts over the model's AWGN channel, decoded by the block
+// Loopback: the block's double-binary bursts over the model's AWGN channel, decoded by the block.
+// The second set sends rv 1 or 2 alone at about rate 1/2, so three quarters of the systematic
+// bits are missing. The binary code decodes such bursts in its own loopback run.
 
-task test_db_loopback();
-  int cases[9][3] = '{
+task test_db_loopback(input bit partial);
+  int full[9][3] = '{
       '{256, 768, 0},
-      '{320, 640, 2},
-      '{576, 1152, 1},
+      '{320, 960, 3},
+      '{576, 1152, 0},
       '{1088, 1306, 0},
-      '{2048, 4000, 2},
+      '{2048, 6144, 2},
       '{512, 1536, 3},
-      '{4096, 9000, 1},
+      '{4096, 9000, 0},
       '{6144, 18432, 1},
       '{8192, 16384, 3}
   };
+  int rv12[4][3] = '{'{320, 640, 2}, '{576, 1152, 1}, '{2048, 4000, 2}, '{4096, 9000, 1}};
+  int count = partial ? 4 : 9;
   wk_top_job encodes[$];
   wk_top_job decode;
   bus_setup(20, 10, 5, 2);
@@ -273,9 +278,11 @@ task test_db_loopback();
   queue_setup(0, 16);
   queue_setup(1, 16);
   service_on = 1'b1;
-  foreach (cases[i]) begin
-    encodes.push_back(db_encode(i % 2, cases[i][0], cases[i][1], cases[i][2], $urandom_range(31),
-                                $urandom_range(31)));
+  for (int i = 0; i < count; i++) begin
+    int k = partial ? rv12[i][0] : full[i][0];
+    int e = partial ? rv12[i][1] : full[i][1];
+    int rv = partial ? rv12[i][2] : full[i][2];
+    encodes.push_back(db_encode(i % 2, k, e, rv, $urandom_range(31), $urandom_range(31)));
     post(encodes[i]);
   end
   wait_done(300_000);
@@ -731,6 +738,7 @@ task test_db_table_bank();
   check(!job.flags[FlagIlConflict], "model decodes the entry without IL_CONFLICT");
   post(job);
   post(db_encode(1, 1088, 3 * 1088, 0, 14, 15));
+  wait_done(100_000);
 
   // P and Q must stay below N = K/2: P=545 and Q[0]=544 at K=1088 are refused, while the
   // same values are in range for the binary bank
@@ -889,31 +897,46 @@ task test_db_watchdog();
   service_on = 1'b1;
   traffic_start(3, 6144, 1'b1);
 
-  // Held LLR read, held decoded output, held payload read, held encoded output
+  // Held LLR read, held payload read and held encoded output, each followed by a good job
   stopped[0] = db_decode(0, k, 2 * k, 1, 4, 1'b1, ChanAwgn, snr_for(k, 2 * k, 2.0), 8);
   expect_fault(stopped[0], StatusTimeout, PhaseLlrRead, 1'b0);
   holds[0] = add_fault(1'b0, stopped[0].in_addr, stopped[0].in_addr + addr_t'(stopped[0].e), 2,
                        AxiRespOkay, 3 * wdog);
+  stopped[2] = db_encode(2, 8192, 2 * 8192, 1, 3, 3);
+  expect_encode_fault(stopped[2], StatusTimeout, PhasePayloadRead);
+  holds[2] = payload_fault(stopped[2], 2, AxiRespOkay, 3 * wdog);
+  stopped[3] = db_encode(1, 6144, 3 * 6144, 2, 5, 6);
+  expect_encode_fault(stopped[3], StatusTimeout, PhaseEncodedWrite);
+  stopped[3].flags[FlagWritesPending] = 1'b1;
+  holds[3] = output_fault(stopped[3], 1, AxiRespOkay, 4 * wdog);
+  for (int i = 0; i < 4; i++) begin
+    int q;
+    if (i == 1) continue;
+    q = stopped[i].queue;
+    olders[i] = pending[q].size() != 0 ? pending[q][$] : null;
+    post(stopped[i]);
+    if (i == 0) post(db_decode(q, 320, 3 * 320, i, 4, 1'b1, ChanAwgn, snr_for(320, 960, 2.0), i));
+    else post(db_encode(q, 1088, 3 * 1088, i, i, 2 * i));
+  end
+  wait_done_except(3, 300_000);
+  traffic_stop();
+  wait_done(300_000);
+  wait_bits(RegWrDrain, 32'hF, 32'h0, 10 * wdog, "WR_DRAIN back to 0", drained);
+
+  // Held decoded output, alone, because a held B response also holds the later responses of
+  // its AXI ID, which other jobs' outputs may share
   stopped[1] = db_decode(1, k, 2 * k, 2, 4, 1'b1, ChanRandom, 0.0, 19);
   expect_fault(stopped[1], StatusTimeout, PhaseOutputWrite, 1'b1);
   stopped[1].flags[FlagWritesPending] = 1'b1;
   holds[1] = add_fault(1'b1, stopped[1].out_addr,
                        stopped[1].out_addr + addr_t'(stopped[1].out_bytes), 1, AxiRespOkay, 4 * wdog);
-  stopped[2] = db_encode(2, 8192, 2 * 8192, 1, 3, 3);
-  expect_encode_fault(stopped[2], StatusTimeout, PhasePayloadRead);
-  holds[2] = payload_fault(stopped[2], 2, AxiRespOkay, 3 * wdog);
-  stopped[3] = db_encode(0, 6144, 3 * 6144, 2, 5, 6);
-  expect_encode_fault(stopped[3], StatusTimeout, PhaseEncodedWrite);
-  stopped[3].flags[FlagWritesPending] = 1'b1;
-  holds[3] = output_fault(stopped[3], 1, AxiRespOkay, 4 * wdog);
-  for (int i = 0; i < 4; i++) begin
-    int q = stopped[i].queue;
-    olders[i] = pending[q].size() != 0 ? pending[q][$] : null;
-    post(stopped[i]);
-    if (i % 2 == 0) post(db_decode(q, 320, 3 * 320, i, 4, 1'b1, ChanAwgn, snr_for(320, 960, 2.0), i));
-    else post(db_encode(q, 1088, 3 * 1088, i, i, 2 * i));
+  olders[1] = null;
+  post(stopped[1]);
+  wait_done(100_000);
+  reg_read(RegWrDrain, value);
+  if (cycle < holds[1].release_cycle) begin
+    check(value[3:0] != 0, $sformatf("WR_DRAIN reads %0d while a B response is held", value[3:0]));
   end
-  wait_done_except(3, 300_000);
   foreach (stopped[i]) begin
     longint unsigned written = record_cycle(stopped[i].queue, stopped[i].index);
     longint unsigned last = holds[i].last_beat_before(written);
@@ -923,14 +946,14 @@ task test_db_watchdog();
           "%s: TIMEOUT record at %0d, window from %0d", stopped[i].name(), written, last));
     check_bound(stopped[i], last + longint'(wdog), olders[i]);
   end
-  reg_read(RegWrDrain, value);
-  if (cycle < holds[1].release_cycle || cycle < holds[3].release_cycle) begin
-    check(value[3:0] != 0, $sformatf("WR_DRAIN reads %0d while B responses are held", value[3:0]));
-  end
+  check(record_cycle(1, stopped[1].index) < holds[1].release_cycle, $sformatf(
+        "%s: TIMEOUT record before the held response at %0d", stopped[1].name(),
+        holds[1].release_cycle));
   wait_bits(RegWrDrain, 32'hF, 32'h0, 10 * wdog, "WR_DRAIN back to 0", drained);
+  check(drained + 2 >= holds[1].release_cycle, $sformatf(
+        "WR_DRAIN read 0 at %0d, before the held response at %0d", drained, holds[1].release_cycle));
   post(db_decode(1, k, 3 * k, 0, 4, 1'b1, ChanAwgn, snr_for(k, 3 * k, 2.0), 20));
   post(db_encode(0, 8192, 3 * 8192, 0, 0, 0));
-  traffic_stop();
   wait_done(300_000);
   wait_released();
 endtask
