@@ -176,6 +176,13 @@ package wk_top_env_pkg;
       return k % DbNoCirculationK == 0;
     endfunction
 
+    // Prefix of the double-binary lines of the log, empty for the binary code
+    function string code_label(bit code);
+      string label = "";
+      if (code) label = "double-binary ";
+      return label;
+    endfunction
+
     // Share of double-binary jobs in the random generators, 0 for binary traffic alone
     int db_pct = 0;
 

@@ -131,7 +131,7 @@ task tbl_commit(input int index, input int p, input int q[4], output logic [31:0
   end
   check(result[1] == (ok > 0) && result[2] == (ok > 0 && cf != 0), $sformatf(
         "%sentry %0d P=%0d Q=(%0d,%0d,%0d,%0d): commit reads OK=%0b CF=%0b, model %0d %0d",
-        bank ? "double-binary " : "",
+        code_label(bank),
         index,
         p,
         q[0],
@@ -145,7 +145,7 @@ task tbl_commit(input int index, input int p, input int q[4], output logic [31:0
         ));
   reg_read(RegTblRdP, value);
   check(value[12:0] == 13'(p) && value[16] == result[1] && value[17] == result[2], $sformatf(
-        "%sentry %0d reads back %08h", bank ? "double-binary " : "", index, value));
+        "%sentry %0d reads back %08h", code_label(bank), index, value));
   if (bank) begin
     db_tbl_p[index]  = p;
     db_tbl_q[index]  = q;
@@ -1275,8 +1275,8 @@ task test_perf(input int k, input int count, input real target, input bit code =
   if (last > first) begin
     rate = real'(k) * real'(count - 2) / real'(last - first);
     $display("perf %sK=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)",
-             code ? "double-binary " : "", k, rate, count - 2, target);
+             code_label(code), k, rate, count - 2, target);
     check(rate >= target, $sformatf(
-          "%sK=%0d throughput %0.3f below %0.2f", code ? "double-binary " : "", k, rate, target));
+          "%sK=%0d throughput %0.3f below %0.2f", code_label(code), k, rate, target));
   end
 endtask

@@ -889,13 +889,13 @@ task test_perf_encode(input int k, input int count, input bit code = 1'b0);
   foreach (jobs[i]) if (!jobs[i].done || jobs[i].record[7:0] != jobs[i].status) bad++;
   if (bad != 0) begin
     $display("perf %sencode K=%0d rate 1/3: not measured, %0d of %0d jobs did not end as expected",
-             code ? "double-binary " : "", k, bad, count);
+             code_label(code), k, bad, count);
     if (code) check(0, $sformatf("double-binary encode K=%0d: %0d jobs ended otherwise", k, bad));
   end else if (last > first) begin
     rate = real'(k) * real'(count - 2) / real'(last - first);
     $display(
         "perf %sencode K=%0d rate 1/3: %0.3f encoded information bits per clock over %0d jobs %s",
-        code ? "double-binary " : "", k, rate, count - 2, "(no target)");
+        code_label(code), k, rate, count - 2, "(no target)");
   end
 endtask
 
