@@ -33,8 +33,9 @@ unit                          job
 ``wk_iter_ctrl``              half-iteration sequencing, CRC lanes,
                               stopping, output pass, output reorder store
 ``wk_encoder``                two payload buffers, CRC attach, two RSCs
-                              at 8 bits per clock, interleaved read,
-                              rate matching, bit packing
+                              at 8 bits or 4 couples per clock,
+                              interleaved read, rate matching, bit
+                              packing
 ============================  ===========================================
 
 Boundary metric storage sits inside the SISO array next to the recursions
@@ -359,14 +360,62 @@ its load or output engine has its request refused, has a beat refused, or has
 bursts outstanding with no beat or response arriving. A job that waits for
 an engine busy with the other buffer does not count as waiting.
 
+A double-binary job runs through the same engines and stores at the same
+rate. Each byte the load takes is four couples, and encoder 1 steps over
+them in one clock, writing Y of couple j to first-parity bit 2j and W to bit
+2j+1, so the stream stores keep their layout. Encoder 2 takes the couples
+pi(4j) to pi(4j+3) in read j. Lanes 2r and 2r+1 read the two bits of couple
+pi(4j+r), B first when r is odd, which is the A/B swap of odd couples. Their
+bit addresses 2pi(4j+r) and 2pi(4j+r)+1 step by 8P mod K as in the binary
+read, because 8P mod 2N = 2(4P mod N), and the eight lanes again use eight
+different arrays for every bijective entry. The set-up computes the bit
+address 2pi(r) = (2rP + 2Q[r]) mod K of couple r and sets bit 0 in the lane
+that reads B.
+
+We encode from state 0 and correct afterwards, rather than run a first pass
+for S0. Both encoders start in state 0, and at the end of its block each
+engine looks up its circulation state Sc = circulation_state(N mod 7, S0) in
+the table of the code definition. N mod 7 comes from a mod-7 reduction of
+K/2 that adds its octal digits, since 8 = 1 modulo 7. Because the code is
+linear, encoding from Sc differs only by the zero-input response of Sc,
+which repeats every 7 couples. Rate matching builds the 7-couple Y and W
+patterns of both encoders at the start of the walk and adds them as it reads
+a parity piece. Row r of column c holds couple 16r + c/2 (Y in an even
+column, W in an odd one), so the piece of rows r to r+7 takes the pattern
+from phase (2r + c/2) mod 7 on, two couples further for each row. The
+correction costs no clocks and no second read of the block, and the load,
+encoder 2 and the stores are shared unchanged with binary jobs.
+
+The double-binary circular buffer has no tail region, so after the last
+parity column the walk goes straight back to systematic column 0. With
+Ncb/4 = 24R every redundancy version starts at row 0 of the binary start
+column:
+
+==  ==============  ======  ===
+rv  region          column  row
+==  ==============  ======  ===
+0   systematic      0       0
+1   systematic      24      0
+2   parity, first   8       0
+3   parity, first   20      0
+==  ==============  ======  ===
+
+A double-binary job whose K is a multiple of 448 never reaches the encoder,
+because the scheduler refuses it. At rate 1/3 with the 80-cycle memory of
+``make perf-enc``, back-to-back double-binary encodes reach 3.752 encoded
+information bits per clock at K=6144 and 2.221 at K=512, the same as binary
+encodes in that run.
+
 Decoder core
 ------------
 
 The SISO array, the memories and the address generator run in lockstep on a
 common step stream. ``wk_siso_ctl_if`` starts a job (``job_start`` computes
 both tail betas from ``tail_llr``) and each half-iteration (``hi_start`` with
-the code, the iteration index of that code and L). The SISO array pulses
-``hi_done`` after the last write of the half-iteration.
+the code, the iteration index of that code and L). ``code`` names the code
+family of the job and must be valid with ``job_start`` and with every
+``hi_start``. The SISO array pulses ``hi_done`` after the last write of the
+half-iteration.
 
 On ``wk_siso_mem_if`` the SISO array issues one read and one write per cycle
 at most. ``stall`` comes from the memory side. In a cycle with ``stall`` high
@@ -385,6 +434,57 @@ Reads follow the sub-window order: sub-windows in ascending order, and inside
 each the pairs in descending order. Writes come in ascending pair order. The
 address generator relies on both orders to step its permutation
 incrementally.
+
+In the double-binary mode the SISO array decodes one couple per clock on the
+same radix-4 datapath, and a read or write slot carries the couple at pair
+offset o of every segment. ``rd_sys`` returns LA and LB, ``rd_par`` LY and LW,
+``rd_apr`` the stored values of 10 and 01 and ``rd_apr11`` that of 11, all
+already exchanged for odd interleaved steps by the memories. A write carries
+the values of 10 and 01 in ``wr_ext``, that of 11 in ``wr_ext11`` and the A
+and B decisions in ``wr_dec``, and the memories exchange them the same way.
+The binary code writes zero to ``wr_ext11``.
+
+A double-binary sub-window is 32 couples, so the slot order is the binary one
+with 32 in place of 16. With P = L/2 pairs or couples per window and the
+sub-window length S, read slot s belongs to sub-window w = floor(s/S) of
+n(w) = min(S, P - wS) entries and reads entry wS + n(w) - 1 - (s mod S). The
+table gives the timing in cycles without stall after the cycle of
+``hi_start``, when the SISO array is idle at ``hi_start``.
+
+=========================  ====================  =======================
+event                      binary (S = 16)       double-binary (S = 32)
+=========================  ====================  =======================
+read request of slot s     3 + s                 3 + s
+write of entry c           34 + c                50 + c
+``hi_done``                34 + P                50 + P
+=========================  ====================  =======================
+
+Requests and writes each come one per cycle with no gap. For example the
+double-binary code at K=576 with eight decoders has P = 36 and reads couples
+31 down to 0 in slots 0 to 31 and couples 35 down to 32 in slots 32 to 35.
+
+Each candidate of the add-compare-select adds a branch metric that is chosen
+and registered before the recursion: the sum over the two steps of a binary
+pair, or gamma(xy, Y, W) of a couple under the state relabelling of the code
+definition. The loop itself is the binary one. The a-priori values of a couple
+are the scaled stored values clipped to ``DbAprClip``. The output unit takes
+M(xy) from the four path maxima and writes the saturated extrinsics of 10, 01
+and 11 and the A and B decisions with the latency of the binary outputs. The
+reversal buffer holds 32 entries per half, of which the binary code uses 16.
+
+The boundary storage closes the chain of the double-binary code into a ring.
+Decoder 0 starts from the alpha that the last decoder reached at couple N in
+the previous iteration of the same component code, and the last sub-window of
+the last decoder from the beta that decoder 0 stored for its first sub-window,
+both uniform in iteration 0. The tail metric unit stays idle for a
+double-binary job and ``tail_llr`` is not read.
+
+A double-binary half-iteration takes 16 clocks more than a binary one, the
+extra half sub-window of the first backward pass, which leaves it at P + 50
+clocks against the P + 56 of the throughput budget. The first backward pass
+does not overlap the drain of the previous half-iteration, because the
+a-priori values it reads through the interleaver can be among the last
+extrinsics that the previous half-iteration writes.
 
 ``wk_mem_ctl_if`` tells the memories and the address generator which buffer,
 code, copy and entry the half-iteration uses, whether the a-priori value is
@@ -437,3 +537,24 @@ against a plain walk of couples modulo N. A bijection never collides, so a
 double-binary step is split only when the lane check fails, which a correct
 walk never does, or under ``serialize``, which iteration control does not set
 for the double-binary code.
+
+A double-binary job runs through iteration control exactly like a binary one.
+The job's code goes out with the job, on ``code`` of ``wk_siso_ctl_if`` and
+``wk_mem_ctl_if``, and holds until the next job is accepted. L stays K/8
+positions (K/2 in the two-decoder build), so a window holds L/2 couples and
+the SISO array writes one couple of every window per clock, at the pair
+address where a binary step pair would go. The write stream then has as many
+transfers as for a binary job of the same K, and the two decisions of couple
+j land on bits 2j and 2j+1. The CRC lanes, the agreement check, the stopping
+rules and the output pass therefore run unchanged.
+
+A double-binary sub-window is 32 couples, which takes 32 clocks where a binary
+sub-window of 16 step pairs takes 16, so the first backward pass of every
+half-iteration adds 16 clocks of fill. The allowance for one half-iteration,
+from one ``hi_start`` to the next, is then K/16 + 56 clocks against K/16 + 40
+for the binary code (L/2 + 56 and L/2 + 40 in general). The decoder core
+testbench measures 438 clocks at K=6144 and 86 at K=512 for double-binary
+six-iteration decodes, against 422 and 70 for binary ones
+(``make test-deccore``). Double-binary entries are always contention-free, so
+iteration control never sets ``serialize`` for a double-binary job and does
+not lower its iteration limit, whatever the CF bit that comes with the entry.

@@ -68,8 +68,13 @@ reported as KNOWN and does not fail the run.
        random, zero, saturated and AWGN inputs, 0 to 30% stalls, an abort
    * - ``make test-deccore``
      - ``tb_deccore``
-     - 32 cases with eight decoders and 7 with two, through the SISO array,
-       memories, address generator and iteration control
+     - 66 cases with eight decoders and 21 with two, through the SISO array,
+       memories, address generator and iteration control, with every read
+       and write of the SISO array against the step-level model; 27 and 9 of
+       them double-binary (K=256 to 8192, stops on each decoder, saturated,
+       zero and random bursts, a wrapping redundancy version, a committed
+       entry of the double-binary bank), and binary and double-binary jobs of
+       one K back to back
    * - ``make test-model``
      - C self-test, ``tb_model_smoke``
      - the reference model's own checks and the DPI layer
@@ -101,7 +106,12 @@ reported as KNOWN and does not fail the run.
        phase, reset in traffic, a failed younger job beside a K=8192 job with
        slowed output writes, pairs of jobs with errors and aborts in either
        payload buffer, results held until both buffers have finished, and
-       both buffers finishing in one cycle
+       both buffers finishing in one cycle. Double-binary encodes at K=256,
+       576, 1024, 6144, 8192 and one K for each N mod 7 from 1 to 6, every
+       redundancy version with E at ceil(6K/5), 3K and between, binary and
+       double-binary jobs back to back in both orders, an abort of a
+       double-binary job in each engine, and the circulation state that each
+       encoder reports against the model's
 
 ``make test`` also repeats some tests in the second simulator (see the tools
 README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144
@@ -343,10 +353,15 @@ SISO array and boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 :Tests: ``make test-siso`` (K=256 to 8192 over four to six iterations, an
-   abort, stalls), ``make test-deccore``.
+   abort, stalls, and double-binary decodes at K=256, 576, 1024, 6144 and
+   8192 with saturated LLRs and clipped a-priori values), ``make test-deccore``.
 :Checks: every write against the model, ``wk_siso_array_chk`` (read and write
-   order, read latency, ``hi_done`` a pulse after the last write, busy, ports
-   of the boundary and reversal memories).
+   order of both codes, read latency, ``hi_done`` a pulse after the last write,
+   busy, ports of the boundary and reversal memories, and the span of every
+   compare of every recursion, followed with exact metrics and required under
+   512), the idle tail metric unit of a double-binary job, and the
+   half-iteration clocks against K/16+40 (binary) and K/16+56
+   (double-binary).
 :Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``. The boundary banks
    are checked through bit-exactness, with no cover point of their own.
 
@@ -354,13 +369,19 @@ Iteration control and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 :Tests: ``make test-deccore`` (k512_stop_dec1 and _dec2, k1024_stop_dec1 and
-   _dec2, limits of 1 and 16, early termination on and off, zero bursts),
-   every decode of ``make test-top``.
-:Checks: half-iteration counts, CRC and bytes against the model,
+   _dec2, limits of 1 and 16, early termination on and off, zero bursts, and
+   the same for the double-binary code: db_k512_stop_dec1 and _dec2,
+   db_k1024_stop_dec1 and _dec2, db_k1024_limit, db_k384_zero_burst, the
+   mix cases), every decode of ``make test-top``.
+:Checks: half-iteration counts, CRC and bytes against the model, every read
+   and write of the SISO array against the step-level model in each
+   half-iteration (the other decoder's decisions from h=1 on),
    ``wk_iter_ctrl_checker`` (``a_limit_kept``, ``a_limit_range``,
    ``a_writes_per_half``, ``a_hi_start_pulse``, ``a_hi_done_follows``,
-   ``a_prepare_ahead``, ``a_weights_in_time``, ``a_no_stop_in_run``, handshake
-   holds).
+   ``a_prepare_ahead``, ``a_weights_in_time``, ``a_no_stop_in_run``,
+   ``a_code_both``, ``a_code_held``, ``a_db_no_serial``,
+   ``a_db_no_conflict``, handshake holds), and the clocks per half-iteration
+   against K/16+40 (binary) and K/16+56 (double-binary).
 :Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_limit``,
    ``cp_decode_one_iteration``, ``cp_decode_max_iterations``,
    ``cp_status_ok``, ``cp_status_crc_fail``, ``cp_flag_crc_pass``.

@@ -46,6 +46,11 @@ module wk_siso
   localparam int ScaleWidth = ExtWidth + 2;
   localparam int ClipMagnitude = (4 * DbAprClip + 4) / 3;
 
+  // G(11) - G(00) of a couple reaches DbAprClip + 2 * LlrMax and must fit a step value
+  if (DbAprClip + 2 * LlrMax >= 2 ** (StepWidth - 1)) begin : g_clip_range
+    $error("DbAprClip %0d leaves G(11) - G(00) outside the step width", DbAprClip);
+  end
+
   // A-priori scaling, La = sign(e) * floor((3|e| + 2) / 4)
   function automatic logic [StepWidth-1:0] scale_apr(logic [ExtWidth-1:0] stored);
     logic [  ExtWidth-1:0] magnitude;
@@ -174,9 +179,9 @@ module wk_siso
   logic rev_rd_half_q;
 
   assign rev_wdata.beta = beta_in;
-  assign rev_wdata.sym = sym_q3;
-  assign rev_wdata.par = par_q3;
-  assign rev_wdata.oth = oth_q3;
+  assign rev_wdata.sym  = sym_q3;
+  assign rev_wdata.par  = par_q3;
+  assign rev_wdata.oth  = oth_q3;
 
   for (genvar half = 0; half < 2; half++) begin : g_rev
     logic write;
@@ -223,9 +228,9 @@ module wk_siso
   always_ff @(posedge clk) begin
     if (adv) begin
       fwd_trans_q <= fwd_trans;
-      fwd_beta_q <= rev_rdata.beta;
-      fwd_sym_q <= rev_rdata.sym;
-      fwd_oth_q <= rev_rdata.oth;
+      fwd_beta_q  <= rev_rdata.beta;
+      fwd_sym_q   <= rev_rdata.sym;
+      fwd_oth_q   <= rev_rdata.oth;
     end
   end
 
