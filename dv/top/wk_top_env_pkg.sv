@@ -135,23 +135,23 @@ package wk_top_env_pkg;
     endfunction
 
     // Interleaver table as the firmware has set it
-    int tbl_p [TableEntries];
-    int tbl_q [TableEntries] [4];
+    int tbl_p[TableEntries];
+    int tbl_q[TableEntries][4];
     bit tbl_ok[TableEntries];
-    int db_tbl_p [TableEntries];
-    int db_tbl_q [TableEntries] [4];
+    int db_tbl_p[TableEntries];
+    int db_tbl_q[TableEntries][4];
     bit db_tbl_ok[TableEntries];
 
     function void tbl_reset();
       for (int i = 0; i < TableEntries; i++) begin
         int p, q0, q1, q2, q3;
         int rc = wk_top_tbl_default(i, p, q0, q1, q2, q3);
-        tbl_p[i]  = p;
-        tbl_q[i]  = '{q0, q1, q2, q3};
+        tbl_p[i] = p;
+        tbl_q[i] = '{q0, q1, q2, q3};
         tbl_ok[i] = rc >= 0;
         rc = wk_top_db_tbl_default(i, p, q0, q1, q2, q3);
-        db_tbl_p[i]  = p;
-        db_tbl_q[i]  = '{q0, q1, q2, q3};
+        db_tbl_p[i] = p;
+        db_tbl_q[i] = '{q0, q1, q2, q3};
         db_tbl_ok[i] = rc >= 0;
       end
     endfunction
@@ -545,8 +545,7 @@ package wk_top_env_pkg;
 
     // A decode job with its burst in memory and its expected record and output
     function wk_top_job decode_job(int q, int k, int e, int rv, int max_iter, bit early_term,
-                                   channel_e channel, real snr, int misalign = 0,
-                                   bit code = 1'b0);
+                                   channel_e channel, real snr, int misalign = 0, bit code = 1'b0);
       wk_top_job job = new_job(q, k, e, rv, max_iter, early_term, misalign);
       int index = k / KStep - 1;
       int rc;
@@ -555,8 +554,23 @@ package wk_top_env_pkg;
         int p;
         int qe[4];
         table_entry(1'b1, index, p, qe);
-        rc = wk_top_gen_code(1, k, rv, e, p, qe[0], qe[1], qe[2], qe[3], int'(channel), snr,
-                             int'($urandom()), max_iter, int'(early_term), nwin);
+        rc = wk_top_gen_code(
+            1,
+            k,
+            rv,
+            e,
+            p,
+            qe[0],
+            qe[1],
+            qe[2],
+            qe[3],
+            int'(channel),
+            snr,
+            int'($urandom()),
+            max_iter,
+            int'(early_term),
+            nwin
+        );
       end else begin
         rc = wk_top_gen(
             k,
@@ -619,11 +633,17 @@ package wk_top_env_pkg;
           k,
           e,
           rv,
-          $urandom_range(1, 6),
-          $urandom_range(1),
+          $urandom_range(
+              1, 6
+          ),
+          $urandom_range(
+              1
+          ),
           channel,
           snr,
-          $urandom_range(63),
+          $urandom_range(
+              63
+          ),
           code
       );
     endfunction

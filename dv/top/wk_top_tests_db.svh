@@ -56,7 +56,7 @@ endfunction
 // A double-binary job that validation refuses, with no data in memory
 function wk_top_job db_invalid(int q, logic [7:0] opcode, int k, int e, logic [7:0] field);
   wk_top_job job = new_job(q, k, e, 0, 4, 1'b0);
-  job.code = 1'b1;
+  job.code   = 1'b1;
   job.opcode = opcode;
   if (opcode == OpEncode) job.out_bytes = (e + 7) / 8;
   job.status = StatusDescInvalid;
@@ -71,7 +71,7 @@ endfunction
 // A job whose table entry is not a bijection, left out of the model
 function wk_top_job table_invalid(int q, logic [7:0] opcode, int k, int e, bit code);
   wk_top_job job = new_job(q, k, e, 0, 4, 1'b1);
-  job.code = code;
+  job.code   = code;
   job.opcode = opcode;
   if (opcode == OpEncode) job.out_bytes = (e + 7) / 8;
   job.status = StatusTableInvalid;
@@ -152,8 +152,9 @@ task test_db_decode();
 
   // Rate 1/3 at every size class, which the model decodes
   foreach (sizes[i]) begin
-    k   = sizes[i];
-    job = db_decode(i % 2, k, 3 * k, i % 4, 8, 1'b1, ChanAwgn, snr_for(k, 3 * k, 3.0), (7 * i) % 64);
+    k = sizes[i];
+    job =
+        db_decode(i % 2, k, 3 * k, i % 4, 8, 1'b1, ChanAwgn, snr_for(k, 3 * k, 3.0), (7 * i) % 64);
     check(job.status == StatusOk, $sformatf("%s decodes in the model", job.name()));
     post(job);
   end
@@ -164,8 +165,8 @@ task test_db_decode();
   for (int rv = 0; rv < 4; rv++) begin
     for (int kind = 0; kind < 3; kind++) begin
       e = kind == 0 ? (6 * k + 4) / 5 : kind == 1 ? 2 * k : 3 * k;
-      post(db_decode((rv + kind) % 2, k, e, rv, 4, 1'b1, ChanAwgn, snr_for(k, e, 2.0),
-                     $urandom_range(63)));
+      post(db_decode(
+           (rv + kind) % 2, k, e, rv, 4, 1'b1, ChanAwgn, snr_for(k, e, 2.0), $urandom_range(63)));
     end
   end
 
@@ -173,8 +174,21 @@ task test_db_decode();
   post(db_decode(0, 256, 3 * 256, 0, 16, 1'b0, ChanAwgn, snr_fail(256, 768), 9));
   post(db_decode(1, 256, 2 * 256, 1, 16, 1'b1, ChanAwgn, snr_fail(256, 512), 10));
   post(db_decode(0, 320, 2 * 320, 2, 1, 1'b1, ChanAwgn, snr_for(320, 640, 4.0), 11));
-  post(db_decode(1, 1088, e_for_rate(1088, 3), 3, 6, 1'b1, ChanAwgn,
-                 snr_for(1088, e_for_rate(1088, 3), 1.0), 12));
+  post(db_decode(
+       1,
+       1088,
+       e_for_rate(
+           1088, 3
+       ),
+       3,
+       6,
+       1'b1,
+       ChanAwgn,
+       snr_for(
+           1088, e_for_rate(1088, 3), 1.0
+       ),
+       12
+       ));
   post(db_decode(0, 2048, (6 * 2048 + 4) / 5, 1, 3, 1'b0, ChanAwgn, snr_fail(2048, 2458), 13));
 
   // Saturated and random bytes, so the extrinsics and a-priori values reach their clips
@@ -230,8 +244,19 @@ task test_db_encode();
   for (int n = 0; n < 8; n++) begin
     do k = KStep * $urandom_range(4, 128); while (db_refused(k));
     e = encode_e(k, n % 3, 1'b1);
-    post(db_encode(n % 2, k, e, $urandom_range(3), n == 0 ? 31 : n == 1 ? 1 : $urandom_range(31),
-                   n == 0 ? 1 : n == 1 ? 31 : $urandom_range(31)));
+    post(db_encode(
+         n % 2,
+         k,
+         e,
+         $urandom_range(
+             3
+         ),
+         n == 0 ? 31 : n == 1 ? 1 : $urandom_range(
+             31
+         ),
+         n == 0 ? 1 : n == 1 ? 31 : $urandom_range(
+             31)
+         ));
   end
 
   // Both codes in turn on one queue
@@ -325,8 +350,8 @@ task test_db_harq_ir();
       snr  = snr_for(k, e, margin);
     end
   end
-  note($sformatf("double-binary K=%0d E=%0d decodes after %0d versions at Es/N0 %0.2f dB", k, e,
-                 best, snr));
+  note($sformatf(
+       "double-binary K=%0d E=%0d decodes after %0d versions at Es/N0 %0.2f dB", k, e, best, snr));
   check(best >= 3, "the model finds an SNR where three or four versions are needed");
 
   // All four versions, one job at a time, each written record checked byte for byte before the
@@ -495,7 +520,7 @@ task test_db_k896();
   post(encode_job(1, 896, 3 * 896 + 12, 1, 3, 4));
 
   // Fields 1 to 8 are checked before the circulation state
-  k = 896;
+  k   = 896;
   job = db_invalid(0, OpDecode, k, 3 * k + 1, FieldE);
   post(job);
   job = db_invalid(0, OpDecode, k, (6 * k + 4) / 5 - 1, FieldE);
@@ -582,8 +607,8 @@ task test_db_erased();
   queue_setup(1, 16);
   service_on = 1'b1;
   foreach (cases[i]) begin
-    job = db_decode(i % 2, cases[i][0], cases[i][1], cases[i][2], cases[i][3], i % 2 == 0,
-                    ChanZero, 0.0, 3 * i);
+    job = db_decode(i % 2, cases[i][0], cases[i][1], cases[i][2], cases[i][3], i % 2 == 0, ChanZero,
+                    0.0, 3 * i);
     zeros = 0;
     foreach (job.expect_out[b]) if (job.expect_out[b] == 0) zeros++;
     check(job.status == StatusCrcFail && !job.flags[FlagCrcPass], $sformatf(
@@ -692,7 +717,7 @@ task test_db_table_bank();
   // A binary commit while double-binary jobs decode
   long_jobs[0] = db_decode(0, 6144, 3 * 6144, 0, 6, 1'b0, ChanAwgn, snr_for(6144, 18432, 1.5), 3);
   long_jobs[1] = db_decode(1, 8192, 2 * 8192, 1, 4, 1'b0, ChanAwgn, snr_for(8192, 16384, 1.5), 4);
-  monitor[0] = watch_reads(long_jobs[0].in_addr, long_jobs[0].e);
+  monitor[0]   = watch_reads(long_jobs[0].in_addr, long_jobs[0].e);
   post(long_jobs[0]);
   post(long_jobs[1]);
   wait_beats(monitor[0], 1, 50_000, "first double-binary burst read");
@@ -710,8 +735,8 @@ task test_db_table_bank();
 
   // A double-binary commit while binary jobs decode and a double-binary job of the same K is
   // already loading: that job keeps the entry it was validated with
-  long_jobs[0] = decode_job(2, 6144, 3 * 6144 + 12, 1, 6, 1'b0, ChanAwgn,
-                            snr_for(6144, 18444, 1.5), 7);
+  long_jobs[0] =
+      decode_job(2, 6144, 3 * 6144 + 12, 1, 6, 1'b0, ChanAwgn, snr_for(6144, 18444, 1.5), 7);
   long_jobs[1] = db_decode(3, 2048, 3 * 2048, 2, 6, 1'b0, ChanAwgn, snr_for(2048, 6144, 1.5), 8);
   monitor[0] = watch_reads(long_jobs[0].in_addr, long_jobs[0].e);
   monitor[1] = watch_reads(long_jobs[1].in_addr, long_jobs[1].e);
@@ -815,8 +840,8 @@ task test_db_errors();
   // Queue 2: SLVERR on the first decoded output burst
   job = db_decode(2, k, e, 0, 4, 1'b1, ChanRandom, 0.0, 5);
   expect_fault(job, StatusDmaWriteError, PhaseOutputWrite, 1'b1);
-  causes.push_back(add_fault(1'b1, job.out_addr, job.out_addr + addr_t'(job.out_bytes), 1,
-                             AxiRespSlvErr));
+  causes.push_back(add_fault(
+                   1'b1, job.out_addr, job.out_addr + addr_t'(job.out_bytes), 1, AxiRespSlvErr));
   stopped.push_back(job);
   olders.push_back(null);
   post(job);
@@ -860,8 +885,8 @@ task test_db_errors();
   job = harq_job(0, pkt[1], 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(job.rec_written, "write-back job fails in the model");
   expect_record_fault(job, StatusDmaWriteError, PhaseRecordWrite, 1'b1);
-  causes.push_back(add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, 1'b1)), 2,
-                             AxiRespSlvErr));
+  causes.push_back(
+      add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, 1'b1)), 2, AxiRespSlvErr));
   expect_torn(pkt[1]);
   stopped.push_back(job);
   olders.push_back(pending[0].size() != 0 ? pending[0][$] : null);
@@ -904,7 +929,7 @@ task test_db_watchdog();
                        AxiRespOkay, 3 * wdog);
   stopped[2] = db_encode(2, 8192, 2 * 8192, 1, 3, 3);
   expect_encode_fault(stopped[2], StatusTimeout, PhasePayloadRead);
-  holds[2] = payload_fault(stopped[2], 2, AxiRespOkay, 3 * wdog);
+  holds[2]   = payload_fault(stopped[2], 2, AxiRespOkay, 3 * wdog);
   stopped[3] = db_encode(1, 6144, 3 * 6144, 2, 5, 6);
   expect_encode_fault(stopped[3], StatusTimeout, PhaseEncodedWrite);
   stopped[3].flags[FlagWritesPending] = 1'b1;
@@ -928,8 +953,14 @@ task test_db_watchdog();
   stopped[1] = db_decode(1, k, 2 * k, 2, 4, 1'b1, ChanRandom, 0.0, 19);
   expect_fault(stopped[1], StatusTimeout, PhaseOutputWrite, 1'b1);
   stopped[1].flags[FlagWritesPending] = 1'b1;
-  holds[1] = add_fault(1'b1, stopped[1].out_addr,
-                       stopped[1].out_addr + addr_t'(stopped[1].out_bytes), 1, AxiRespOkay, 4 * wdog);
+  holds[1] = add_fault(
+      1'b1,
+      stopped[1].out_addr,
+      stopped[1].out_addr + addr_t'(stopped[1].out_bytes),
+      1,
+      AxiRespOkay,
+      4 * wdog
+  );
   olders[1] = null;
   post(stopped[1]);
   wait_done(100_000);
@@ -947,11 +978,14 @@ task test_db_watchdog();
     check_bound(stopped[i], last + longint'(wdog), olders[i]);
   end
   check(record_cycle(1, stopped[1].index) < holds[1].release_cycle, $sformatf(
-        "%s: TIMEOUT record before the held response at %0d", stopped[1].name(),
-        holds[1].release_cycle));
+        "%s: TIMEOUT record before the held response at %0d",
+        stopped[1].name(),
+        holds[1].release_cycle
+        ));
   wait_bits(RegWrDrain, 32'hF, 32'h0, 10 * wdog, "WR_DRAIN back to 0", drained);
   check(drained + 2 >= holds[1].release_cycle, $sformatf(
-        "WR_DRAIN read 0 at %0d, before the held response at %0d", drained, holds[1].release_cycle));
+        "WR_DRAIN read 0 at %0d, before the held response at %0d", drained, holds[1].release_cycle
+        ));
   post(db_decode(1, k, 3 * k, 0, 4, 1'b1, ChanAwgn, snr_for(k, 3 * k, 2.0), 20));
   post(db_encode(0, 8192, 3 * 8192, 0, 0, 0));
   wait_done(300_000);
@@ -1130,8 +1164,8 @@ endfunction
 
 // Checks the full buffer of rv 0 against an example: the redundancy of the first eight couples
 // (row 0 of columns 0 to 15 of each parity stream) and the CRC-24 (row R-1, columns 8 to 31)
-function void check_example(wk_top_job job, bit [7:0] y1, bit [7:0] w1, bit [7:0] y2,
-                            bit [7:0] w2, logic [23:0] crc);
+function void check_example(wk_top_job job, bit [7:0] y1, bit [7:0] w1, bit [7:0] y2, bit [7:0] w2,
+                            logic [23:0] crc);
   int k = job.k;
   int rows = k / 32;
   for (int model = 1; model >= 0; model--) begin
@@ -1143,8 +1177,11 @@ function void check_example(wk_top_job job, bit [7:0] y1, bit [7:0] w1, bit [7:0
         int v = rows * bit_reverse5(2 * j + member);
         bit want1 = member == 0 ? y1[j] : w1[j];
         bit want2 = member == 0 ? y2[j] : w2[j];
-        if (out_bit(job, k + 2 * v, model != 0) != want1 ||
-            out_bit(job, k + 2 * v + 1, model != 0) != want2)
+        if (out_bit(
+                job, k + 2 * v, model != 0
+            ) != want1 || out_bit(
+                job, k + 2 * v + 1, model != 0
+            ) != want2)
           wrong++;
       end
     end

@@ -62,9 +62,8 @@ function wk_top_job encode_job(int q, int k, int e, int rv, int in_misalign = 0,
 
   if (code) begin
     table_entry(1'b1, index, p, qe);
-    packed_bytes = wk_top_enc_pkg::wk_top_enc_gen_code(
-        1, k, rv, e, p, qe[0], qe[1], qe[2], qe[3], int'($urandom())
-    );
+    packed_bytes = wk_top_enc_pkg::wk_top_enc_gen_code(1, k, rv, e, p, qe[0], qe[1], qe[2], qe[3],
+                                                       int'($urandom()));
   end else begin
     packed_bytes = wk_top_enc_pkg::wk_top_enc_gen(
         k,
@@ -422,9 +421,8 @@ function wk_top_job loopback_job(int q, wk_top_job enc, int max_iter, int misali
   job.code = enc.code;
   if (enc.code) begin
     table_entry(1'b1, index, p, qe);
-    rc = wk_top_enc_pkg::wk_top_enc_loopback_code(
-        1, enc.k, enc.rv, enc.e, p, qe[0], qe[1], qe[2], qe[3], snr, seed, max_iter, 1, nwin
-    );
+    rc = wk_top_enc_pkg::wk_top_enc_loopback_code(1, enc.k, enc.rv, enc.e, p, qe[0], qe[1], qe[2],
+                                                  qe[3], snr, seed, max_iter, 1, nwin);
   end else begin
     rc = wk_top_enc_pkg::wk_top_enc_loopback(
         enc.k,
@@ -668,8 +666,22 @@ task test_encode_reset(input bit global_reset, input bit code = 1'b0);
     note($sformatf("reset in the %s phase", phase_names[phase]));
     if (!global_reset) traffic_start(3, 6144, code);
     else
-      post(decode_job(3, 6144, ncb(6144, code), 1, 4, 1'b0, ChanAwgn,
-                      snr_for(6144, ncb(6144, code), 1.5), 7, code));
+      post(decode_job(
+           3,
+           6144,
+           ncb(
+               6144, code
+           ),
+           1,
+           4,
+           1'b0,
+           ChanAwgn,
+           snr_for(
+               6144, ncb(6144, code), 1.5
+           ),
+           7,
+           code
+           ));
 
     // rv=2 starts in the parity part, which waits for the whole of encoder 2
     victim = encode_job(0, 8192, ncb(8192, code), 2, 5, 9, code);
@@ -746,7 +758,8 @@ task test_encode_reset(input bit global_reset, input bit code = 1'b0);
     // The queue runs again, with an encode and a decode
     post(encode_job(0, 8192, ncb(8192, code), 2, 5, 9, code));
     post(encode_job(0, 320, 2 * 320, phase, 30, 1, code));
-    post(decode_job(1, 1088, 2 * 1088, phase, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 5, code));
+    post(decode_job(1, 1088, 2 * 1088, phase, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 5, code
+         ));
     wait_done(300_000);
     wait_released();
     read_check(RegWrDrain, 32'hF, 32'h0, "WR_DRAIN after the held response");

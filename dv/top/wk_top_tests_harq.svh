@@ -182,7 +182,8 @@ function void preset_record(wk_top_packet pkt, rec_kind_e kind, real snr, int e 
   record_out(pkt);
   if (kind == RecOtherCode) begin
     addr_t addr = sb_addr(pkt.pid);
-    for (int i = 0; i < record_bytes(k, !code); i++) mem_write_byte(addr + addr_t'(i), hq_record[i]);
+    for (int i = 0; i < record_bytes(k, !code); i++)
+    mem_write_byte(addr + addr_t'(i), hq_record[i]);
   end
 endfunction
 
