@@ -21,6 +21,8 @@ task run_test_db(input string name, output bit found);
       test_encode_random(1'b0);
     end
     "db_harq_ir": test_db_harq_ir();
+    "db_harq_torn": test_harq_torn(1'b1);
+    "db_harq_resets": test_harq_resets(1'b1);
     "db_record_code": test_db_record_code();
     "db_k896": test_db_k896();
     "db_erased": test_db_erased();

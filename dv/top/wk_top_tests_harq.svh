@@ -657,7 +657,7 @@ endtask
 
 // Records torn by a write error and by a queue reset in mid write-back, refused next time
 
-task test_harq_torn();
+task test_harq_torn(input bit code = 1'b0);
   int k = 1088;
   int e = 2 * k;
   wk_top_packet torn_error;
@@ -677,13 +677,14 @@ task test_harq_torn();
 
   // SLVERR on the second payload burst of the write-back, with the next job of the process
   // right behind it on the same queue
-  torn_error = new_packet(k);
-  preset_record(torn_error, RecValid, snr_fail(k, 3 * k + 12));
+  torn_error = new_packet(k, -1, code);
+  preset_record(torn_error, RecValid, snr_fail(k, ncb(k, code)));
   writer = harq_job(0, torn_error, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(writer.rec_written, "write-back job fails its decode in the model");
   expect_record_fault(writer, StatusDmaWriteError, PhaseRecordWrite, 1'b1);
-  rec   = sb_addr(torn_error.pid);
-  fault = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k)), 2, AxiRespSlvErr);
+  rec = sb_addr(torn_error.pid);
+  fault =
+      add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, code)), 2, AxiRespSlvErr);
   expect_torn(torn_error);
   reader = harq_job(0, torn_error, 1, e, 4, 1'b0, 1'b1, 1'b0, snr_pass(k, e));
   check(reader.flags[FlagSbDiscarded], "torn record refused in the model");
@@ -696,12 +697,12 @@ task test_harq_torn();
 
   // Queue reset while a payload response of the write-back is held. The next job of the
   // process, on another queue, must wait for the response and then refuse the record.
-  torn_reset = new_packet(k);
-  preset_record(torn_reset, RecValid, snr_fail(k, 3 * k + 12));
+  torn_reset = new_packet(k, -1, code);
+  preset_record(torn_reset, RecValid, snr_fail(k, ncb(k, code)));
   victim = harq_job(2, torn_reset, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(victim.rec_written, "reset victim fails its decode in the model");
   rec = sb_addr(torn_reset.pid);
-  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k)), 2, AxiRespOkay,
+  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, code)), 2, AxiRespOkay,
                    HoldLong);
   expect_torn(torn_reset);
   late_reader = harq_job(3, torn_reset, 3, e, 4, 1'b0, 1'b1, 1'b0, snr_pass(k, e));
@@ -711,7 +712,7 @@ task test_harq_torn();
   repeat (20) @(posedge vif.clk);
   harq_queue_reset(2, hold.release_cycle, "reset in mid write-back");
   wait_done(100_000);
-  check(first_read(rec, rec + addr_t'(record_bytes(k)), hold.fire_cycle) > hold.release_cycle,
+  check(first_read(rec, rec + addr_t'(record_bytes(k, code)), hold.fire_cycle) > hold.release_cycle,
         $sformatf("record read again only after the held response at %0d", hold.release_cycle));
   check(record_state(torn_reset) == wk_model_dpi_pkg::RecordCrc,
         "record torn by the queue reset fails its CRC-32 in memory");
@@ -997,7 +998,7 @@ endtask
 // Queue reset in the record read, the combining walk and the repeated walk, and a global
 // reset in mid write-back
 
-task test_harq_resets();
+task test_harq_resets(input bit code = 1'b0);
   int k = 1088;
   int e = 2 * k;
   wk_top_packet pkt;
@@ -1013,8 +1014,8 @@ task test_harq_resets();
   service_on = 1'b1;
 
   for (int phase = 0; phase < 3; phase++) begin
-    pkt = new_packet(k);
-    preset_record(pkt, phase == 2 ? RecBadCrc : RecValid, snr_fail(k, 3 * k + 12));
+    pkt = new_packet(k, -1, code);
+    preset_record(pkt, phase == 2 ? RecBadCrc : RecValid, snr_fail(k, ncb(k, code)));
     rec = sb_addr(pkt.pid);
     hq_kept = pkt.record;
     victim = harq_job(0, pkt, 2, e, 4, 1'b1, 1'b1, 1'b1, snr_fail(k, e));
@@ -1047,12 +1048,12 @@ task test_harq_resets();
   end
 
   // Global reset while a payload write response of a write-back is held
-  pkt = new_packet(k);
-  preset_record(pkt, RecValid, snr_fail(k, 3 * k + 12));
+  pkt = new_packet(k, -1, code);
+  preset_record(pkt, RecValid, snr_fail(k, ncb(k, code)));
   rec = sb_addr(pkt.pid);
   victim = harq_job(0, pkt, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(victim.rec_written, "global reset victim fails its decode in the model");
-  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k)), 2, AxiRespOkay,
+  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, code)), 2, AxiRespOkay,
                    HoldLong);
   post(victim);
   wait_fired(hold, 100_000, "held write-back response");
