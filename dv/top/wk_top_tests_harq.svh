@@ -52,14 +52,15 @@ function addr_t sb_addr(logic [7:0] pid);
   return addr_t'(wk_model_dpi_pkg::wk_dpi_record_addr(64'(sb_base), sb_stride, int'(pid)));
 endfunction
 
-function int record_bytes(int k);
-  return SbHeaderBytes + 3 * k + 12;
+function int record_bytes(int k, bit code = 1'b0);
+  return SbHeaderBytes + ncb(k, code);
 endfunction
 
 // A packet of a process that no other packet of the test uses, unless pid is given
-function wk_top_packet new_packet(int k, int pid = -1);
+function wk_top_packet new_packet(int k, int pid = -1, bit code = 1'b0);
   wk_top_packet pkt = new();
   pkt.k = k;
+  pkt.code = code;
   if (pid < 0) begin
     pid = next_pid;
     next_pid = (next_pid + 1) % NumProcesses;
@@ -69,14 +70,14 @@ function wk_top_packet new_packet(int k, int pid = -1);
   pkt.seq = 16'($urandom());
   pkt.payload = new[(k - 24) / 8];
   foreach (pkt.payload[i]) pkt.payload[i] = 8'($urandom());
-  void'(watch_record(sb_addr(pkt.pid), record_bytes(k)));
-  allow(sb_addr(pkt.pid), record_bytes(k));
+  void'(watch_record(sb_addr(pkt.pid), record_bytes(k, code)));
+  allow(sb_addr(pkt.pid), record_bytes(k, code));
   return pkt;
 endfunction
 
 // A new packet of the same process, K and NDI, as firmware would send after a decode
 function wk_top_packet next_packet(wk_top_packet old);
-  wk_top_packet pkt = new_packet(old.k, int'(old.pid));
+  wk_top_packet pkt = new_packet(old.k, int'(old.pid), old.code);
   pkt.ndi = old.ndi;
   pkt.seq = old.seq + 16'd1;
   pkt.record = old.record;
@@ -86,10 +87,12 @@ endfunction
 // One redundancy version of a packet through the channel into hq_llr
 function void packet_burst(wk_top_packet pkt, int rv, int e, real snr, channel_e channel, int seed);
   int index = pkt.k / KStep - 1;
+  int p;
+  int q[4];
+  table_entry(pkt.code, index, p, q);
   foreach (pkt.payload[i]) hq_payload[i] = pkt.payload[i];
-  wk_model_dpi_pkg::wk_dpi_encode(pkt.k, tbl_p[index], tbl_q[index][0], tbl_q[index][1],
-                                  tbl_q[index][2], tbl_q[index][3], hq_payload, hq_cbits);
-  wk_model_dpi_pkg::wk_dpi_rate_match(pkt.k, rv, e, hq_cbits, hq_bits);
+  wk_top_hq_encode(int'(pkt.code), pkt.k, p, q[0], q[1], q[2], q[3], hq_payload, hq_cbits);
+  wk_top_hq_rate_match(int'(pkt.code), pkt.k, rv, e, hq_cbits, hq_bits);
   if (channel == ChanZero) begin
     for (int i = 0; i < e; i++) hq_llr[i] = 0;
   end else begin
@@ -100,7 +103,7 @@ endfunction
 // The record bytes a job will read into hq_record: the packet's, or memory's when unknown
 function void record_in(wk_top_packet pkt);
   addr_t addr = sb_addr(pkt.pid);
-  int bytes = record_bytes(pkt.k);
+  int bytes = record_bytes(pkt.k, pkt.code);
   for (int i = 0; i < bytes; i++) begin
     hq_record[i] = pkt.record.size() == bytes ? pkt.record[i] : mem_read_byte(addr + addr_t'(i));
   end
@@ -108,7 +111,7 @@ endfunction
 
 function void record_out(wk_top_packet pkt);
   addr_t addr = sb_addr(pkt.pid);
-  pkt.record = new[record_bytes(pkt.k)];
+  pkt.record = new[record_bytes(pkt.k, pkt.code)];
   foreach (pkt.record[i]) begin
     pkt.record[i] = hq_record[i];
     mem_write_byte(addr + addr_t'(i), hq_record[i]);
@@ -118,19 +121,21 @@ endfunction
 // Record check of the model on what memory holds now
 function int record_state(wk_top_packet pkt);
   addr_t addr = sb_addr(pkt.pid);
-  for (int i = 0; i < record_bytes(pkt.k); i++) hq_temp[i] = mem_read_byte(addr + addr_t'(i));
-  return wk_model_dpi_pkg::wk_dpi_record_check(
-      hq_temp, int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq)
+  for (int i = 0; i < record_bytes(pkt.k, pkt.code); i++) begin
+    hq_temp[i] = mem_read_byte(addr + addr_t'(i));
+  end
+  return wk_top_hq_record_check(
+      int'(pkt.code), hq_temp, int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq)
   );
 endfunction
 
 // CRC-32 of hq_record after a header field was changed
-function void record_recrc(int k);
+function void record_recrc(int k, bit code = 1'b0);
   int unsigned crc;
-  int ncb = 3 * k + 12;
+  int length = ncb(k, code);
   for (int i = 0; i < 28; i++) hq_temp[i] = hq_record[i];
-  for (int i = 0; i < ncb; i++) hq_temp[28+i] = hq_record[SbHeaderBytes+i];
-  crc = wk_model_dpi_pkg::wk_dpi_crc32(hq_temp, 28 + ncb, 0);
+  for (int i = 0; i < length; i++) hq_temp[28+i] = hq_record[SbHeaderBytes+i];
+  crc = wk_model_dpi_pkg::wk_dpi_crc32(hq_temp, 28 + length, 0);
   for (int i = 0; i < 4; i++) hq_record[28+i] = crc[8*i+:8];
 endfunction
 
@@ -141,32 +146,45 @@ function void preset_record(wk_top_packet pkt, rec_kind_e kind, real snr, int e 
   int ndi = int'(pkt.ndi);
   int seq = int'(pkt.seq);
   int spot;
-  if (e == 0) e = 3 * k + 12;
+  bit code = pkt.code;
+  if (e == 0) e = ncb(k, code);
   packet_burst(pkt, 0, e, snr, ChanAwgn, int'($urandom()));
-  wk_model_dpi_pkg::wk_dpi_derate(k, 0, e, hq_llr, hq_llr, 0, hq_cb);
+  wk_top_hq_derate(int'(code), k, 0, e, hq_llr, hq_llr, 0, hq_cb);
   case (kind)
     RecStale: seq = (seq + 1 + int'($urandom_range(100))) % 65536;
     RecWrongPid: pid = (pid + 1) % NumProcesses;
     RecWrongNdi: ndi = 1 - ndi;
     default: ;
   endcase
-  wk_model_dpi_pkg::wk_dpi_record_build(pid, ndi, k, seq, hq_cb, hq_record);
-  spot = SbHeaderBytes + $urandom_range(3 * k + 11);
+  // A record of the other code holds the same packet's first buffer positions under a header
+  // that is valid in every field but CODE, with the other code's length and CRC-32
+  wk_top_hq_record_build(int'(kind == RecOtherCode ? !code : code), pid, ndi, k, seq, hq_cb,
+                         hq_record);
+  spot = SbHeaderBytes + $urandom_range(ncb(k, code) - 1);
   case (kind)
-    RecNone:   for (int i = 0; i < record_bytes(k); i++) hq_record[i] = 0;
+    RecNone:   for (int i = 0; i < record_bytes(k, code); i++) hq_record[i] = 0;
     RecBadCrc: hq_record[spot] = hq_record[spot] ^ 8'(1 << $urandom_range(7));
     RecWrongK: begin
       hq_record[6] = 8'(k == KMax ? k - KStep : k + KStep);
       hq_record[7] = 8'((k == KMax ? k - KStep : k + KStep) >> 8);
-      record_recrc(k);
+      record_recrc(k, code);
     end
     RecBadMagic: begin
       hq_record[3] = 8'h32;
-      record_recrc(k);
+      record_recrc(k, code);
+    end
+    RecCodeFlag: begin
+      hq_record[5] = hq_record[5] ^ 8'h02;
+      record_recrc(k, code);
     end
     default:   ;
   endcase
   record_out(pkt);
+  if (kind == RecOtherCode) begin
+    addr_t addr = sb_addr(pkt.pid);
+    for (int i = 0; i < record_bytes(k, !code); i++)
+    mem_write_byte(addr + addr_t'(i), hq_record[i]);
+  end
 endfunction
 
 // Spoils the model's copy of a record the way an interrupted write-back does: the header
@@ -184,14 +202,18 @@ function void expect_decode(wk_top_job job);
   int crc_rem;
   int conflict;
   int rc;
-  rc = wk_model_dpi_pkg::wk_dpi_decode(
+  int p;
+  int q[4];
+  table_entry(job.code, index, p, q);
+  rc = wk_top_hq_decode(
+      int'(job.code),
       job.k,
       nwin,
-      tbl_p[index],
-      tbl_q[index][0],
-      tbl_q[index][1],
-      tbl_q[index][2],
-      tbl_q[index][3],
+      p,
+      q[0],
+      q[1],
+      q[2],
+      q[3],
       job.max_iter,
       int'(job.early_term),
       hq_cb,
@@ -223,6 +245,7 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
                              int seed = -1, int misalign = 0);
   wk_top_job job = new_job(q, pkt.k, e, rv, max_iter, early_term, misalign);
   int discarded;
+  job.code = pkt.code;
   job.pid = pkt.pid;
   job.ndi = pkt.ndi;
   job.seq = pkt.seq;
@@ -231,7 +254,8 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
   packet_burst(pkt, rv, e, snr, channel, seed < 0 ? int'($urandom()) : seed);
   for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(hq_llr[i]));
   record_in(pkt);
-  discarded = wk_model_dpi_pkg::wk_dpi_record_load(
+  discarded = wk_top_hq_record_load(
+      int'(pkt.code),
       pkt.k,
       rv,
       e,
@@ -246,13 +270,13 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
   expect_decode(job);
   job.flags[FlagSbDiscarded] = discarded != 0;
   job.rec_addr = sb_addr(pkt.pid);
-  job.rec_bytes = record_bytes(pkt.k);
+  job.rec_bytes = record_bytes(pkt.k, pkt.code);
   job.rec_check = 1'b1;
   job.packet = pkt;
   job.rec_written = harq && !job.flags[FlagCrcPass];
   if (job.rec_written) begin
-    wk_model_dpi_pkg::wk_dpi_record_build(int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq), hq_cb,
-                                          hq_record);
+    wk_top_hq_record_build(int'(pkt.code), int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq),
+                           hq_cb, hq_record);
     job.expect_rec = new[job.rec_bytes];
     foreach (job.expect_rec[i]) job.expect_rec[i] = hq_record[i];
     pkt.record = job.expect_rec;
@@ -457,6 +481,9 @@ endfunction
 function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int max_iter);
   int order[4] = '{0, 2, 1, 3};
   int index = pkt.k / KStep - 1;
+  int p;
+  int q[4];
+  table_entry(pkt.code, index, p, q);
   for (int n = 0; n < 4; n++) begin
     int discarded;
     int half_iters;
@@ -464,7 +491,8 @@ function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int ma
     int crc_rem;
     int conflict;
     packet_burst(pkt, order[n], e, snr, ChanAwgn, seed + n);
-    discarded = wk_model_dpi_pkg::wk_dpi_record_load(
+    discarded = wk_top_hq_record_load(
+        int'(pkt.code),
         pkt.k,
         order[n],
         e,
@@ -476,14 +504,15 @@ function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int ma
         int'(pkt.seq),
         hq_cb
     );
-    void'(wk_model_dpi_pkg::wk_dpi_decode(
+    void'(wk_top_hq_decode(
+        int'(pkt.code),
         pkt.k,
         nwin,
-        tbl_p[index],
-        tbl_q[index][0],
-        tbl_q[index][1],
-        tbl_q[index][2],
-        tbl_q[index][3],
+        p,
+        q[0],
+        q[1],
+        q[2],
+        q[3],
         max_iter,
         1,
         hq_cb,
@@ -494,8 +523,8 @@ function int ir_model_steps(wk_top_packet pkt, int e, real snr, int seed, int ma
         conflict
     ));
     if (crc_pass != 0) return n + 1;
-    wk_model_dpi_pkg::wk_dpi_record_build(int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq), hq_cb,
-                                          hq_record);
+    wk_top_hq_record_build(int'(pkt.code), int'(pkt.pid), int'(pkt.ndi), pkt.k, int'(pkt.seq),
+                           hq_cb, hq_record);
   end
   return 0;
 endfunction
@@ -628,7 +657,7 @@ endtask
 
 // Records torn by a write error and by a queue reset in mid write-back, refused next time
 
-task test_harq_torn();
+task test_harq_torn(input bit code = 1'b0);
   int k = 1088;
   int e = 2 * k;
   wk_top_packet torn_error;
@@ -648,13 +677,14 @@ task test_harq_torn();
 
   // SLVERR on the second payload burst of the write-back, with the next job of the process
   // right behind it on the same queue
-  torn_error = new_packet(k);
-  preset_record(torn_error, RecValid, snr_fail(k, 3 * k + 12));
+  torn_error = new_packet(k, -1, code);
+  preset_record(torn_error, RecValid, snr_fail(k, ncb(k, code)));
   writer = harq_job(0, torn_error, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(writer.rec_written, "write-back job fails its decode in the model");
   expect_record_fault(writer, StatusDmaWriteError, PhaseRecordWrite, 1'b1);
-  rec   = sb_addr(torn_error.pid);
-  fault = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k)), 2, AxiRespSlvErr);
+  rec = sb_addr(torn_error.pid);
+  fault =
+      add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, code)), 2, AxiRespSlvErr);
   expect_torn(torn_error);
   reader = harq_job(0, torn_error, 1, e, 4, 1'b0, 1'b1, 1'b0, snr_pass(k, e));
   check(reader.flags[FlagSbDiscarded], "torn record refused in the model");
@@ -667,12 +697,12 @@ task test_harq_torn();
 
   // Queue reset while a payload response of the write-back is held. The next job of the
   // process, on another queue, must wait for the response and then refuse the record.
-  torn_reset = new_packet(k);
-  preset_record(torn_reset, RecValid, snr_fail(k, 3 * k + 12));
+  torn_reset = new_packet(k, -1, code);
+  preset_record(torn_reset, RecValid, snr_fail(k, ncb(k, code)));
   victim = harq_job(2, torn_reset, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(victim.rec_written, "reset victim fails its decode in the model");
   rec = sb_addr(torn_reset.pid);
-  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k)), 2, AxiRespOkay,
+  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, code)), 2, AxiRespOkay,
                    HoldLong);
   expect_torn(torn_reset);
   late_reader = harq_job(3, torn_reset, 3, e, 4, 1'b0, 1'b1, 1'b0, snr_pass(k, e));
@@ -682,7 +712,7 @@ task test_harq_torn();
   repeat (20) @(posedge vif.clk);
   harq_queue_reset(2, hold.release_cycle, "reset in mid write-back");
   wait_done(100_000);
-  check(first_read(rec, rec + addr_t'(record_bytes(k)), hold.fire_cycle) > hold.release_cycle,
+  check(first_read(rec, rec + addr_t'(record_bytes(k, code)), hold.fire_cycle) > hold.release_cycle,
         $sformatf("record read again only after the held response at %0d", hold.release_cycle));
   check(record_state(torn_reset) == wk_model_dpi_pkg::RecordCrc,
         "record torn by the queue reset fails its CRC-32 in memory");
@@ -968,7 +998,7 @@ endtask
 // Queue reset in the record read, the combining walk and the repeated walk, and a global
 // reset in mid write-back
 
-task test_harq_resets();
+task test_harq_resets(input bit code = 1'b0);
   int k = 1088;
   int e = 2 * k;
   wk_top_packet pkt;
@@ -984,8 +1014,8 @@ task test_harq_resets();
   service_on = 1'b1;
 
   for (int phase = 0; phase < 3; phase++) begin
-    pkt = new_packet(k);
-    preset_record(pkt, phase == 2 ? RecBadCrc : RecValid, snr_fail(k, 3 * k + 12));
+    pkt = new_packet(k, -1, code);
+    preset_record(pkt, phase == 2 ? RecBadCrc : RecValid, snr_fail(k, ncb(k, code)));
     rec = sb_addr(pkt.pid);
     hq_kept = pkt.record;
     victim = harq_job(0, pkt, 2, e, 4, 1'b1, 1'b1, 1'b1, snr_fail(k, e));
@@ -1018,12 +1048,12 @@ task test_harq_resets();
   end
 
   // Global reset while a payload write response of a write-back is held
-  pkt = new_packet(k);
-  preset_record(pkt, RecValid, snr_fail(k, 3 * k + 12));
+  pkt = new_packet(k, -1, code);
+  preset_record(pkt, RecValid, snr_fail(k, ncb(k, code)));
   rec = sb_addr(pkt.pid);
   victim = harq_job(0, pkt, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(victim.rec_written, "global reset victim fails its decode in the model");
-  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k)), 2, AxiRespOkay,
+  hold = add_fault(1'b1, rec + SbHeaderBytes, rec + addr_t'(record_bytes(k, code)), 2, AxiRespOkay,
                    HoldLong);
   post(victim);
   wait_fired(hold, 100_000, "held write-back response");
@@ -1145,7 +1175,7 @@ function wk_top_job random_harq(int q, int k);
           1
       ) != 0) begin
     pkt = harq_last[q].packet;
-    e = e_for_rate(pkt.k, rate);
+    e = e_for_rate(pkt.k, rate, pkt.code);
     snr = snr_for(pkt.k, e, -1.0 + real'($urandom_range(40)) / 10.0);
     job = harq_job(
         q,
@@ -1169,10 +1199,13 @@ function wk_top_job random_harq(int q, int k);
             63)
     );
   end else begin
-    pkt = new_packet(k);
-    e   = e_for_rate(k, rate);
+    bit code = pick_code(k);
+    // A double-binary process sometimes finds a record of the binary code
+    if (code && kind == RecWrongNdi && $urandom_range(1) != 0) kind = RecOtherCode;
+    pkt = new_packet(k, -1, code);
+    e   = e_for_rate(k, rate, code);
     snr = snr_for(k, e, -1.0 + real'($urandom_range(40)) / 10.0);
-    preset_record(pkt, kind, snr_for(k, 3 * k + 12, -2.0 + real'($urandom_range(30)) / 10.0));
+    preset_record(pkt, kind, snr_for(k, ncb(k, code), -2.0 + real'($urandom_range(30)) / 10.0));
     job = harq_job(
         q,
         pkt,
