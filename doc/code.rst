@@ -469,7 +469,9 @@ pi(j), with A and B swapped when j is odd:
 The parameters come from a second bank of 128 entries, the double-binary bank,
 at entry K/64-1 as for the binary bank. An entry is a bijection exactly when
 gcd(P, N) = 1 and r -> (P*r + Q[r]) mod 4 permutes 0..3, by the argument of
-the binary code with N in place of K. The window property holds with
+the binary code with N in place of K. An entry whose P lies outside 1..N-1 or
+one of whose Q lies outside 0..N-1 is refused when it is committed, like one
+that is not a bijection. The window property holds with
 L' = N/8 = K/16 couples per window, because 4 divides L'::
 
     pi(d*L' + t) = (pi(t) + L'*((P*d) mod 8)) mod N.
@@ -626,7 +628,8 @@ State relabelling
 Windows and the boundary ring
   Decoder d owns couples d*L' to d*L' + L' - 1, L' = K/16, split into
   sub-windows of 32 couples, the last one having L' mod 32 couples when that
-  is not zero (always a multiple of 4). The boundary table of the binary code
+  is not zero (always a multiple of 4). The reduced build of two decoders
+  splits the block the same way with L' = K/4. The boundary table of the binary code
   holds with these sub-windows, except at the ends of the block, which close
   into a ring:
 

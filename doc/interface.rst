@@ -127,7 +127,10 @@ for K = 64 x (TBL_INDEX + 1), and then writes the entry with its OK and CF
 bits. TBL_INDEX.BANK selects the bank that a commit writes and that the
 read-back registers show. An entry of the double-binary bank is checked for
 N = K/2 couples, and its CF bit equals its OK bit (code definition,
-Double-binary tail-biting code). Both banks reset to their default tables. A
+Double-binary tail-biting code). Both banks reset to their default tables. In
+the double-binary bank, entries 0 to 2 reset to zero (not a bijection) like
+those of the binary bank, and the entries of the K that are multiples of 448
+reset to valid bijections, although no job uses them. A
 commit to one bank while jobs of either bank are queued or running changes no
 accepted job, as below. A commit written while BUSY is ignored. The staging registers can be
 rewritten at once, because the validator has its own copy. A job copies its

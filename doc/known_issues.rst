@@ -28,6 +28,21 @@ Failing checks
        decodes when combined with redundancy version 0. The code definition
        (Rate 5/6 from redundancy version 3 alone) gives the runs.
 
+   * - ``db_loopback_rv12`` (top-level test)
+     - A double-binary burst of redundancy version 1 or 2 sent alone at
+       about rate 1/2 (K=320 to 4096) carries a quarter of the systematic
+       bits, and the model does not decode it, although the block's encoded
+       bits match the model's. The binary code decodes the same bursts. A
+       probe outside the suite at K=576, E=1152, rv 1 failed 20 of 20 blocks
+       in fixed point at 6, 10 and 20 dB Eb/N0 and 9, 10 and 20 of 20 in
+       floating point, while the burst has full rank over the payload bits.
+       We think the cause is the component code: Y and W of a couple both
+       depend on A xor B and the state, so A and B are told apart only
+       through later states, and the decoder has little to start from
+       without systematic bits. The architecture allows moving where B
+       enters, which has not been tried. Bursts that carry the systematic
+       bits decode (db_loopback).
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -54,6 +69,20 @@ Missed or unmeasured targets
        core), which gets its core only after the first builds. Starting it
        first did not help in a second try, because the builds oversubscribe
        the cores and the proof then ran at about half speed.
+
+   * - layouts and release figures with the double-binary code
+     - The layouts (``make pnr``), their equivalence proofs and ``make
+       gate-top`` were last run on the release 1.0 RTL. The double-binary
+       code adds a third extrinsic array per copy (4 macros at full size, 16
+       at two decoders), a second table bank (8 more register-file tiles)
+       and larger SISO reversal buffers, and none of this has been laid out.
+       ``make synth`` was rerun on the double-binary RTL and meets the clock
+       (syn/README.rst).
+   * - binary error-rate points on the current model
+     - The model's decoder sources gained the double-binary decoder. Every
+       binary test of the model, the SISO array, the decoder core and the top
+       level passes unchanged against it, but the four binary error-rate
+       points were not rerun on the new sources.
 
 Weaknesses
 ----------
@@ -112,3 +141,27 @@ Weaknesses
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
        it in 26 s. The cause of the first result is not known.
+   * - a held write response and other jobs on its AXI ID
+     - Write bursts of one client share an AXI ID, so a B response that the
+       memory holds for one job's decoded output also holds the responses of
+       other jobs' output writes behind it, and their watchdogs can expire
+       with TIMEOUT phase 5 although their own writes are not late. Found
+       while writing the double-binary watchdog run, which now holds a
+       response only while no other decode writes. The interface
+       specification does not state the ID use.
+   * - SISO reversal buffers in flops
+     - A double-binary sub-window needs reversal halves of 32 words of 126
+       bits. Each half is just under the 4,096-bit macro limit, so the RAM
+       wrapper builds it from flops, and synthesis puts about a quarter of
+       the full-size gates into these 16 arrays (``make synth``, 709,150
+       cells against 547,634 for release 1.0).
+   * - elaboration time of the SISO package
+     - The relabelling of the double-binary states is found by a constant
+       function at elaboration, which adds about 4.5 s to every simulator
+       build that includes the SISO array.
+   * - no cover points of the double-binary code
+     - The cover points of the test plan predate the double-binary code.
+       Its own points (residues of N mod 7, last sub-window lengths, the
+       boundary ring, the clip, the swap, cross-bank commits, early
+       termination on each decoder) are not written yet, and no mutant row
+       lies on a double-binary line.

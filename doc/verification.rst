@@ -84,12 +84,12 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 59 runs with eight decoders and 9 with two (smoke, random,
+     - 83 runs with eight decoders and 13 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
        encode_order runs, the harq runs, cover_fetch, cover_reset, the abort
-       runs, the config runs)
+       runs, the config runs, and the double-binary runs below)
    * - ``make test-sb``
      - ``tb_sb``
      - rate recovery and the soft-buffer manager against the model's record
@@ -444,6 +444,36 @@ Encode jobs
    ``wk_sched_own_sva`` ``a_enc_held``, ``a_enc_offer``, ``a_enc_two``,
    ``a_slot_ctx``, ``a_slot_one``, with the scheduler proofs of ``make
    formal``.
+
+Double-binary code
+~~~~~~~~~~~~~~~~~~
+
+:Tests: ``make test-top`` runs db_decode, db_encode and db_loopback (each
+   also with two decoders), db_random_mixed (both codes on all four queues,
+   HARQ and encode jobs mixed in), db_random_errors, db_random_encode,
+   db_harq_ir (the four redundancy versions of one process), db_harq_torn,
+   db_harq_resets, db_record_code (records of the other code refused in both
+   directions), db_k896 (field code 9 and its order against fields 1 to 8),
+   db_erased, db_rv_wrap, db_table_bank (a commit to one bank while jobs of
+   the other run, read-back of both banks), db_errors, db_watchdog,
+   db_queue_reset, db_global_reset, db_encode_queue_reset,
+   db_encode_global_reset (each with the 4,000-cycle rule and the other
+   queues' outputs checked) and db_spec_example (the block's encoded bits
+   against the worked examples of the code definition, independent of the
+   model). db_loopback_rv12 sends redundancy version 1 or 2 alone at rate
+   1/2 and fails in the model itself (known issues). ``make test-siso``,
+   ``make test-deccore``, ``make test-il``, ``make test-enc``,
+   ``make test-sched`` and ``make test-sb`` have double-binary cases of
+   their own (Test suites). ``make perf`` has db_perf_6144, db_perf_512,
+   db_perf_encode_6144 and db_perf_encode_512.
+:Checks: the span assertion of ``wk_siso_array_chk`` on every compare of
+   both codes, bound in the SISO array, decoder core and top-level builds;
+   ``a_ext11_double_binary_only``, ``a_lookup_bank``,
+   ``a_stage_circulation``, ``a_stage_code``, ``a_no_tail``,
+   ``a_wb_last_count``, ``a_code_both``, ``a_code_held``,
+   ``a_db_no_serial`` and ``a_db_no_conflict``.
+:Cover points: none of their own yet. The existing points count runs of
+   both codes.
 
 Design review
 -------------

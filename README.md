@@ -11,11 +11,17 @@ CRC, runs both component encoders and rate-matches the result to packed bits.
 Every job ends with a completion record. One 400 MHz clock runs the whole
 block. The code is an 8-state parallel concatenated code (RSC 15/13, CRC-24,
 almost regular permutation interleaver, circular-buffer rate matching) with
-K from 256 to 8,192 bits and rates from 1/3 to 5/6.
+K from 256 to 8,192 bits and rates from 1/3 to 5/6. A descriptor bit selects
+instead an 8-state double-binary tail-biting code for the job, encode or
+decode (RSC 15 with redundancy 13 and 11 over couples, circulation states,
+a couple interleaver with its own table bank, no tail bits).
 
-This is release 1.0 (CAPS reads 0x10800408). It holds every unit of the
-block with its tests, proofs and layouts as listed below, and what it misses
-or does weakly is in `doc/known_issues.rst`.
+This is release 1.0 (CAPS reads 0x10800408) with the double-binary code
+added on top. Release 1.0 holds every unit of the block with its tests,
+proofs and layouts as listed below. The double-binary code runs through every
+unit and is tested as listed below, but its layouts, cover points and
+mutants are not done yet. What is missing, fails or is weak is in
+`doc/known_issues.rst`.
 
 ```
             AXI4-Lite                                          irq[3:0]
@@ -95,11 +101,34 @@ others the 4,000-cycle fault figures, which hold for the full build and not
 for the two-decoder layout build, and the rate-5/6 burst of redundancy
 version 3 alone, which does not decode.
 
+## Double-binary tail-biting code
+
+- Decode and encode jobs of the double-binary code through every unit, bit
+  for bit against the reference model, at both builds: the SISO array
+  (`make test-siso`), the decoder core (`make test-deccore`), the address
+  generator and its second table bank (`make test-il`), the encoder
+  (`make test-enc`), descriptor validation with field code 9 for a K that is
+  a multiple of 448 (`make test-sched`), rate recovery and HARQ records that
+  carry their code (`make test-sched`, `make test-sb`), and 28 top-level runs
+  with both codes mixed on all four queues, HARQ incremental redundancy,
+  records of the other code refused, table bank commits while jobs of the
+  other bank run, errors, watchdog expiry and resets (`make test-top`).
+- The symbol a-priori values are clipped to 58, the largest value that the
+  model's exhaustive span search proves keeps the 10-bit modulo compare
+  correct (`make span-db`), and the span of every compare is asserted in the
+  SISO array, decoder core and top-level builds.
+- One top-level run fails in the model itself: a burst of redundancy
+  version 1 or 2 alone at rate 1/2 does not decode (known issues).
+
 ## Measured results
 
-Every figure below was measured on the RTL of this release with the make
-target it names. The error-rate gaps come from the reference model alone,
-which has not changed since they were measured (commit 9db57cd).
+Every figure below names the make target that measured it. The throughput,
+half-iteration, synthesis, coverage and mutant figures were measured on the
+RTL as it stands, with the double-binary code. The layout rows and the
+gate-level run were measured on the release 1.0 RTL and have not been
+repeated with the double-binary code (known issues). The binary error-rate
+gaps come from the reference model of commit 9db57cd, and the double-binary
+gaps from the current model, whose decoder sources have changed since.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -107,16 +136,20 @@ which has not changed since they were measured (commit 9db57cd).
 | the same with COMBINE and a write-back on every job | 1.0 | 1.129 | `make perf` |
 | the same with an encode job on another queue beside each decode | 1.0 | 1.129 | `make perf` |
 | decoded bits per clock, K=512, same conditions | 0.45 | 0.589 | `make perf` |
+| double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.089 and 0.482 | `make perf` |
 | encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
+| the same for double-binary encodes | none | 3.808 and 2.550 | `make perf` |
 | clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
+| clocks per double-binary half-iteration, K=6144 | K/16 + 56 = 440 | 438 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +414 ps | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +485 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,273 / +1,578 ps, +54 / +11 ps | `make pnr PNR_UNIT=siso2` |
 | DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +745 / +1,333 ps, +19 / +14 ps | `make pnr PNR_UNIT=dma` |
 | whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +348 / +851 ps, +50 / +11 ps, 0 | `make pnr PNR_UNIT=fec2` |
 | routed SISO array, DMA and whole block at two decoders proved equal to their RTL | proof | proved, all three (26 s, 27 s and 201 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
 | synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (19 of 19 checks), 0 of 22,306 cycles | `make gate-top` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
+| the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/ | 90% | 99.1% and 98.5%, 96 of 96 cover points | `make coverage` |
 | mutants killed | every row, at most 2 waived | 37 of 40 killed, 2 waived as equivalent, 1 proved equivalent (M41, at four contexts) | `make mutants`, `make mutants-equiv` |
 
