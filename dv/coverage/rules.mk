@@ -96,7 +96,8 @@ cov-run-dma_%: $(COV_BUILD)/dma/Vtb | $(COV_BUILD)/runs
 	$(call cov_result,dma_$*,"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
 
 # Top runs are top_NAME_SEED_DECODERS, and test names contain underscores. Each run waits
-# only for the build of its own width.
+# only for the build of its own width. A failing test named in KNOWN_FAILURES is reported as
+# KNOWN, as make test-top does, and the simulator writes no coverage file for it.
 define cov_top_run
 	@name=$$(echo $(1) | sed -E 's/_[0-9]+_[0-9]+$$//'); \
 	seed=$$(echo $(1) | sed -E 's/.*_([0-9]+)_[0-9]+$$/\1/'); \
@@ -106,7 +107,11 @@ define cov_top_run
 	rc=$$(cat $(COV_BUILD)/runs/top_$(1).rc); \
 	if grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $(COV_BUILD)/runs/top_$(1).log; then \
 		line=1; else line=0; fi; \
-	$(call cov_result,top_$(1),"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
+	if [ "$$rc" != 0 -o $$line != 1 ] && [[ ",$$WK_KNOWN," == *",$$name,"* ]]; then \
+		echo "KNOWN top_$(1) (exit $$rc, pass line $$line)" > $(COV_BUILD)/runs/top_$(1).result; \
+	else \
+		$(call cov_result,top_$(1),"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line); \
+	fi
 endef
 
 cov-run-top_%_8: $(COV_BUILD)/top_n8/Vtb | $(COV_BUILD)/runs
@@ -134,15 +139,17 @@ cov-runs-top:
 cov-runs-units:
 	$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(filter-out $(COV_TOP_RUNS),$(COV_RUNS)))
 
-# Every run must leave a result and a coverage file, or the report fails
+# Every run must leave a result and a coverage file, or the report fails. A KNOWN run needs no
+# coverage file.
 cov-report:
 	@for run in $(COV_RUNS); do \
 		if [ -f $(COV_BUILD)/runs/$$run.result ]; then cat $(COV_BUILD)/runs/$$run.result; \
 		else echo "FAIL $$run (no result)"; fi; \
-		[ -s $(COV_BUILD)/dat/$$run.dat ] || echo "FAIL $$run (no coverage file)"; \
+		grep -q '^KNOWN' $(COV_BUILD)/runs/$$run.result 2>/dev/null || \
+			[ -s $(COV_BUILD)/dat/$$run.dat ] || echo "FAIL $$run (no coverage file)"; \
 	done > $(COV_BUILD)/runs.txt
-	@grep '^FAIL' $(COV_BUILD)/runs.txt || true
-	@echo "$$(grep -c '^PASS' $(COV_BUILD)/runs.txt) runs passed, $$(grep -c '^FAIL' $(COV_BUILD)/runs.txt || true) failed"
+	@grep '^FAIL\|^KNOWN' $(COV_BUILD)/runs.txt || true
+	@echo "$$(grep -c '^PASS' $(COV_BUILD)/runs.txt) runs passed, $$(grep -c '^FAIL' $(COV_BUILD)/runs.txt || true) failed, $$(grep -c '^KNOWN' $(COV_BUILD)/runs.txt || true) known"
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(wildcard $(COV_BUILD)/dat/*.dat)
 	rc=0; awk -v min=$(COV_MIN) -v known="$(WK_KNOWN)" -v exclude=$(COV_EXCLUDE) \
 		-v points=$(COV_POINTS) -v out=$(COV_BUILD) -f $(COV_DIR)/report.awk \
