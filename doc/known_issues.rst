@@ -159,9 +159,6 @@ Weaknesses
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
        build that includes the SISO array.
-   * - no cover points of the double-binary code
-     - The cover points of the test plan predate the double-binary code.
-       Its own points (residues of N mod 7, last sub-window lengths, the
-       boundary ring, the clip, the swap, cross-bank commits, early
-       termination on each decoder) are not written yet, and no mutant row
-       lies on a double-binary line.
+   * - no mutants of the double-binary code
+     - No mutant row lies on a double-binary line. The code's cover points
+       are in the test plan (doc/verification.rst, Double-binary code).

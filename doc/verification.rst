@@ -84,7 +84,7 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 83 runs with eight decoders and 13 with two (smoke, random,
+     - 84 runs with eight decoders and 13 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
@@ -182,7 +182,9 @@ Descriptor validation and the table
 :Cover points: ``cp_status_desc_invalid``, ``cp_field_opcode``,
    ``cp_field_k``, ``cp_field_e``, ``cp_field_rv``, ``cp_field_max_iter``,
    ``cp_field_harq``, ``cp_field_reserved``, ``cp_field_address``,
-   ``cp_status_table_invalid``, ``cp_commit_invalid``, ``cp_commit_not_cf``.
+   ``cp_status_table_invalid``, ``cp_commit_invalid``, ``cp_commit_not_cf``,
+   ``cp_db_commit_binary_bank``, ``cp_db_commit_db_bank`` (a commit to
+   each bank while a job of the other code runs).
 
 DMA
 ~~~
@@ -348,7 +350,8 @@ Interleaver and conflict detection
    bit-exact decodes. The route checks follow couples for the double-binary
    code.
 :Cover points: ``cp_serialized_half``, ``cp_serialized_step`` (a
-   ``conflict`` pulse), ``cp_flag_il_conflict``.
+   ``conflict`` pulse), ``cp_flag_il_conflict``, ``cp_db_ab_swap`` and
+   ``cp_db_ab_no_swap`` (the A/B swap on both couple parities).
 
 SISO array and boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,8 +366,12 @@ SISO array and boundaries
    512), the idle tail metric unit of a double-binary job, and the
    half-iteration clocks against K/16+40 (binary) and K/16+56
    (double-binary).
-:Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``. The boundary banks
-   are checked through bit-exactness, with no cover point of their own.
+:Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``, and for the
+   double-binary code ``cp_db_last_sw4`` to ``cp_db_last_sw28`` (the last
+   sub-window's length), ``cp_db_ring_alpha`` and ``cp_db_ring_beta`` (the
+   boundary ring read in a later iteration) and ``cp_db_apr_clip``. The
+   binary code's boundary banks are checked through bit-exactness, with no
+   cover point of their own.
 
 Iteration control and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -383,7 +390,8 @@ Iteration control and stopping
    ``a_code_both``, ``a_code_held``, ``a_db_no_serial``,
    ``a_db_no_conflict``, handshake holds), and the clocks per half-iteration
    against K/16+40 (binary) and K/16+56 (double-binary).
-:Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_stop_limit``,
+:Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_db_stop_dec1``,
+   ``cp_db_stop_dec2``, ``cp_stop_limit``,
    ``cp_decode_one_iteration``, ``cp_decode_max_iterations``,
    ``cp_status_ok``, ``cp_status_crc_fail``, ``cp_flag_crc_pass``.
 
@@ -407,7 +415,8 @@ HARQ
    ``cp_combine_refused_crc`` (the whole record was taken and then refused),
    ``cp_flag_sb_discarded``, ``cp_writeback_started``,
    ``cp_writeback_completed``, ``cp_writeback_aborted``,
-   ``cp_writeback_failed``, ``cp_interlock_wait`` (a flagged job that was
+   ``cp_writeback_failed``, ``cp_db_discard_code`` (a record refused for
+   its CODE flag alone), ``cp_interlock_wait`` (a flagged job that was
    staged, or loads, before the previous flagged job of its PID has handed
    over its record), ``cp_read_error_record``, ``cp_write_error_record``,
    ``cp_timeout_record_read``, ``cp_timeout_record_write``.
@@ -437,8 +446,9 @@ Encode jobs
 :Cover points: ``cp_encode_ok`` (an encoder result with OK),
    ``cp_encode_with_decode`` (an encode job held by the encoder while the
    decoder is busy), ``cp_read_error_payload``, ``cp_write_error_encoded``,
-   ``cp_timeout_payload``, ``cp_timeout_encoded_write``. The encode phase
-   has no watchdog window, so there is no timeout point for it.
+   ``cp_timeout_payload``, ``cp_timeout_encoded_write``,
+   ``cp_db_encode_n7_1`` to ``cp_db_encode_n7_6``. The encode phase has no
+   watchdog window, so there is no timeout point for it.
 :Checks: ``wk_enc_checker`` (each payload buffer's result offered as soon
    as its job ends, the older first when both have ended), and in
    ``wk_sched_own_sva`` ``a_enc_held``, ``a_enc_offer``, ``a_enc_two``,
@@ -458,10 +468,12 @@ Double-binary code
    the other run, read-back of both banks), db_errors, db_watchdog,
    db_queue_reset, db_global_reset, db_encode_queue_reset,
    db_encode_global_reset (each with the 4,000-cycle rule and the other
-   queues' outputs checked) and db_spec_example (the block's encoded bits
+   queues' outputs checked), db_spec_example (the block's encoded bits
    against the worked examples of the code definition, independent of the
-   model). db_loopback_rv12 sends redundancy version 1 or 2 alone at rate
-   1/2 and fails in the model itself (known issues). ``make test-siso``,
+   model) and db_cover (decodes and encodes at K=384, 640, 960 and 1280 for
+   the cover points below that no other run reaches). db_loopback_rv12
+   sends redundancy version 1 or 2 alone at rate 1/2 and fails in the model
+   itself (known issues). ``make test-siso``,
    ``make test-deccore``, ``make test-il``, ``make test-enc``,
    ``make test-sched`` and ``make test-sb`` have double-binary cases of
    their own (Test suites). ``make perf`` has db_perf_6144, db_perf_512,
@@ -472,8 +484,40 @@ Double-binary code
    ``a_stage_circulation``, ``a_stage_code``, ``a_no_tail``,
    ``a_wb_last_count``, ``a_code_both``, ``a_code_held``,
    ``a_db_no_serial`` and ``a_db_no_conflict``.
-:Cover points: none of their own yet. The existing points count runs of
-   both codes.
+:Cover points: the existing points count runs of both codes, and these
+   count double-binary jobs alone. N = K/2 is the number of couples.
+
+   - ``cp_db_encode_n7_1`` to ``cp_db_encode_n7_6``: an encode of each
+     residue of N mod 7 from 1 to 6 starts at the encoder (db_encode,
+     db_random_encode, db_loopback and others, residue 3 in db_encode with
+     either build and in db_cover).
+   - ``cp_db_decode_n7_1`` to ``cp_db_decode_n7_6``: a decode of each
+     residue starts at the decoder (db_decode, db_loopback and others,
+     residue 3 in db_cover alone, at K=384 and 1280).
+   - ``cp_db_last_sw4``, ``cp_db_last_sw8``, ``cp_db_last_sw16``,
+     ``cp_db_last_sw28``: a half-iteration whose last sub-window holds 4, 8,
+     16 or 28 couples, that is L' mod 32 for segments of L' = K/16 couples
+     with eight decoders (K/4 with two). K=576 and 1088 end in 4 and K=256
+     in 16 in many runs. K=640 (8) and K=960 (28) are in db_cover alone.
+   - ``cp_db_ring_alpha``, ``cp_db_ring_beta``: from iteration 1 on,
+     decoder 0 takes its alpha at couple 0, and the last decoder the beta
+     at couple N of its last sub-window, from the boundary ring written in
+     the previous iteration.
+   - ``cp_db_apr_clip``: a symbol a-priori value (of 10, 01 or 11) read by
+     the decoders whose scaled value passes R = 58, so the clip is taken
+     (db_decode with saturated bytes, db_loopback and others).
+   - ``cp_db_ab_swap``, ``cp_db_ab_no_swap``: an interleaved step of the
+     read walk on an odd couple, whose A and B arrays swap, and one on an
+     even couple, which keeps them.
+   - ``cp_db_discard_code``: a combining load whose record header matches
+     the job in all but its CODE flag ends with SB_DISCARDED (db_record_code,
+     db_random_errors).
+   - ``cp_db_commit_binary_bank``, ``cp_db_commit_db_bank``: a table commit
+     to the binary bank while a double-binary job loads or decodes, and to
+     the double-binary bank while a binary job does (db_table_bank).
+   - ``cp_db_stop_dec1``, ``cp_db_stop_dec2``: a double-binary decode stops
+     early on decoder 1 (odd half-iterations) and on decoder 2 (even
+     half-iterations).
 
 Design review
 -------------
@@ -543,7 +587,10 @@ A point counts as hit when any instance in any run reaches it.
 
 The target fails when a run fails, when line or branch coverage is under 90%,
 when an exclusion matches no point, or when a cover point is missed and not
-named in the Makefile's ``KNOWN_FAILURES``. It writes the report, the list of
+named in the Makefile's ``KNOWN_FAILURES``. A top-level run of a test named
+there that fails is reported as KNOWN, as in ``make test-top``, and counts
+no coverage, because the simulator writes no coverage file for a run that
+stops on a failure (db_loopback_rv12 today). It writes the report, the list of
 uncovered points, the excluded points and annotated sources to
 ``build/cov``. Each exclusion is one line of ``dv/coverage/exclusions.txt``
 with its reason. They cover functions that only compute constants at
@@ -555,9 +602,10 @@ function's counts show they run.
 Results
 ~~~~~~~
 
-One ``make coverage`` inside a ``make ci`` of a clean clone on eight cores,
-with every build redone and all 83 runs passing, reached every cover point.
-The coverage stage took 588 seconds there, beside the other stages.
+One ``make NPROC=3 coverage`` on a worktree with the double-binary code and
+its cover points, all 112 coverage runs (97 top-level, 12 unit and three DMA
+seeds) run with 111 passing and db_loopback_rv12 reported as KNOWN, reached
+every cover point. It took 135 seconds with the builds already made.
 
 .. list-table::
    :header-rows: 1
@@ -573,37 +621,40 @@ The coverage stage took 588 seconds there, beside the other stages.
      - 100.0% (74/74)
      - 100.0% (116/116)
    * - ``rtl/enc``
-     - 97.4% (112/115)
-     - 99.4% (161/162)
+     - 98.3% (117/119)
+     - 99.5% (185/186)
    * - ``rtl/il``
-     - 98.0% (100/102)
-     - 97.2% (105/108)
+     - 99.1% (107/108)
+     - 97.8% (135/138)
    * - ``rtl/iter``
      - 99.1% (105/106)
-     - 100.0% (134/134)
+     - 100.0% (136/136)
    * - ``rtl/mem``
      - 100.0% (37/37)
-     - 100.0% (68/68)
+     - 100.0% (70/70)
+   * - ``rtl/pkg``
+     - 100.0% (1/1)
+     - no branches
    * - ``rtl/regs``
      - 100.0% (139/139)
-     - 99.3% (147/148)
+     - 99.3% (149/150)
    * - ``rtl/rr``
-     - 100.0% (125/125)
-     - 96.9% (219/226)
+     - 100.0% (128/128)
+     - 97.3% (218/224)
    * - ``rtl/sb``
-     - 96.3% (52/54)
-     - 98.4% (120/122)
+     - 98.2% (55/56)
+     - 98.4% (122/124)
    * - ``rtl/sched``
-     - 100.0% (94/94)
-     - 96.6% (168/174)
+     - 100.0% (95/95)
+     - 96.6% (170/176)
    * - ``rtl/siso``
-     - 100.0% (62/62)
-     - 100.0% (88/88)
+     - 100.0% (68/68)
+     - 100.0% (126/126)
    * - total
-     - 99.1% (905/913)
-     - 98.5% (1346/1366)
+     - 99.5% (931/936)
+     - 98.7% (1447/1466)
 
-Eighteen exclusions remove 49 points, and all 96 cover points are hit.
+Nineteen exclusions remove 63 points, and all 122 cover points are hit.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
@@ -667,9 +718,6 @@ of the RTL rather than a proof. The others are not shown unreachable.
    * - ``wk_rr_walk.sv`` chunk cut at a column end
      - A chunk that the end of a sub-block column cuts shorter than both the
        chunk width and the rest of its segment.
-   * - ``wk_sb_read.sv`` abort in ReadPayload
-     - An abort of a combining load, or an LLR read error in it, while the
-       record's payload is still being read.
    * - ``wk_sb_write.sv`` header request held in WbHdrReq
      - A header write that the record write client refuses, which takes both
        of its ID slots retired by aborted writes whose responses are still
@@ -685,9 +733,6 @@ of the RTL rather than a proof. The others are not shown unreachable.
        table entry is ready. The set-up starts with the job's first
        half-iteration, which is never interleaved, so this takes a first
        half-iteration that ends before the set-up does.
-   * - ``wk_il_table.sv`` gcd with a zero operand
-     - A table commit with P=0, which the range check refuses anyway. K is
-       never zero and the reduction never makes an operand zero.
    * - ``wk_iter_drain.sv`` abort of a filled job
      - An abort of a job that waits in the filled slot behind another job's
        drain.
@@ -695,10 +740,6 @@ of the RTL rather than a proof. The others are not shown unreachable.
      - Unreachable because the case runs only while ``busy``, which is set
        and cleared in the same statements that leave and enter LoadIdle, the
        one state the case does not list.
-   * - ``wk_enc_match.sv`` flush of the remainder after the last piece
-     - An encode whose last piece crosses a beat boundary, so its remainder
-       goes out in one more beat. No encode test had an output length that
-       ends this way.
    * - ``wk_enc_perm.sv`` stop while busy
      - A queue reset that names an encode job while the permutation engine
        works on it.

@@ -1,5 +1,7 @@
 // Cover points bound into the top level of the coverage build
-bind wk_fec wk_cov_points u_cov_points (
+bind wk_fec wk_cov_points #(
+    .NumSiso(NumSiso)
+) u_cov_points (
     .clk(clk),
     .rst_n(rst_n),
     .cpl_valid(cpl.valid),
@@ -108,5 +110,36 @@ bind wk_fec wk_cov_points u_cov_points (
     .wb_timeout_draining(u_sched.wb_wdog_hit && u_sched.ctx_state[u_sched.wb_ctx] == 4'd6 &&
                          !u_sched.ctx_abort_dec[u_sched.wb_ctx] && !u_sched.wb_dec_result),
     .fetch_state(u_sched.u_fetch.state),
-    .fetch_qreset(qctl.qreset_req[u_sched.u_fetch.qid])
+    .fetch_qreset(qctl.qreset_req[u_sched.u_fetch.qid]),
+    .enc_start_valid(enc.start_valid),
+    .enc_start_ready(enc.start_ready),
+    .enc_job(enc.job),
+    // Code of the decoder's job, held from its start to the next job's
+    .dec_code(mem_ctl.code),
+    .siso_hi_start(siso_ctl.hi_start),
+    .siso_code(siso_ctl.code),
+    .siso_seg_len(siso_ctl.seg_len),
+    // Decoder 0 takes its start alpha, and the last decoder the start beta of its last
+    // sub-window, from the ring of the previous iteration
+    .db_ring_alpha(u_siso_array.adv && u_siso_array.db_q && !u_siso_array.first_iter_q &&
+                   u_siso_array.fwd_q[wk_siso_pkg::FwdAcsStage].valid &&
+                   u_siso_array.fwd_q[wk_siso_pkg::FwdAcsStage].first),
+    .db_ring_beta(u_siso_array.adv && u_siso_array.db_q && !u_siso_array.first_iter_q &&
+                  u_siso_array.beta_take && u_siso_array.bwd_q[1].last_window),
+    // Read data that the decoders take, with the a-priori values of 10, 01 and 11
+    .apr_read(siso_mem.rd_data_valid && !siso_mem.stall && u_siso_array.db_q),
+    .apr(siso_mem.rd_apr),
+    .apr11(siso_mem.rd_apr11),
+    .walk_issue(u_il_agen.u_rd_walk.issue),
+    .walk_db(u_il_agen.u_rd_walk.db),
+    .walk_interleaved(u_il_agen.u_rd_walk.interleaved),
+    .walk_odd(u_il_agen.u_rd_walk.pair[0]),
+    // A record header that matches the job in all but its CODE flag
+    .hdr_code_only(u_softbuf.u_read.header_take && !rd_record.dat_error &&
+                   u_softbuf.u_read.hdr_magic == wk_pkg::SbMagic &&
+                   u_softbuf.u_read.hdr_pid == u_softbuf.u_read.job_pid &&
+                   u_softbuf.u_read.hdr_flags == (u_softbuf.u_read.job_flags ^ 2'b10) &&
+                   u_softbuf.u_read.hdr_k == 16'(u_softbuf.u_read.job_k) &&
+                   u_softbuf.u_read.hdr_seq == u_softbuf.u_read.job_seq),
+    .commit_bank(u_il_agen.u_table.commit_db)
 );

@@ -1,7 +1,9 @@
 // Cover points of the test plan, bound into wk_fec for the coverage run only
 module wk_cov_points
   import wk_pkg::*;
-(
+#(
+    parameter int NumSiso = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -109,7 +111,29 @@ module wk_cov_points
     input logic                   ready_flushed,
     input logic                   wb_timeout_draining,
     input logic [3:0]             fetch_state,
-    input logic                   fetch_qreset
+    input logic                   fetch_qreset,
+
+    // Double-binary code: jobs at the encoder, the code of the running decode, the SISO
+    // array's half-iterations, boundary ring and a-priori reads, the interleaved walk, the
+    // record header and the table commit bank
+    input logic                                                enc_start_valid,
+    input logic                                                enc_start_ready,
+    input job_t                                                enc_job,
+    input code_e                                               dec_code,
+    input logic                                                siso_hi_start,
+    input code_e                                               siso_code,
+    input logic  [SegLenWidth-1:0]                             siso_seg_len,
+    input logic                                                db_ring_alpha,
+    input logic                                                db_ring_beta,
+    input logic                                                apr_read,
+    input logic  [    NumSiso-1:0][         1:0][ExtWidth-1:0] apr,
+    input logic  [    NumSiso-1:0][ExtWidth-1:0]               apr11,
+    input logic                                                walk_issue,
+    input logic                                                walk_db,
+    input logic                                                walk_interleaved,
+    input logic                                                walk_odd,
+    input logic                                                hdr_code_only,
+    input logic                                                commit_bank
 );
   localparam int FetchPtrWidth = 4;
   localparam int FetchDepth = 1 << FetchPtrWidth;
@@ -530,4 +554,159 @@ module wk_cov_points
   cover property (@(posedge clk) disable iff (!rst_n) fetch_qreset && fetch_state == FSelect);
   cp_abort_fetch_wait :
   cover property (@(posedge clk) disable iff (!rst_n) fetch_qreset && fetch_state == FLookupWait);
+
+  // Double-binary code. N = K/2 couples, and the code has a circulation state for N mod 7
+  // from 1 to 6.
+  logic enc_fire;
+  logic [2:0] enc_n_mod7;
+  logic [2:0] dec_n_mod7;
+
+  assign enc_fire   = enc_start_valid && enc_start_ready;
+  assign enc_n_mod7 = 3'((enc_job.k >> 1) % 7);
+  assign dec_n_mod7 = 3'((dec_job.k >> 1) % 7);
+
+  // Couples in the last sub-window of a double-binary half-iteration: the segment holds
+  // L' = seg_len/2 couples (K/16 with eight decoders), in sub-windows of 32
+  logic [SegLenWidth-1:0] db_couples;
+  logic [SegLenWidth-1:0] db_last_couples;
+
+  assign db_couples = siso_seg_len >> 1;
+  assign db_last_couples = ((db_couples - 1'b1) % SegLenWidth'(DbSubWindowSteps)) + 1'b1;
+
+  // A symbol a-priori value clip(floor((3|e| + 2)/4), DbAprClip) is clipped when the scaled
+  // value would pass DbAprClip, which is |e| >= (4 * DbAprClip + 4) / 3, 78 for R = 58
+  localparam int DbClipMagnitude = (4 * DbAprClip + 4) / 3;
+
+  function automatic logic beyond_clip(logic [ExtWidth-1:0] stored);
+    logic [ExtWidth-1:0] magnitude;
+    magnitude = stored[ExtWidth-1] ? ~stored + 1'b1 : stored;
+    return magnitude >= ExtWidth'(DbClipMagnitude);
+  endfunction
+
+  logic apr_clipped;
+
+  always_comb begin
+    apr_clipped = 1'b0;
+    for (int lane = 0; lane < NumSiso; lane++) begin
+      if (beyond_clip(apr[lane][0]) || beyond_clip(apr[lane][1]) || beyond_clip(apr11[lane])) begin
+        apr_clipped = 1'b1;
+      end
+    end
+  end
+
+  // Code of the job in the load and in the decoder, and a load whose record header was
+  // refused for its CODE flag alone
+  code_e load_code;
+  logic  load_code_refused;
+  logic  db_running;
+  logic  binary_running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_code <= CodeBinary;
+      load_code_refused <= 1'b0;
+    end else if (load_fire) begin
+      load_code <= load_job.code;
+      load_code_refused <= 1'b0;
+    end else if (hdr_code_only) begin
+      load_code_refused <= 1'b1;
+    end
+  end
+
+  assign db_running = (load_busy && load_code == CodeDoubleBinary)
+      || (dec_busy && dec_code == CodeDoubleBinary);
+  assign binary_running = (load_busy && load_code == CodeBinary)
+      || (dec_busy && dec_code == CodeBinary);
+
+  // N mod 7 of a double-binary encode at the encoder and of a double-binary decode at the
+  // decoder
+  cp_db_encode_n7_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_fire && enc_job.code == CodeDoubleBinary && enc_n_mod7 == 3'd1);
+  cp_db_encode_n7_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_fire && enc_job.code == CodeDoubleBinary && enc_n_mod7 == 3'd2);
+  cp_db_encode_n7_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_fire && enc_job.code == CodeDoubleBinary && enc_n_mod7 == 3'd3);
+  cp_db_encode_n7_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_fire && enc_job.code == CodeDoubleBinary && enc_n_mod7 == 3'd4);
+  cp_db_encode_n7_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_fire && enc_job.code == CodeDoubleBinary && enc_n_mod7 == 3'd5);
+  cp_db_encode_n7_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enc_fire && enc_job.code == CodeDoubleBinary && enc_n_mod7 == 3'd6);
+  cp_db_decode_n7_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.code == CodeDoubleBinary && dec_n_mod7 == 3'd1);
+  cp_db_decode_n7_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.code == CodeDoubleBinary && dec_n_mod7 == 3'd2);
+  cp_db_decode_n7_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.code == CodeDoubleBinary && dec_n_mod7 == 3'd3);
+  cp_db_decode_n7_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.code == CodeDoubleBinary && dec_n_mod7 == 3'd4);
+  cp_db_decode_n7_5 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.code == CodeDoubleBinary && dec_n_mod7 == 3'd5);
+  cp_db_decode_n7_6 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.code == CodeDoubleBinary && dec_n_mod7 == 3'd6);
+
+  // Last sub-window of a double-binary half-iteration
+  cp_db_last_sw4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_hi_start && siso_code == CodeDoubleBinary && db_last_couples == SegLenWidth'(4));
+  cp_db_last_sw8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_hi_start && siso_code == CodeDoubleBinary && db_last_couples == SegLenWidth'(8));
+  cp_db_last_sw16 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_hi_start && siso_code == CodeDoubleBinary && db_last_couples == SegLenWidth'(16));
+  cp_db_last_sw28 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_hi_start && siso_code == CodeDoubleBinary && db_last_couples == SegLenWidth'(28));
+
+  // Boundary ring from the previous iteration: decoder 0's alpha at couple 0 from the last
+  // decoder, the last decoder's beta at couple N from decoder 0
+  cp_db_ring_alpha :
+  cover property (@(posedge clk) disable iff (!rst_n) db_ring_alpha);
+  cp_db_ring_beta :
+  cover property (@(posedge clk) disable iff (!rst_n) db_ring_beta);
+
+  // A-priori value of a double-binary symbol clipped to DbAprClip
+  cp_db_apr_clip :
+  cover property (@(posedge clk) disable iff (!rst_n) apr_read && apr_clipped);
+
+  // A/B swap of an interleaved double-binary step, on odd couples, and an even one unswapped
+  cp_db_ab_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_issue && walk_db && walk_interleaved && walk_odd);
+  cp_db_ab_no_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_issue && walk_db && walk_interleaved && !walk_odd);
+
+  // A combining load whose record was refused for its CODE flag alone ends with SB_DISCARDED
+  cp_db_discard_code :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      combine_done && load_done_discarded && load_code_refused);
+
+  // A table commit to each bank while a job of the other code loads or decodes
+  cp_db_commit_binary_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write && !commit_bank && db_running);
+  cp_db_commit_db_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write && commit_bank && binary_running);
+
+  // Early termination of a double-binary decode on decoder 1 (odd half-iterations) and on
+  // decoder 2 (even half-iterations)
+  cp_db_stop_dec1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pass_start && dec_code == CodeDoubleBinary && !odd_stop && even_stop);
+  cp_db_stop_dec2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pass_start && dec_code == CodeDoubleBinary && odd_stop);
 endmodule

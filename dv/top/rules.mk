@@ -37,7 +37,8 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	db_harq_ir:207:8 db_harq_torn:221:8 db_harq_resets:222:8 db_record_code:208:8 \
 	db_k896:209:8 db_erased:210:8 db_rv_wrap:211:8 db_table_bank:212:8 db_errors:213:8 \
 	db_watchdog:214:8 db_queue_reset:215:8 db_global_reset:216:8 \
-	db_encode_queue_reset:217:8 db_encode_global_reset:218:8 db_spec_example:219:8
+	db_encode_queue_reset:217:8 db_encode_global_reset:218:8 db_spec_example:219:8 \
+	db_cover:223:8
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8 db_perf_6144:7:8 db_perf_512:8:8 \
 	db_perf_encode_6144:9:8 db_perf_encode_512:10:8

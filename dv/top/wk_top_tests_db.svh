@@ -33,6 +33,7 @@ task run_test_db(input string name, output bit found);
     "db_queue_reset": test_db_queue_reset();
     "db_global_reset": test_db_global_reset();
     "db_spec_example": test_db_spec_example();
+    "db_cover": test_db_cover();
     "db_encode_queue_reset": test_encode_reset(1'b0, 1'b1);
     "db_encode_global_reset": test_encode_reset(1'b1, 1'b1);
     "db_perf_6144": test_perf(6144, 6, 1.0, 1'b1);
@@ -1228,4 +1229,34 @@ task test_db_spec_example();
     check(wrapped[i].expect_out[0][7] == 1'b0 && out_bit(wrapped[i], 0) == 1'b0, $sformatf(
           "%s: first burst bit is W1[2] = 0", wrapped[i].name()));
   end
+endtask
+
+// Directed sizes for the double-binary cover points that the other runs leave open: N mod 7 of
+// 3 in a decode and an encode, and last sub-windows of 8, 28 and 16 couples with eight decoders
+
+task test_db_cover();
+  // K, N mod 7 and L' mod 32 of the eight-decoder build: 384 (3, 24), 640 (5, 8), 960 (4, 28),
+  // 1280 (3, 16)
+  int sizes[4] = '{384, 640, 960, 1280};
+  wk_top_job job;
+  int k;
+  bus_setup(20, 10, 5, 2);
+  block_enable();
+  queue_setup(0, 16);
+  queue_setup(1, 16);
+  service_on = 1'b1;
+  check((384 / 2) % 7 == 3 && (1280 / 2) % 7 == 3, "K=384 and 1280 have N mod 7 of 3");
+  check((640 / 16) % 32 == 8 && (960 / 16) % 32 == 28, "K=640 and 960 end in 8 and 28 couples");
+  foreach (sizes[i]) begin
+    k = sizes[i];
+    check(!db_refused(k), $sformatf("K=%0d has a circulation state", k));
+    // Rate 1/3, which the model decodes, and rate 1/2 near its threshold, with early termination
+    job = db_decode(i % 2, k, 3 * k, i % 4, 8, 1'b1, ChanAwgn, snr_for(k, 3 * k, 2.0), 5 * i);
+    check(job.status == StatusOk, $sformatf("%s decodes in the model", job.name()));
+    post(job);
+    post(db_decode(
+         1 - i % 2, k, 2 * k, (i + 2) % 4, 8, 1'b1, ChanAwgn, snr_for(k, 2 * k, 2.0), 5 * i + 1));
+    post(db_encode(i % 2, k, encode_e(k, i % 3, 1'b1), i % 4, 3 * i, 7 * i));
+  end
+  wait_done(300_000);
 endtask

@@ -19,7 +19,7 @@ a couple interleaver with its own table bank, no tail bits).
 This is release 1.0 (CAPS reads 0x10800408) with the double-binary code
 added on top. Release 1.0 holds every unit of the block with its tests,
 proofs and layouts as listed below. The double-binary code runs through every
-unit and is tested as listed below, but its layouts, cover points and
+unit and is tested and covered as listed below, but its layouts and
 mutants are not done yet. What is missing, fails or is weak is in
 `doc/known_issues.rst`.
 
@@ -150,7 +150,7 @@ gaps from the current model, whose decoder sources have changed since.
 | synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (19 of 19 checks), 0 of 22,306 cycles | `make gate-top` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
-| line and branch coverage of rtl/ | 90% | 99.1% and 98.5%, 96 of 96 cover points | `make coverage` |
+| line and branch coverage of rtl/ | 90% | 99.5% and 98.7%, 122 of 122 cover points | `make coverage` |
 | mutants killed | every row, at most 2 waived | 37 of 40 killed, 2 waived as equivalent, 1 proved equivalent (M41, at four contexts) | `make mutants`, `make mutants-equiv` |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
