@@ -31,8 +31,8 @@ bind wk_sched wk_sched_checker u_checker (
     .qreset_req      (qctl.qreset_req),
     .ctx_state       (ctx_state),
     .ctx_qid         (ctx_qid),
-    .ctx_pid         (ctx_pid),
-    .ctx_uses_record (ctx_uses_record),
+    .ctx_pid         (u_select.ctx_pid),
+    .ctx_uses_record (u_select.ctx_uses_record),
     .ctx_has_buf     (ctx_has_buf),
     .ctx_buf         (ctx_buf),
     .ctx_abort_load  (ctx_abort_load),
@@ -47,9 +47,9 @@ bind wk_sched wk_sched_checker u_checker (
     .wb_ctx          (wb_ctx),
     .out_pick_valid  (out_pick_valid),
     .out_pick        (out_pick),
-    .load_eligible   (load_eligible),
-    .ready_eligible  (ready_eligible),
-    .output_waiting  (output_waiting)
+    .load_eligible   (u_select.load_eligible),
+    .ready_eligible  (u_select.ready_eligible),
+    .output_waiting  (u_select.output_waiting)
 );
 
 bind wk_sched_wdog wk_sched_wdog_checker u_checker (

@@ -90,6 +90,19 @@ package wk_pkg;
   localparam int NumCtx = 8;
   localparam int CtxWidth = 3;
 
+  typedef enum logic [3:0] {
+    CtxFree,
+    CtxFetch,
+    CtxStaged,
+    CtxLoad,
+    CtxReady,
+    CtxDecode,
+    CtxOutput,
+    CtxWriteback,
+    CtxEncode,
+    CtxRecord
+  } ctx_state_e;
+
   // DMA clients
   localparam int NumRdClients = 4;
   localparam int NumWrClients = 4;

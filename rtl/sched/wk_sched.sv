@@ -24,19 +24,6 @@ module wk_sched
   localparam int NumSlots = 2;
   localparam logic [7:0] SbDiscardedMask = 8'(unsigned'(1 << FlagSbDiscarded));
 
-  typedef enum logic [3:0] {
-    CtxFree,
-    CtxFetch,
-    CtxStaged,
-    CtxLoad,
-    CtxReady,
-    CtxDecode,
-    CtxOutput,
-    CtxWriteback,
-    CtxEncode,
-    CtxRecord
-  } ctx_state_e;
-
   typedef enum logic [2:0] {
     BufFree,
     BufLoading,
@@ -151,136 +138,56 @@ module wk_sched
   logic [NumCtx-1:0] ctx_flush;
   logic [NumQueues-1:0] queue_busy;
 
-  // Candidates
-  logic [NumCtx-1:0][PidWidth-1:0] ctx_pid;
-  logic [NumCtx-1:0] ctx_uses_record;
-  logic [NumCtx-1:0] ctx_live;
-  logic [NumCtx-1:0] ctx_held;
+  // Selection
   logic [NumCtx-1:0] ctx_units;
-  logic [NumCtx-1:0] load_eligible;
-  logic [NumCtx-1:0] ready_eligible;
-  logic [NumCtx-1:0] output_waiting;
-  logic [NumCtx-1:0] record_waiting;
   logic [NumCtx-1:0] cpl_offered;
-  logic [NumCtx-1:0] wb_eligible;
   logic [NumCtx-1:0] wb_cancel;
-  logic [NumCtx-1:0] enc_eligible;
-
-  function automatic logic in_flight(input ctx_state_e state);
-    return state inside {CtxStaged, CtxLoad, CtxReady, CtxDecode, CtxOutput, CtxWriteback};
-  endfunction
 
   function automatic logic is_ctx(input logic [CtxWidth-1:0] ctx, input int i);
     return int'(ctx) == i;
   endfunction
 
-  // First free context
-  always_comb begin
-    any_free = 1'b0;
-    free_ctx = '0;
-    for (int i = 0; i < NumCtx; i++) begin
-      if (ctx_state[i] == CtxFree && !any_free) begin
-        any_free = 1'b1;
-        free_ctx = CtxWidth'(unsigned'(i));
-      end
-    end
-  end
-
-  // Process interlock. Only jobs that read or write their record take part: a job with
-  // COMBINE or HARQ stays staged while an older one of its process is in flight, and a
-  // stopped job keeps its process held until its last record write has a response.
-  always_comb begin
-    for (int i = 0; i < NumCtx; i++) begin
-      ctx_pid[i] = ctx_job[i].pid;
-      ctx_uses_record[i] = (ctx_job[i].opcode == OpDecode) &&
-          (ctx_job[i].combine || ctx_job[i].harq);
-      ctx_live[i] = in_flight(ctx_state[i]) || ctx_abort_load[i] || ctx_abort_dec[i] ||
-          ctx_wb_need[i] || ctx_wb_busy[i];
-      ctx_units[i] = ctx_abort_load[i] || ctx_abort_dec[i] || ctx_abort_enc[i] ||
-          ctx_wb_need[i] || ctx_wb_busy[i];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NumCtx; i++) begin
-      ctx_held[i] = 1'b0;
-      for (int j = 0; j < NumCtx; j++) begin
-        if (j != i && older[j][i]) begin
-          if (ctx_live[j] && ctx_uses_record[j] && ctx_pid[j] == ctx_pid[i]) begin
-            ctx_held[i] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NumCtx; i++) begin
-      load_eligible[i] = (ctx_state[i] == CtxStaged) && !ctx_flush[i] &&
-          (ctx_job[i].opcode == OpDecode) && !(ctx_uses_record[i] && ctx_held[i]);
-      enc_eligible[i] = (ctx_state[i] == CtxStaged) && !ctx_flush[i] &&
-          (ctx_job[i].opcode == OpEncode) && !enc_start_pending[i];
-      ready_eligible[i] = (ctx_state[i] == CtxReady) && !ctx_flush[i];
-      output_waiting[i] = (ctx_state[i] == CtxOutput) && !ctx_abort_dec[i];
-      cpl_offered[i] = cpl.valid && is_ctx(cpl_ctx, i);
-      record_waiting[i] = ctx_rec_valid[i] && !cpl_offered[i];
-      wb_eligible[i] = ctx_wb_need[i] && !ctx_flush[i] && !ctx_stopped[i] && !ctx_abort_dec[i];
-      wb_cancel[i] = ctx_wb_need[i] && (ctx_flush[i] || ctx_stopped[i] || ctx_abort_dec[i]);
-    end
-  end
-
-  // Oldest first in fetch order
-  wk_sched_pick u_load_pick (
-      .candidates(load_eligible),
-      .older     (older),
-      .valid     (load_pick_valid),
-      .pick      (load_pick)
+  wk_sched_select u_select (
+      .ctx_state           (ctx_state),
+      .ctx_job             (ctx_job),
+      .ctx_qid             (ctx_qid),
+      .ctx_rec_valid       (ctx_rec_valid),
+      .ctx_abort_load      (ctx_abort_load),
+      .ctx_abort_dec       (ctx_abort_dec),
+      .ctx_abort_sent      (ctx_abort_sent),
+      .ctx_abort_enc       (ctx_abort_enc),
+      .ctx_wb_need         (ctx_wb_need),
+      .ctx_wb_busy         (ctx_wb_busy),
+      .ctx_stopped         (ctx_stopped),
+      .older               (older),
+      .enc_start_pending   (enc_start_pending),
+      .qreset_req          (qctl.qreset_req),
+      .cpl_valid           (cpl.valid),
+      .cpl_ctx             (cpl_ctx),
+      .fetch_idle          (fetch_idle),
+      .fetch_qid           (fetch_qid),
+      .any_free            (any_free),
+      .free_ctx            (free_ctx),
+      .ctx_flush           (ctx_flush),
+      .ctx_units           (ctx_units),
+      .cpl_offered         (cpl_offered),
+      .wb_cancel           (wb_cancel),
+      .queue_busy          (queue_busy),
+      .load_pick_valid     (load_pick_valid),
+      .load_pick           (load_pick),
+      .dec_pick_valid      (dec_pick_valid),
+      .dec_pick            (dec_pick),
+      .out_pick_valid      (out_pick_valid),
+      .out_pick            (out_pick),
+      .wb_pick_valid       (wb_pick_valid),
+      .wb_pick             (wb_pick),
+      .enc_pick_valid      (enc_pick_valid),
+      .enc_pick            (enc_pick),
+      .cpl_pick_valid      (cpl_pick_valid),
+      .cpl_pick            (cpl_pick),
+      .dec_abort_pick_valid(dec_abort_pick_valid),
+      .dec_abort_pick      (dec_abort_pick)
   );
-
-  wk_sched_pick u_dec_pick (
-      .candidates(ready_eligible),
-      .older     (older),
-      .valid     (dec_pick_valid),
-      .pick      (dec_pick)
-  );
-
-  wk_sched_pick u_out_pick (
-      .candidates(output_waiting),
-      .older     (older),
-      .valid     (out_pick_valid),
-      .pick      (out_pick)
-  );
-
-  wk_sched_pick u_wb_pick (
-      .candidates(wb_eligible),
-      .older     (older),
-      .valid     (wb_pick_valid),
-      .pick      (wb_pick)
-  );
-
-  wk_sched_pick u_enc_pick (
-      .candidates(enc_eligible),
-      .older     (older),
-      .valid     (enc_pick_valid),
-      .pick      (enc_pick)
-  );
-
-  always_comb begin
-    cpl_pick_valid = 1'b0;
-    cpl_pick = '0;
-    dec_abort_pick_valid = 1'b0;
-    dec_abort_pick = '0;
-    for (int i = 0; i < NumCtx; i++) begin
-      if (record_waiting[i] && !cpl_pick_valid) begin
-        cpl_pick_valid = 1'b1;
-        cpl_pick = CtxWidth'(unsigned'(i));
-      end
-      if (ctx_abort_dec[i] && !ctx_abort_sent[i] && !dec_abort_pick_valid) begin
-        dec_abort_pick_valid = 1'b1;
-        dec_abort_pick = CtxWidth'(unsigned'(i));
-      end
-    end
-  end
 
   assign load_buf_free = (buf_state[0] == BufFree) || (buf_state[1] == BufFree);
   assign load_buf = (buf_state[0] == BufFree) ? 1'b0 : 1'b1;
@@ -294,14 +201,6 @@ module wk_sched
   assign wb_take = wb.start_valid && wb.start_ready;
   assign cpl_take = cpl.valid && cpl.ready;
   assign dec.result_ready = 1'b1;
-
-  // Queue reset: every job of the queue is flushed
-  always_comb begin
-    for (int i = 0; i < NumCtx; i++) begin
-      ctx_flush[i] = qctl.qreset_req[ctx_qid[i]] && (ctx_state[i] != CtxFree) &&
-          (ctx_state[i] != CtxFetch);
-    end
-  end
 
   wk_sched_fetch u_fetch (
       .clk        (clk),
@@ -792,18 +691,6 @@ module wk_sched
   end
 
   // Queue reset done once nothing of the queue is left
-  always_comb begin
-    queue_busy = '0;
-    for (int i = 0; i < NumCtx; i++) begin
-      if (ctx_state[i] != CtxFree) begin
-        queue_busy[ctx_qid[i]] = 1'b1;
-      end
-    end
-    if (!fetch_idle) begin
-      queue_busy[fetch_qid] = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       qctl.qreset_done <= '0;
