@@ -283,6 +283,26 @@ payload read, encoded      per payload buffer of the encoder, ``slot_waiting``,
 output                     phase from ``slot_phase``
 =========================  ======================================================
 
+The scheduler is made of the modules below. ``wk_sched`` is the top of the
+unit and instantiates the others.
+
+=====================  ==========================================================
+module                 contains
+=====================  ==========================================================
+``wk_sched``           context and buffer state, start, result and abort
+                       handshakes with the units, the record hand-over
+``wk_sched_select``    free-context search, queue-reset flush, process
+                       interlock, the candidates of every unit and their picks
+``wk_sched_pick``      oldest candidate in fetch order, from the age matrix
+``wk_sched_fetch``     descriptor fetch and validation
+``wk_sched_enc``       encode dispatch, encoder results and aborts, the
+                       watchdogs of the payload buffers
+``wk_sched_wdog``      one watchdog window
+=====================  ==========================================================
+
+The selection is combinational, so every pick follows the context table in the
+same cycle.
+
 Encoder
 -------
 

@@ -723,8 +723,8 @@ module wk_sched_tb;
   // Most contexts eligible at once for a load, seen over the run
   int max_load_eligible = 0;
   always @(posedge clk) begin
-    if (rst_n && $countones(dut.load_eligible) > max_load_eligible) begin
-      max_load_eligible = $countones(dut.load_eligible);
+    if (rst_n && $countones(dut.u_select.load_eligible) > max_load_eligible) begin
+      max_load_eligible = $countones(dut.u_select.load_eligible);
     end
   end
 
