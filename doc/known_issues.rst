@@ -121,10 +121,6 @@ Weaknesses
        order, so a younger encode's output writes begin only after the older
        one's have been issued. Its result no longer waits, so a fault is
        reported within the bound (``make test-top``, encode_order runs).
-   * - scheduler size
-     - ``wk_sched.sv`` holds about 700 lines of logic, past the split at
-       about 600 lines of the house style. A split would move the context
-       table that the checker, probe and coverage binds name.
    * - extra macro area of the register files
      - The interleaver table and the encoder stores use two rows of 64 x 64
        register files in place of one 128 x 64, because the platform's
