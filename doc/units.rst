@@ -284,7 +284,7 @@ output                     phase from ``slot_phase``
 =========================  ======================================================
 
 The scheduler is made of the modules below. ``wk_sched`` is the top of the
-unit and instantiates the others.
+unit, and the pickers sit inside ``wk_sched_select``.
 
 =====================  ==========================================================
 module                 contains
