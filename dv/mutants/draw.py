@@ -57,10 +57,12 @@ def mutate(text):
     return None
 
 
-def candidates(files):
+def candidates(files, allowed=None):
     rows = []
     for path in files:
         for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+            if allowed is not None and f"{path}:{number}" not in allowed:
+                continue
             if SKIP.match(text) or re.match(r"^\s*for\b", text) or mutate(text) is None:
                 continue
             kind = "control" if CONTROL.search(text) else "data"
@@ -86,6 +88,7 @@ def main():
     parser.add_argument("--data", type=int, required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--lines", help="file of path:line pairs; only these lines are drawn")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -96,7 +99,10 @@ def main():
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing[1:]}
     next_id = max((int(row.split("\t")[0][1:]) for row in existing[1:]), default=0) + 1
 
-    pool = [row for row in candidates(args.files) if (row[0], str(row[1])) not in taken]
+    allowed = None
+    if args.lines:
+        allowed = {line.strip() for line in pathlib.Path(args.lines).read_text().splitlines() if line.strip()}
+    pool = [row for row in candidates(args.files, allowed) if (row[0], str(row[1])) not in taken]
     for kind, count in (("control", args.control), ("data", args.data)):
         lines = [f"{path}:{number}" for path, number, k in pool if k == kind]
         for drawn in shuf(lines, count, f"{args.seed}-{kind}"):
