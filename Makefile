@@ -81,8 +81,8 @@ mutants:
 		> $(BUILD)/mutants.raw
 	grep "^M" $(BUILD)/mutants.raw | sort | tee $(BUILD)/mutants.log
 	test $$(grep -c "^M" $(BUILD)/mutants.log) -eq $$(tail -n +2 dv/mutants/mutants.tsv | wc -l)
-	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer' $(BUILD)/mutants.log) not built"
-	! grep "SURVIVED\|not build\|no longer" $(BUILD)/mutants.log | \
+	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer\|time-out' $(BUILD)/mutants.log) not built"
+	! grep "SURVIVED\|not build\|no longer\|time-out" $(BUILD)/mutants.log | \
 		grep -v "^\($(subst $(space),\|,$(strip $(MUTANT_WAIVED) $(MUTANT_PROOFS) $(filter M%,$(KNOWN_FAILURES))))\):"
 	for id in $(MUTANT_PROOFS); do \
 		grep -q "^$$id: proved equivalent" $(MUTANT_BUILD)/equiv/summary.txt 2>/dev/null || \

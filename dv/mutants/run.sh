@@ -36,11 +36,17 @@ n = int(os.environ["LINE"]) - 1
 lines[n] = lines[n].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))' "$tree/$file"
   # A test target with several runs may stop at its first failing run (WK_STOP_ON_FAIL)
-  if WK_STOP_ON_FAIL=1 timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1; then
+  WK_STOP_ON_FAIL=1 timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1
+  rc=$?
+  if [[ $rc -eq 0 ]]; then
     echo "$id: SURVIVED ($test)"
     survived=$((survived + 1))
-  elif ! grep -qE "passed, [0-9]+ failed|Assertion failed|%Fatal|watchdog|FAIL" "$tree/test.log"; then
-    # No test ran to a verdict: the copy did not build
+  elif [[ $rc -eq 124 ]]; then
+    echo "$id: time-out after 1800 s, no verdict (see $tree/test.log)"
+    broken=$((broken + 1))
+  elif ! grep -qE "passed, [0-9]+ failed|Assertion failed|%Fatal|watchdog|FAIL|^ERROR: |^wk_model: error" "$tree/test.log"; then
+    # No test ran to a verdict: the copy did not build. A failed check (ERROR) or a model
+    # that stops on an input it rejects ends a run before its count of passed checks.
     echo "$id: does not build (see $tree/test.log)"
     broken=$((broken + 1))
   else
