@@ -39,6 +39,29 @@ if cmp -s "$file" "$mutant"; then
   exit 1
 fi
 
+# A row whose fault only shows under inputs that the rest of the design never gives has a
+# property proof instead: proof.sby proves those inputs unreachable in the unchanged design
+if [[ -f $here/proof.sby ]]; then
+  sed "s|^|$PWD/|" "$here/files.f" > "$work/files.f"
+  cp "$here/proof.sby" "$work/"
+  start=$(date +%s)
+  rc=0
+  ( cd "$work" && timeout "$limit" sby -f proof.sby > sby.log 2>&1 ) || rc=$?
+  seconds=$(($(date +%s) - start))
+  tasks=$(grep -c "DONE (PASS, rc=0)" "$work/sby.log")
+  expected=$(sed -n '/^\[tasks\]/,/^\[/p' "$here/proof.sby" | grep -cE '^[A-Za-z0-9_]+$')
+  if [[ $rc -eq 0 && $tasks -ge 1 && $tasks -eq $expected ]]; then
+    echo "$row: proved equivalent, property proved by k-induction in $tasks tasks, $seconds s"
+    exit 0
+  fi
+  if [[ $rc -eq 124 ]]; then
+    echo "$row: NOT proved, time-out after $seconds s (see $work/sby.log)"
+  else
+    echo "$row: NOT proved, $tasks of $expected tasks passed (see $work/sby.log)"
+  fi
+  exit 1
+fi
+
 if ! grep -qxF "$file" "$here/files.f"; then
   echo "$row: $file is not in $here/files.f"
   exit 1

@@ -1,0 +1,8 @@
+rtl/pkg/wk_pkg.sv
+rtl/common/wk_ram_1p.sv
+rtl/siso/wk_siso_pkg.sv
+rtl/siso/wk_siso_acs4.sv
+rtl/siso/wk_siso_branch.sv
+rtl/siso/wk_siso_llr.sv
+rtl/siso/wk_siso.sv
+dv/mutants/equiv/M43/wk_siso_order.sv
