@@ -68,7 +68,9 @@ Missed or unmeasured targets
        job is the equivalence proof of mutant M41 (about 20 minutes of one
        core), which gets its core only after the first builds. Starting it
        first did not help in a second try, because the builds oversubscribe
-       the cores and the proof then ran at about half speed.
+       the cores and the proof then ran at about half speed. The proofs of
+       the double-binary rows M42 to M51 run in the same job after it and add
+       about three minutes.
 
    * - layouts and release figures with the double-binary code
      - The layouts (``make pnr``), their equivalence proofs and ``make
@@ -163,5 +165,4 @@ Weaknesses
      - The cover points of the test plan predate the double-binary code.
        Its own points (residues of N mod 7, last sub-window lengths, the
        boundary ring, the clip, the swap, cross-bank commits, early
-       termination on each decoder) are not written yet, and no mutant row
-       lies on a double-binary line.
+       termination on each decoder) are not written yet.

@@ -15,11 +15,16 @@ assertions.
 
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
 proved formally, and the DMA reads and writes and the scheduler's buffer
-ownership to a bound (see Formal proofs). Forty one-line RTL faults are run
-against the tests (``make mutants``), the survivor M41 is proved equivalent at
-four contexts (``make mutants-equiv``), and ``make coverage`` measures line and
-branch coverage over the same runs as ``make test`` together with the cover
-points of this plan.
+ownership to a bound (see Formal proofs). Fifty one-line RTL faults are run
+against the tests (``make mutants``), ten of them on lines of the
+double-binary code. Of the fifty, 42 are killed, 2 are waived as equivalent by
+reading, and 6 survivors are proved equivalent with Yosys (``make
+mutants-equiv``): M41 at four contexts, M42, M43, M47 and M51 by matching the
+two copies, and M44 by a k-induction proof on the interleaver set-up. The
+counts of the first forty rows come from their earlier full run, and the ten
+new rows were run one at a time with ``make mutant-MXX``. ``make coverage``
+measures line and branch coverage over the same runs as ``make test``
+together with the cover points of this plan.
 
 Test suites
 -----------

@@ -19,8 +19,8 @@ a couple interleaver with its own table bank, no tail bits).
 This is release 1.0 (CAPS reads 0x10800408) with the double-binary code
 added on top. Release 1.0 holds every unit of the block with its tests,
 proofs and layouts as listed below. The double-binary code runs through every
-unit and is tested as listed below, but its layouts, cover points and
-mutants are not done yet. What is missing, fails or is weak is in
+unit and is tested as listed below, with ten mutant rows of its own, but its
+layouts and cover points are not done yet. What is missing, fails or is weak is in
 `doc/known_issues.rst`.
 
 ```
@@ -151,7 +151,7 @@ gaps from the current model, whose decoder sources have changed since.
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/ | 90% | 99.1% and 98.5%, 96 of 96 cover points | `make coverage` |
-| mutants killed | every row, at most 2 waived | 37 of 40 killed, 2 waived as equivalent, 1 proved equivalent (M41, at four contexts) | `make mutants`, `make mutants-equiv` |
+| mutants killed | every row, at most 2 waived | 42 of 50 killed, 2 waived as equivalent, 6 proved equivalent (M41 at four contexts, M42, M43, M44, M47, M51) | `make mutants`, `make mutants-equiv`, the ten double-binary rows by `make mutant-MXX` |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
@@ -182,7 +182,7 @@ The top-level, decoder-core, interleaver, register, scheduler, SISO and
 formal-harness tests take their verdicts from the coverage runs, which repeat
 each of their runs with the same arguments, so those builds and runs happen
 once. The other tests run as in `make test`. `make mutants` also runs the
-equivalence proof of mutant M41 (`make mutants-equiv`).
+equivalence proofs of the surviving mutants (`make mutants-equiv`).
 
 The build needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3, a C
 compiler, and the synthesis tool and second simulator named in
