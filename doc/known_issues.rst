@@ -69,8 +69,8 @@ Missed or unmeasured targets
        core), which gets its core only after the first builds. Starting it
        first did not help in a second try, because the builds oversubscribe
        the cores and the proof then ran at about half speed. The proofs of
-       the double-binary rows M42 to M51 run in the same job after it and add
-       about three minutes.
+       the double-binary rows M42 to M51 run in the same job after it and took
+       70 s together (``make mutants-equiv`` with only those rows).
 
    * - layouts and release figures with the double-binary code
      - The layouts (``make pnr``), their equivalence proofs and ``make
