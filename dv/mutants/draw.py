@@ -88,7 +88,7 @@ def main():
     parser.add_argument("--data", type=int, required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--lines", help="file of path:line pairs; only these lines are drawn")
+    parser.add_argument("--lines", help="file of path:line pairs, the only lines drawn from")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 

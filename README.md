@@ -20,8 +20,8 @@ This is release 1.0 (CAPS reads 0x10800408) with the double-binary code
 added on top. Release 1.0 holds every unit of the block with its tests,
 proofs and layouts as listed below. The double-binary code runs through every
 unit and is tested as listed below, with ten mutant rows of its own, but its
-layouts and cover points are not done yet. What is missing, fails or is weak is in
-`doc/known_issues.rst`.
+layouts and cover points are not done yet. What is missing, fails or is weak
+is in `doc/known_issues.rst`.
 
 ```
             AXI4-Lite                                          irq[3:0]
