@@ -68,8 +68,9 @@ Missed or unmeasured targets
        job is the equivalence proof of mutant M41 (about 20 minutes of one
        core), which gets its core only after the first builds. Starting it
        first did not help in a second try, because the builds oversubscribe
-       the cores and the proof then ran at about half speed.
-
+       the cores and the proof then ran at about half speed. The proofs of
+       the double-binary rows M42 to M51 run in the same job after it and took
+       70 s together (``make mutants-equiv`` with only those rows).
    * - layouts and release figures with the double-binary code
      - The layouts (``make pnr``), their equivalence proofs and ``make
        gate-top`` were last run on the release 1.0 RTL. The double-binary
@@ -155,6 +156,11 @@ Weaknesses
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
        build that includes the SISO array.
-   * - no mutants of the double-binary code
-     - No mutant row lies on a double-binary line. The code's cover points
-       are in the test plan (doc/verification.rst, Double-binary code).
+   * - equivalence of mutant M44
+     - The proof of M44 shows that the two start positions of the walk's
+       set-up agree whenever the set-up runs with k = 32 x NumSiso. That this
+       is the only k for which the mutated comparison differs (a segment of
+       exactly one sub-window) rests on a reading of the set-up, not on the
+       proof (dv/mutants/README.rst). Three other proved rows (M42, M43,
+       M51) are equivalent because elaboration gives the same logic, so they
+       add nothing to the tests.
