@@ -156,11 +156,14 @@ Weaknesses
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
        build that includes the SISO array.
-   * - equivalence of mutant M44
-     - The proof of M44 shows that the two start positions of the walk's
-       set-up agree whenever the set-up runs with k = 32 x NumSiso. That this
-       is the only k for which the mutated comparison differs (a segment of
-       exactly one sub-window) rests on a reading of the set-up, not on the
-       proof (dv/mutants/README.rst). Three other proved rows (M42, M43,
-       M51) are equivalent because elaboration gives the same logic, so they
-       add nothing to the tests.
+   * - equivalence of mutants M44 and M47
+     - The proofs of these two rows are partial, and ``make mutants``
+       accepts them as proved. For M44 the proof shows that the two start
+       positions of the walk's set-up agree whenever the set-up runs with
+       k = 32 x NumSiso, and that this is the only k for which the mutated
+       comparison differs rests on a reading of the set-up. For M47 the
+       proof matches every bit of the descriptor fetch except the
+       circulation flag itself, whose equality at the point of use rests on
+       a reading of the beat order (dv/mutants/README.rst). Three other
+       proved rows (M42, M43, M51) are equivalent because elaboration gives
+       the same logic, so they add nothing to the tests.
