@@ -21,8 +21,8 @@ double-binary code. Of the fifty, 42 are killed, 2 are waived as equivalent by
 reading, and 6 survivors are proved equivalent with Yosys (``make
 mutants-equiv``): M41 at four contexts, M42, M43, M47 and M51 by matching the
 two copies, and M44 by a k-induction proof on the interleaver set-up. The
-counts of the first forty rows come from their earlier full run, and the ten
-new rows were run one at a time with ``make mutant-MXX``. ``make coverage``
+proofs of M44 and M47 leave one step to a reading of the design (known
+issues). ``make coverage``
 measures line and branch coverage over the same runs as ``make test``
 together with the cover points of this plan.
 
