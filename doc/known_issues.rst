@@ -150,7 +150,7 @@ Weaknesses
      - A double-binary sub-window needs reversal halves of 32 words of 126
        bits. Each half is just under the 4,096-bit macro limit, so the RAM
        wrapper builds it from flops, and synthesis puts about a quarter of
-       the full-size gates into these 16 arrays (``make synth``, 709,150
+       the full-size gates into these 16 arrays (``make synth``, 711,206
        cells against 547,634 for release 1.0).
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant

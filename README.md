@@ -142,7 +142,7 @@ gaps from the current model, whose decoder sources have changed since.
 | clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
 | clocks per double-binary half-iteration, K=6144 | K/16 + 56 = 440 | 438 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +485 ps | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +411 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,273 / +1,578 ps, +54 / +11 ps | `make pnr PNR_UNIT=siso2` |
 | DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +745 / +1,333 ps, +19 / +14 ps | `make pnr PNR_UNIT=dma` |
 | whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +348 / +851 ps, +50 / +11 ps, 0 | `make pnr PNR_UNIT=fec2` |
