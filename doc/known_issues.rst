@@ -61,16 +61,6 @@ Missed or unmeasured targets
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
        outside CI). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
-   * - ``make ci`` in half an hour
-     - ``make ci`` on a clean clone took 2,043 s (34 minutes) on this
-       machine's eight cores, against the requirements' aim of half an hour.
-       Its stages run side by side under one job server. The longest single
-       job is the equivalence proof of mutant M41 (about 20 minutes of one
-       core), which gets its core only after the first builds. Starting it
-       first did not help in a second try, because the builds oversubscribe
-       the cores and the proof then ran at about half speed. The proofs of
-       the double-binary rows M42 to M51 run in the same job after it and took
-       70 s together (``make mutants-equiv`` with only those rows).
    * - layouts and release figures with the double-binary code
      - The layouts (``make pnr``), their equivalence proofs and ``make
        gate-top`` were last run on the release 1.0 RTL. The double-binary

@@ -607,10 +607,11 @@ function's counts show they run.
 Results
 ~~~~~~~
 
-One ``make NPROC=3 coverage`` on a worktree with the double-binary code and
-its cover points, all 112 coverage runs (97 top-level, 12 unit and three DMA
-seeds) run with 111 passing and db_loopback_rv12 reported as KNOWN, reached
-every cover point. It took 135 seconds with the builds already made.
+One ``make coverage`` inside a ``make ci`` of a clean clone on eight cores
+(1,522 s for the whole ``make ci``), with the double-binary code and its
+cover points, ran all 112 coverage runs (97 top-level, 12 unit and three DMA
+seeds), with 111 passing and db_loopback_rv12 reported as KNOWN, and reached
+every cover point.
 
 .. list-table::
    :header-rows: 1
@@ -650,13 +651,13 @@ every cover point. It took 135 seconds with the builds already made.
      - 98.2% (55/56)
      - 98.4% (122/124)
    * - ``rtl/sched``
-     - 100.0% (95/95)
+     - 100.0% (96/96)
      - 96.6% (170/176)
    * - ``rtl/siso``
      - 100.0% (68/68)
      - 100.0% (126/126)
    * - total
-     - 99.5% (931/936)
+     - 99.5% (932/937)
      - 98.7% (1447/1466)
 
 Nineteen exclusions remove 63 points, and all 122 cover points are hit.
