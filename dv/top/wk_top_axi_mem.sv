@@ -41,6 +41,7 @@ module wk_top_axi_mem
     int len;
     logic [1:0] resp;
     longint unsigned ready;
+    int gate;
   } burst_t;
 
   typedef struct {
@@ -51,6 +52,7 @@ module wk_top_axi_mem
     logic [1:0] resp;
     int hold;
     int rule;
+    int gate;
   } write_t;
 
   typedef struct {
@@ -70,7 +72,7 @@ module wk_top_axi_mem
 
   logic r_busy;
   logic [AxiIdWidth-1:0] r_id;
-  int r_beat;
+  int r_beats[NumIds];
   logic b_busy;
   logic [AxiIdWidth-1:0] b_id;
 
@@ -83,21 +85,56 @@ module wk_top_axi_mem
     return $urandom_range(99) >= pct;
   endfunction
 
-  // Applies fault rules to a new burst: its response, or a hold and the rule that set it
-  function automatic void apply_faults(bit is_write, addr_t addr, int len, inout logic [1:0] resp,
-                                       inout int hold, inout int rule);
+  // Applies fault rules to a new burst: its response, or a hold and the rule that set it, or
+  // the rule that keeps it until released
+  function automatic void apply_faults(bit is_write, int id, addr_t addr, int len,
+                                       inout logic [1:0] resp, inout int hold, inout int rule,
+                                       inout int gate);
     foreach (faults[i]) begin
-      if (faults[i].is_write == is_write && faults[i].touches(addr, len)) begin
+      if (faults[i].selects(is_write, id, addr, len)) begin
         faults[i].count++;
         if (faults[i].nth == 0 || faults[i].count == faults[i].nth) begin
-          if (faults[i].hold > 0) begin
+          if (faults[i].until_release) begin
+            gate = i;
+            faults[i].held_id = id;
+          end else if (faults[i].hold > 0) begin
             hold = faults[i].hold;
             rule = i;
+            faults[i].held_id = id;
           end else begin
             resp = faults[i].resp;
           end
         end
       end
+    end
+  endfunction
+
+  // A response may go out once its time has come and no rule keeps it
+  function automatic bit due(burst_t b);
+    return b.ready <= cycle && (b.gate < 0 || faults[b.gate].released);
+  endfunction
+
+  function automatic longint unsigned reorder_wait();
+    if (!reorder || reorder_delay <= 0) return 0;
+    return longint'($urandom_range(reorder_delay));
+  endfunction
+
+  // Outstanding bursts of every client but the completion writer and the descriptor fetch
+  function automatic void check_reserved();
+    int reads = 0;
+    int writes = 0;
+    for (int i = 2; i < NumIds; i++) reads += read_queue[i].size();
+    for (int i = 2; i < NumIds; i++) writes += resp_queue[i].size();
+    foreach (aw_queue[i]) if (aw_queue[i].id >= 2) writes++;
+    if (reads > reserve_max_reads) reserve_max_reads = reads;
+    if (writes > reserve_max_writes) reserve_max_writes = writes;
+    if (reads > MaxReadsOutstanding - 1 || writes > MaxWritesOutstanding - 1) begin
+      if (reserve_overruns < 4) begin
+        $display("[%0d] ERROR %0d read and %0d write bursts outstanding outside the reserved IDs",
+                 cycle, reads, writes);
+      end
+      reserve_overruns++;
+      check_errors++;
     end
   endfunction
 
@@ -134,7 +171,8 @@ module wk_top_axi_mem
     if (rule >= 0 && !faults[rule].fired) begin
       faults[rule].fired = 1'b1;
       faults[rule].fire_cycle = start;
-      faults[rule].release_cycle = start + longint'(faults[rule].hold);
+      if (!faults[rule].until_release)
+        faults[rule].release_cycle = start + longint'(faults[rule].hold);
     end
   endfunction
 
@@ -212,10 +250,13 @@ module wk_top_axi_mem
       b.len   = aw_queue[0].len;
       b.resp  = aw_queue[0].resp;
       b.ready = paced(aw_queue[0].addr, aw_queue[0].len, cycle + longint'(latency(write_latency)));
+      b.ready += reorder_wait();
       if (aw_queue[0].hold > 0) begin
         note_hold(aw_queue[0].rule, b.ready);
         b.ready += longint'(aw_queue[0].hold);
       end
+      b.gate = aw_queue[0].gate;
+      if (b.gate >= 0) note_hold(b.gate, b.ready);
       resp_queue[aw_queue[0].id].push_back(b);
       void'(aw_queue.pop_front());
     end
@@ -227,9 +268,9 @@ module wk_top_axi_mem
       foreach (resp_queue[i]) resp_queue[i].delete();
       aw_queue.delete();
       w_early.delete();
-      r_busy = 1'b0;
-      r_beat = 0;
-      b_busy = 1'b0;
+      r_busy  = 1'b0;
+      r_beats = '{default: 0};
+      b_busy  = 1'b0;
       awready <= 1'b0;
       wready <= 1'b0;
       arready <= 1'b0;
@@ -247,16 +288,20 @@ module wk_top_axi_mem
         automatic burst_t b;
         automatic int hold = 0;
         automatic int rule = -1;
+        automatic int gate = -1;
         b.addr = araddr;
         b.len  = int'(arlen);
         b.resp = AxiRespOkay;
-        apply_faults(1'b0, araddr, b.len, b.resp, hold, rule);
+        apply_faults(1'b0, int'(arid), araddr, b.len, b.resp, hold, rule, gate);
         check_record_read(araddr, b.len);
         b.ready = cycle + longint'(latency(read_latency));
+        b.ready += reorder_wait();
         if (hold > 0) begin
           note_hold(rule, b.ready);
           b.ready += longint'(hold);
         end
+        b.gate = gate;
+        if (gate >= 0) note_hold(gate, b.ready);
         read_queue[arid].push_back(b);
         begin
           automatic bus_event_t event_record;
@@ -264,42 +309,44 @@ module wk_top_axi_mem
           event_record.addr  = araddr;
           event_record.len   = b.len;
           event_record.resp  = b.resp;
+          event_record.id    = int'(arid);
           ar_events.push_back(event_record);
         end
       end
       arready <= pass(backpressure_pct);
 
-      // Read data, in order within an ID and in any order across IDs
+      // Read data, in order within an ID and in any order across IDs. With reorder_interleave
+      // the next beat may come from another ID.
       if (rvalid && rready) begin
         automatic burst_t head = read_queue[r_id][0];
-        note_beat(1'b0, head.addr, head.len, head.resp, r_beat == 0);
-        if (r_beat == head.len) begin
+        note_beat(1'b0, head.addr, head.len, head.resp, r_beats[r_id] == 0);
+        if (r_beats[r_id] == head.len) begin
           void'(read_queue[r_id].pop_front());
+          r_beats[r_id] = 0;
           r_busy = 1'b0;
         end else begin
-          r_beat++;
+          r_beats[r_id]++;
+          if (reorder && reorder_interleave) r_busy = 1'b0;
         end
       end
       if (!rvalid || rready) begin
         if (!r_busy) begin
           automatic int ready_ids[$];
           for (int i = 0; i < NumIds; i++) begin
-            if (read_queue[i].size() != 0 && read_queue[i][0].ready <= cycle)
-              ready_ids.push_back(i);
+            if (read_queue[i].size() != 0 && due(read_queue[i][0])) ready_ids.push_back(i);
           end
           if (ready_ids.size() != 0) begin
             r_id   = AxiIdWidth'(ready_ids[$urandom_range(ready_ids.size()-1)]);
-            r_beat = 0;
             r_busy = 1'b1;
           end
         end
         if (r_busy && pass(response_gap_pct)) begin
           automatic burst_t head = read_queue[r_id][0];
-          automatic addr_t  line_addr = (head.addr >> 5) + addr_t'(r_beat);
+          automatic addr_t  line_addr = (head.addr >> 5) + addr_t'(r_beats[r_id]);
           rvalid <= 1'b1;
           rid <= r_id;
           rresp <= head.resp;
-          rlast <= r_beat == head.len;
+          rlast <= r_beats[r_id] == head.len;
           rdata <= (head.resp == AxiRespOkay && mem_line.exists(
               line_addr
           )) ? mem_line[line_addr] : '0;
@@ -318,9 +365,19 @@ module wk_top_axi_mem
         w.resp = AxiRespOkay;
         w.hold = 0;
         w.rule = -1;
-        apply_faults(1'b1, awaddr, w.len, w.resp, w.hold, w.rule);
+        w.gate = -1;
+        apply_faults(1'b1, int'(awid), awaddr, w.len, w.resp, w.hold, w.rule, w.gate);
         check_record_write(awaddr, w.len);
         aw_queue.push_back(w);
+        begin
+          automatic bus_event_t event_record;
+          event_record.cycle = cycle;
+          event_record.addr  = awaddr;
+          event_record.len   = w.len;
+          event_record.resp  = w.resp;
+          event_record.id    = int'(awid);
+          aw_events.push_back(event_record);
+        end
         while (w_early.size() != 0 && aw_queue.size() != 0) take_beat(w_early.pop_front());
       end
       if (wvalid && wready) begin
@@ -342,6 +399,7 @@ module wk_top_axi_mem
         event_record.addr  = head.addr;
         event_record.len   = head.len;
         event_record.resp  = head.resp;
+        event_record.id    = int'(b_id);
         b_events.push_back(event_record);
         if (trace_writes != 0) begin
           $display("[%0d] B id %0d addr %012h len %0d resp %0d", cycle, b_id, head.addr, head.len,
@@ -356,8 +414,7 @@ module wk_top_axi_mem
         if (!b_busy) begin
           automatic int ready_ids[$];
           for (int i = 0; i < NumIds; i++) begin
-            if (resp_queue[i].size() != 0 && resp_queue[i][0].ready <= cycle)
-              ready_ids.push_back(i);
+            if (resp_queue[i].size() != 0 && due(resp_queue[i][0])) ready_ids.push_back(i);
           end
           if (ready_ids.size() != 0) begin
             b_id   = AxiIdWidth'(ready_ids[$urandom_range(ready_ids.size()-1)]);
@@ -372,6 +429,8 @@ module wk_top_axi_mem
           bvalid <= 1'b0;
         end
       end
+
+      if (check_reserve) check_reserved();
     end
   end
 

@@ -214,8 +214,26 @@ package wk_top_pkg;
   int backpressure_pct = 0;
   int response_gap_pct = 0;
 
+  // Reordering across IDs, off unless a test sets it. Each burst then waits up to
+  // reorder_delay extra cycles, and with reorder_interleave read beats of different IDs
+  // interleave.
+  bit reorder;
+  int reorder_delay = 0;
+  bit reorder_interleave;
+
+  // Reserved bursts, checked at the port when set: the write clients other than the completion
+  // writer and the read clients other than the descriptor fetch (IDs 2 and up) never have more
+  // than 7 and 15 bursts outstanding
+  bit check_reserve;
+  int reserve_max_writes;
+  int reserve_max_reads;
+  int reserve_overruns;
+
   // A fault rule: an error response or a held response on bursts that touch [lo, hi). A
   // write rule with a negative nth paces the B responses of the range hold cycles apart.
+  // A rule with an id picks the nth burst on that AXI ID instead of an address, and a rule
+  // with until_release set holds its burst until release_hold() is called. Responses stay in
+  // order within an ID, so a held burst also holds every later burst of its ID.
   class wk_top_fault;
     bit is_write;
     addr_t lo;
@@ -228,6 +246,10 @@ package wk_top_pkg;
     longint unsigned fire_cycle;
     longint unsigned release_cycle;
     longint unsigned beat_cycles[$];
+    int id = -1;
+    bit until_release;
+    bit released;
+    int held_id = -1;
 
     function new(bit is_write, addr_t lo, addr_t hi, int nth, logic [1:0] resp, int hold);
       this.is_write = is_write;
@@ -250,6 +272,19 @@ package wk_top_pkg;
       addr_t last = first + addr_t'((len + 1) * BeatBytes - 1);
       return (last >= lo) && (first < hi);
     endfunction
+
+    function bit selects(bit write, int burst_id, addr_t addr, int len);
+      if (write != is_write) return 1'b0;
+      if (id >= 0) return burst_id == id;
+      return touches(addr, len);
+    endfunction
+
+    function void release_hold();
+      if (!released) begin
+        released = 1'b1;
+        release_cycle = cycle;
+      end
+    endfunction
   endclass
 
   wk_top_fault faults[$];
@@ -260,10 +295,12 @@ package wk_top_pkg;
     addr_t addr;
     int len;
     logic [1:0] resp;
+    int id;
   } bus_event_t;
 
   bus_event_t b_events[$];
   bus_event_t ar_events[$];
+  bus_event_t aw_events[$];
 
   typedef class wk_top_packet;
 
