@@ -38,7 +38,12 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	db_k896:209:8 db_erased:210:8 db_rv_wrap:211:8 db_table_bank:212:8 db_errors:213:8 \
 	db_watchdog:214:8 db_queue_reset:215:8 db_global_reset:216:8 \
 	db_encode_queue_reset:217:8 db_encode_global_reset:218:8 db_spec_example:219:8 \
-	db_cover:223:8
+	db_cover:223:8 \
+	hr_descriptor:301:8 hr_record_read:302:8 hr_llr:303:8 hr_payload:304:8 hr_output:305:8 \
+	hr_record_write:306:8 hr_encoded:307:8 hr_completion:308:8 hr_two_held:309:8 \
+	hr_reserve_write:310:8 hr_reserve_read:311:8 hr_wdog_off:312:8 hr_completion_reset:313:8 \
+	hr_random_reorder:314:8 hr_random_reorder_errors:315:8 harq_dr3_held_fetch:316:8 \
+	hr_random_reorder:317:8 hr_output:318:2 hr_two_held:319:2 hr_random_reorder:320:2
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8 db_perf_6144:7:8 db_perf_512:8:8 \
 	db_perf_encode_6144:9:8 db_perf_encode_512:10:8

@@ -827,14 +827,16 @@ endfunction
 // Design review DR-3: the younger job of a process must wait while staged, not in the loader,
 // so the older job's write-back read-out can use the rate recovery unit
 
-task test_harq_dr3();
+task test_harq_dr3(input bit held_fetch = 1'b0);
   int k = 6144;
   int e = 3 * k + 12;
+  int younger_q = held_fetch ? 1 : 0;
   wk_top_packet pkt;
   wk_top_packet other;
   wk_top_job older;
   wk_top_job younger;
   wk_top_job bystander;
+  wk_top_fault fetch_hold;
   longint unsigned seen;
   bus_setup(20, 5, 5, 2);
   block_enable();
@@ -846,10 +848,24 @@ task test_harq_dr3();
   preset_record(pkt, RecValid, snr_fail(k, e));
   older = harq_job(0, pkt, 2, e, 4, 1'b0, 1'b1, 1'b1, snr_fail(k, e));
   check(older.rec_written, "older job fails in the model");
-  younger = harq_job(0, pkt, 1, e, 4, 1'b0, 1'b1, 1'b1, snr_for(k, e, 0.5));
+  younger = harq_job(younger_q, pkt, 1, e, 4, 1'b0, 1'b1, 1'b1, snr_for(k, e, 0.5));
+
+  // With held_fetch the older job's descriptor read is held for three quarters of a window
+  // while the younger one, on another queue, is already posted
+  if (held_fetch) fetch_hold = hold_next_descriptor(0, WdogLimitReset * 3 / 4);
   post(older);
   post(younger);
   wait_bits(qreg(0, QrDqHead), 32'hFFF, 32'(dq_tail[0]), 20_000, "both jobs fetched", seen);
+  if (held_fetch) begin
+    wait_bits(qreg(1, QrDqHead), 32'hFFF, 32'(dq_tail[1]), 20_000, "younger job fetched", seen);
+    check(fetch_hold.fired && fetch_cycle(younger) > fetch_hold.release_cycle, $sformatf(
+          "younger descriptor read at %0d, older one held until %0d",
+          fetch_cycle(
+              younger
+          ),
+          fetch_hold.release_cycle
+          ));
+  end
 
   // Jobs of other processes behind them may load while the younger one waits
   for (int n = 0; n < 3; n++) begin
@@ -859,14 +875,15 @@ task test_harq_dr3();
     post(bystander);
   end
   wait_done(300_000);
-  check_after(older, younger, "DR-3");
+  check_after(older, younger, held_fetch ? "HR-3" : "DR-3");
   note($sformatf(
-       "DR-3: older job written at %0d, younger at %0d",
+       "%s: older job written at %0d, younger at %0d",
+       held_fetch ? "HR-3" : "DR-3",
        record_cycle(
            0, older.index
        ),
        record_cycle(
-           0, younger.index
+           younger.queue, younger.index
        )
        ));
 endtask
