@@ -132,10 +132,12 @@ Weaknesses
      - Write bursts of one client share an AXI ID, so a B response that the
        memory holds for one job's decoded output also holds the responses of
        other jobs' output writes behind it, and their watchdogs can expire
-       with TIMEOUT phase 5 although their own writes are not late. Found
-       while writing the double-binary watchdog run, which now holds a
-       response only while no other decode writes. The interface
-       specification does not state the ID use.
+       with TIMEOUT phase 5 although their own writes are not late. The
+       held-response rules of the interface specification remove this (one
+       request per client on its current ID, a waiting job's watchdog paused
+       while the client serves another live job), and their RTL is not in
+       yet. db_watchdog holds such a response while other decodes write, as
+       it was first written, and fails until then.
    * - SISO reversal buffers in flops
      - A double-binary sub-window needs reversal halves of 32 words of 126
        bits. Each half is just under the 4,096-bit macro limit, so the RAM
