@@ -89,12 +89,13 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 84 runs with eight decoders and 13 with two (smoke, random,
+     - 101 runs with eight decoders and 16 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
        encode_order runs, the harq runs, cover_fetch, cover_reset, the abort
-       runs, the config runs, and the double-binary runs below)
+       runs, the config runs, the double-binary runs and the held-response
+       runs below)
    * - ``make test-sb``
      - ``tb_sb``
      - rate recovery and the soft-buffer manager against the model's record
@@ -141,6 +142,36 @@ unknown valid, ready or ``irq``, valid and payload held until ready, burst
 attributes (INCR, 32-byte beats, at most four, no 128-byte crossing), at most
 16 reads and 8 writes outstanding, and OKAY or SLVERR with zero data on the
 register port.
+
+Memory model
+~~~~~~~~~~~~
+
+``wk_top_axi_mem`` is the AXI slave of the top-level testbench over a sparse
+memory. Each burst gets a random latency around the test's mean, AW, W and AR
+can be back-pressured, and responses can have gaps. Responses stay in order
+within an ID, and among the IDs whose next burst is due one is picked at
+random. A test adds fault rules on an address range, each picking the nth
+burst that touches it (or every one): an error response, a response held a
+set number of cycles, or paced B responses.
+
+The held-response runs use three more settings, all off by default so the
+other runs see the same traffic for the same seed.
+
+- A hold made by ``hold_range`` or ``hold_id`` picks the nth burst of an
+  address range or of one AXI ID, and keeps its response for a set number of
+  cycles or until the test calls ``release_hold``. Because an ID answers in
+  order, every later burst of that ID waits behind it, while the other IDs
+  are served. The rule records the ID that it caught.
+- With ``reorder`` set, each burst waits up to ``reorder_delay`` more cycles,
+  so responses of different IDs overtake each other freely, and with
+  ``reorder_interleave`` the R beats of different IDs interleave.
+- With ``check_reserve`` set, the model counts the bursts outstanding on
+  every ID but 0 and 1 after every edge, and fails the run when more than 7
+  writes or 15 reads are outstanding outside the completion writer's and the
+  descriptor fetch's IDs, which the interface specification reserves.
+
+Every AR and AW is logged with its ID, so a test can check which ID a client
+used after a hold.
 
 Features
 --------
@@ -196,7 +227,7 @@ DMA
 
 :Tests: ``make test-dma`` (seeds 1 to 3), ``make test-top`` late_response,
    cover_fetch (a descriptor response held past the watchdog, with the next
-   descriptors read meanwhile) and every decode run.
+   descriptors read meanwhile), the held-response runs and every decode run.
 :Checks: ``wk_axi_checker`` (valid and payload held, burst shape, outstanding
    limits, ``rready`` and ``bready`` high), ``wk_dma_client_checker`` (clients
    quiet in reset, error beat is the last, ``busy`` and ``axi_pending``
@@ -248,6 +279,82 @@ Watchdog
    WR_DRAIN in the top-level scoreboard.
 :Cover points: ``cp_status_timeout``, ``cp_timeout_descriptor``,
    ``cp_timeout_llr``, ``cp_timeout_output``, ``cp_flag_writes_pending``.
+
+Held responses
+~~~~~~~~~~~~~~
+
+The held-response runs test the rules of the interface specification on AXI
+IDs, the reserved bursts, the watchdog pause and the completion window with
+the holds of the memory model. Every job they post is checked against the
+model as in the other runs, with jobs of both codes in every run.
+
+:Tests: ``make test-top``, all with WDOG_LIMIT at 2000 unless stated.
+
+   - hr_descriptor, hr_record_read, hr_llr, hr_payload, hr_output,
+     hr_record_write, hr_encoded: one job of queue 0 has a response of the
+     named client held for three windows (the descriptor read, the second
+     record-read, LLR or payload burst, the first output burst, the second
+     write-back burst) while jobs of queues 1 and 2 use the same client. The
+     held job ends with TIMEOUT in the client's phase, TAG 0 for the
+     descriptor, and WRITES_PENDING for the two outputs. A job of queue 3 on
+     other clients is posted once the hold has started (none for the
+     descriptor, since the fetch is serial), and a second round on every
+     queue follows the release. hr_output also runs with two decoders.
+   - hr_completion: the first record of queue 0 is held for four windows,
+     with decodes and encodes on queues 1 to 3. hr_completion_reset holds it
+     until released and resets queue 0 while it is still held, runs three
+     jobs on the queue, and only then releases the old write.
+   - hr_two_held: decoded outputs of A (queue 0) and B (queue 1) are held
+     until released and C (queue 2) follows them, with encodes on queue 3.
+     A's release brings two more jobs, B's a last pair. Also with two
+     decoders.
+   - hr_reserve_write holds a K=1088 decoded output and then the encoded
+     output of a K=8192 encode at rate 1/3, and hr_reserve_read the payload
+     read of a K=8192 encode and then the LLR read of a K=8192 decode at rate
+     1/3, all until released, so their retired bursts fill the budget outside
+     the reserved one. Four descriptors that validation refuses and a K=256
+     decode follow on other queues, and after the release a round of jobs on
+     every client.
+   - hr_wdog_off: WDOG_LIMIT at 0. A decoded output is held on the client's
+     current ID (``hold_id``) with a decode behind it and encodes on two
+     other queues, and released after 5,000 more cycles. Then a decoded
+     output and the encoded output of a K=8192 encode are held together
+     until four refused descriptors on queues 2 and 3 have their records.
+   - hr_random_reorder (seeds 314 and 317, and 320 with two decoders) and
+     hr_random_reorder_errors: the random and random_errors traffic with half
+     of the jobs double-binary, responses reordered across IDs by up to 120
+     cycles and read beats interleaved (design review findings HR-1 and
+     HR-2).
+   - harq_dr3_held_fetch: harq_dr3 with the younger job of the process on
+     queue 1 and the older job's descriptor read held for three quarters of
+     a window (finding HR-3).
+   - db_watchdog holds a double-binary decoded output while other decodes
+     write their outputs.
+:Checks: the held job's status and phase, its record no earlier than its
+   window allows (reads) and within 4,000 cycles of the window's last cycle,
+   the window taken from the port as the job's last read beat or write
+   response, or its first request when it had none. The first-round jobs of
+   queues 1 and 2 complete before the response is released two windows later
+   (the delay bound), the queue 3 job before the held job's TIMEOUT, and every
+   request of the client between the window's end and the release goes out
+   on the client's other ID. hr_completion checks ERROR, INT_CAUSE,
+   ``irq`` and CQ_PROD at 0 in the window's bound, no later record of the
+   queue, records of other queues between ERROR and the release, and the
+   spare ID. hr_completion_reset checks RESET_DONE within 4,000 cycles while
+   the write is held. hr_two_held checks that B goes out after A's window on
+   A's other ID and ends in the bound of its own window (HR-5), that C ends
+   with TIMEOUT one window after B's end, that the encodes finish before it,
+   and that jobs after A's release finish while B is held. The reserve runs
+   check that the held bursts reach exactly 7 writes or 15 reads, that every
+   refused descriptor has its record within 4,000 cycles of being posted,
+   and that the K=256 decode ends with TIMEOUT on the filled client.
+   hr_wdog_off checks that the encodes finish and the held job waits while
+   the response is held, that the held job and the one behind finish
+   exactly after the release, and the refused descriptors' records. The
+   memory model's ``check_reserve`` is on in the reserve runs and in the
+   second part of hr_wdog_off.
+:Cover points: none of their own. The coverage figures below were measured
+   before these runs were added.
 
 Queue reset and global reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
