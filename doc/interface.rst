@@ -58,9 +58,11 @@ The master issues INCR bursts of one to four beats of 32 bytes
 boundary, with ``awlock`` = ``arlock`` = 0, ``awcache`` = ``arcache`` = 0011
 and ``awprot`` = ``arprot`` = 000. Write strobes mark the bytes written in
 the first and last beat of an unaligned transfer. Up to 16 read and 8 write
-bursts are outstanding. The block accepts R and B responses in any order
-across IDs and in order within an ID, and always keeps ``m_axi_rready`` and
-``m_axi_bready`` high after reset.
+bursts are outstanding, of which one write burst is kept for completion
+records and one read burst for descriptor fetches (AXI IDs and held
+responses). The block accepts R and B responses in any order across IDs and
+in order within an ID, and always keeps ``m_axi_rready`` and ``m_axi_bready``
+high after reset.
 
 Register access
 ---------------
@@ -435,8 +437,11 @@ The watchdog of a job counts only while the job waits on its own AXI responses
 handshake with a unit. It restarts at every beat. It does not count while the
 job waits for a decoder, an input buffer, the HARQ interlock, an encoder
 engine that serves the other encode job, or its turn in the completion order,
-because the job holding that resource has its own watchdog. When it has
-counted WDOG_LIMIT cycles in a row the job ends with TIMEOUT. The decode and
+because the job holding that resource has its own watchdog. For the same
+reason it does not count while the job's request waits for a DMA client that
+is busy with the request of another job that is still live (AXI IDs and held
+responses). When it has counted WDOG_LIMIT cycles in a row the job ends with
+TIMEOUT. The decode and
 encode phases wait on nothing outside the decoder and the encoder, so they
 have no watchdog window, and phases 8 and 9 never appear in a record.
 
@@ -462,9 +467,79 @@ build of two decoders, which exists for layout, walks a circular buffer at two
 positions per clock instead of eight, so its loads, repeated walks and
 write-back read-outs take four times as long and can exceed them.
 
-An error response to a completion write puts the queue in ERROR. The queue
+An error response to a completion write puts the queue in ERROR, and so does
+a completion write whose response is held (below). The queue
 then stops fetching, raises INT_CAUSE.ERROR, writes no further records and
 keeps its jobs' results until it is reset. Other queues run on.
+
+AXI IDs and held responses
+--------------------------
+
+The DMA has four read clients and four write clients, and each client owns
+two AXI IDs, 2c and 2c + 1, of which it uses one at a time.
+
+======  ===================  =====  ======================  =====
+client  read                 phase  write                   phase
+======  ===================  =====  ======================  =====
+0       descriptor fetch     1      completion records      \-
+1       record read          2      decoded output          5
+2       LLR read             3      record write-back       6
+3       payload read         4      encoded output          7
+======  ===================  =====  ======================  =====
+
+A client serves one request at a time, so the requests of two jobs never
+share an ID at once, and the responses of one ID always belong to one
+request. A request that is aborted (watchdog expiry, queue reset) or stopped
+by an error response while bursts of it are still outstanding retires its ID.
+Late responses on a retired ID are dropped, and the client's next request
+goes out on its other ID. A retired ID is used again once its last
+outstanding burst has its response. While both IDs of a client are retired,
+the client takes no request.
+
+Memory may hold a response for a long time, and because responses of one ID
+come back in order, a held response also holds every later response on its
+ID. The block confines such a response to the job it belongs to:
+
+- One of the 8 outstanding write bursts is kept for completion records and
+  one of the 16 outstanding read bursts for descriptor fetches. The other
+  write clients together never have more than 7 bursts outstanding, and the
+  other read clients together never more than 15, so bursts that retired
+  IDs still hold never stop a completion record or a descriptor fetch.
+- A job whose request waits for a client that is busy with the request of
+  another live job does not count that wait in its watchdog, because the
+  other job has its own. When that job has ended, normally or by its
+  watchdog, the waiting request starts on the free ID and the window counts
+  as usual from then on.
+- A request that finds both IDs of its client retired does count the wait.
+  So a second held response on one client ends the next job that needs the
+  client with TIMEOUT, in the phase of that client, WDOG_LIMIT cycles after
+  the second held job ended, instead of holding it for as long as memory
+  holds the responses. Once a retired ID has its responses, the client takes
+  requests again.
+
+A held response therefore delays the jobs queued behind it on the same client
+by at most the held job's watchdog window (WDOG_LIMIT cycles) and the few
+cycles of its ending, and delays no job on another client. Every other job
+completes with its own status and output, and the 4,000-cycle rule above
+holds for the held job, counted from the last cycle of its window.
+
+A completion write has no job left to time out, so the completion writer
+keeps a window of its own. It counts the cycles in a row in which the
+current record's burst is outstanding with no response, or in which its
+request is refused because both completion IDs are retired. When it reaches
+WDOG_LIMIT, the record's queue goes to ERROR as on an error response, the
+write is aborted and its ID retired, and CQ_PROD does not count the record.
+The records of the other queues then go on on the other ID. The retired
+burst is counted in WR_DRAIN until its response arrives. A queue reset of
+the queue in ERROR completes once that ID is retired, as for any queue in
+ERROR.
+
+WDOG_LIMIT = 0 turns every window off, the completion writer's included. A
+held response then holds its job, and every later request of its client,
+until the response arrives or the block is reset. A held completion write
+stops the records of every queue for as long. Because of the kept bursts,
+descriptor fetches and completion records still go on while a response of
+another client is held, and jobs that need no held client run as usual.
 
 Queue reset
 -----------
@@ -570,5 +645,13 @@ Where requests meet
    * - an output buffer that overlaps an input buffer, a ring or a HARQ record
        in use
      - the bytes read are old or new, firmware must not do this
+   * - a job's request and another live job's request in one DMA client
+     - served one after the other, and the later one's watchdog does not
+       count the wait (AXI IDs and held responses)
+   * - a response held on one ID while other IDs return
+     - the other IDs are served, and their responses can overtake the held
+       one
+   * - a late response on a retired ID
+     - dropped, and counted out of WR_DRAIN for a write
    * - firmware writes a posted descriptor
      - the block reads old or new bytes, firmware must not do this
