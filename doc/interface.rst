@@ -90,7 +90,7 @@ offset   name           access  reset       fields
 0x000    ID             RO      0x57464543  block identifier ("WFEC")
 0x004    CAPS           RO      see text    [7:0] number of decoders, [15:8] number of
                                             queues (4), [23:16] K_MAX/64 (128), [27:24]
-                                            minor version (0), [31:28] major version (1)
+                                            minor version (1), [31:28] major version (1)
 0x008    CTRL           RW      0           [0] ENABLE: descriptors are fetched only while set
 0x00C    STATUS         RO      0x1         [0] IDLE: no job and no unwritten record
                                             anywhere in the block, [1] TBL_BUSY: a table
@@ -116,8 +116,8 @@ offset   name           access  reset       fields
                                             for their B response
 =======  =============  ======  ==========  ==================================================
 
-The version field names release 1.0, so CAPS reads 0x10800408 in the full
-build and 0x10800402 in the two-decoder build. IDLE does not wait for
+The version field names release 1.1, so CAPS reads 0x11800408 in the full
+build and 0x11800402 in the two-decoder build. IDLE does not wait for
 WR_DRAIN.
 
 The interleaver table resets to the default table. A commit copies the staged

@@ -62,7 +62,7 @@ task automatic t_register_map();
   logic [15:0] unmapped[6] = '{16'h0044, 16'h00FC, 16'h0144, 16'h0500, 16'hFFFC, 16'h2000};
   do_reset();
   expect_reg(RegId, 32'h5746_4543);
-  expect_reg(RegCaps, 32'h1080_0408);
+  expect_reg(RegCaps, 32'h1180_0408);
   expect_reg(RegCtrl, 0);
   expect_reg(RegStatus, 32'h1);
   expect_reg(RegWdogLimit, 2000);
@@ -107,7 +107,7 @@ task automatic t_register_map();
   wr(RegId, 0);
   expect_reg(RegId, 32'h5746_4543);
   wr(RegCaps, 0);
-  expect_reg(RegCaps, 32'h1080_0408);
+  expect_reg(RegCaps, 32'h1180_0408);
   wr(RegStatus, '1);
   expect_reg(RegStatus, 32'h1);
 

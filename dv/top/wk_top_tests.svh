@@ -991,7 +991,7 @@ task test_regmap();
       32'h8000,
       32'hFFFC
   };
-  logic [31:0] caps = num_siso == 8 ? 32'h1080_0408 : 32'h1080_0402;
+  logic [31:0] caps = num_siso == 8 ? 32'h1180_0408 : 32'h1180_0402;
   bus_setup(20, 0, 0, 3);
 
   globals = '{

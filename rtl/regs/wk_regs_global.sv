@@ -27,7 +27,7 @@ module wk_regs_global
 
     wk_tbl_if.regs tbl
 );
-  localparam int Version = 'h10;  // release 1.0, major and minor version in one nibble each
+  localparam int Version = 'h11;  // release 1.1, major and minor version in one nibble each
   localparam logic [31:0] Caps = {8'(Version), 8'(KMax / 64), 8'(NumQueues), 8'(NumSiso)};
   localparam int SbLowBits = 5;
   localparam int TblBankBit = 7;
