@@ -89,7 +89,7 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 84 runs with eight decoders and 13 with two (smoke, random,
+     - 84 runs with eight decoders and 14 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
@@ -476,7 +476,11 @@ Double-binary code
    queues' outputs checked), db_spec_example (the block's encoded bits
    against the worked examples of the code definition, independent of the
    model) and db_cover (decodes and encodes at K=384, 640, 960 and 1280 for
-   the cover points below that no other run reaches). db_loopback_rv12
+   the cover points below that no other run reaches). gate_smoke, with two
+   decoders, is the smoke decode followed by a double-binary decode at
+   K=1088 and a double-binary encode whose redundancy version wraps, and it
+   is also the test of the gate-level run (syn/README.rst, Gate level).
+   db_loopback_rv12
    sends redundancy version 1 or 2 alone at rate 1/2 and fails in the model
    itself (known issues). ``make test-siso``,
    ``make test-deccore``, ``make test-il``, ``make test-enc``,

@@ -32,6 +32,7 @@ task run_test(input string name);
       if (!found) run_test_abort(name, found);
       if (!found) run_test_config(name, found);
       if (!found) run_test_db(name, found);
+      if (!found) run_test_gate(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -44,6 +45,7 @@ endtask
 `include "wk_top_tests_abort.svh"
 `include "wk_top_tests_config.svh"
 `include "wk_top_tests_db.svh"
+`include "wk_top_tests_gate.svh"
 
 // Common tasks
 
