@@ -193,13 +193,13 @@ TOP_TESTS += test-poppy-top
 
 # Gate level, outside CI: the two-decoder netlist of synth-fec2 with the
 # macro models of dv/gate in the top-level testbench. The simulator starts
-# every register and memory word unknown, runs the smoke test and fails on
+# every register and memory word unknown, runs the gate_smoke test and fails on
 # any control output that is unknown after reset.
 GATE_BUILD = $(BUILD)/gate
 GATE_NETLIST = $(SYN_BUILD)/fec2/wk_fec.v
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_SV := rtl/pkg/wk_pkg.sv $(filter-out dv/gate/wk_fec.sv,$(wildcard dv/gate/*.sv)) dv/gate/wk_fec.sv
-GATE_RUN ?= smoke:1
+GATE_RUN ?= gate_smoke:1
 GATE_THREADS ?= 2
 
 $(GATE_NETLIST):
