@@ -62,13 +62,14 @@ Missed or unmeasured targets
        outside CI). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
    * - layouts and release figures with the double-binary code
-     - The layouts (``make pnr``), their equivalence proofs and ``make
-       gate-top`` were last run on the release 1.0 RTL. The double-binary
+     - The layouts (``make pnr``) and their equivalence proofs were last
+       run on the release 1.0 RTL. The double-binary
        code adds a third extrinsic array per copy (4 macros at full size, 16
        at two decoders), a second table bank (8 more register-file tiles)
        and larger SISO reversal buffers, and none of this has been laid out.
-       ``make synth`` was rerun on the double-binary RTL and meets the clock
-       (syn/README.rst).
+       ``make synth`` was rerun on the double-binary RTL and meets the clock,
+       and ``make gate-top`` passes on it with a double-binary decode and
+       encode in its test (syn/README.rst).
    * - binary error-rate points on the current model
      - The model's decoder sources gained the double-binary decoder. Every
        binary test of the model, the SISO array, the decoder core and the top
