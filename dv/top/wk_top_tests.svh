@@ -33,6 +33,7 @@ task run_test(input string name);
       if (!found) run_test_config(name, found);
       if (!found) run_test_db(name, found);
       if (!found) run_test_held(name, found);
+      if (!found) run_test_gate(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -46,6 +47,7 @@ endtask
 `include "wk_top_tests_config.svh"
 `include "wk_top_tests_db.svh"
 `include "wk_top_tests_held.svh"
+`include "wk_top_tests_gate.svh"
 
 // Common tasks
 
@@ -993,7 +995,7 @@ task test_regmap();
       32'h8000,
       32'hFFFC
   };
-  logic [31:0] caps = num_siso == 8 ? 32'h1080_0408 : 32'h1080_0402;
+  logic [31:0] caps = num_siso == 8 ? 32'h1180_0408 : 32'h1180_0402;
   bus_setup(20, 0, 0, 3);
 
   globals = '{
