@@ -308,7 +308,7 @@ model as in the other runs, with jobs of both codes in every run.
      until released and C (queue 2) follows them, with encodes on queue 3.
      A's release brings two more jobs, B's a last pair. Also with two
      decoders.
-   - hr_reserve_write holds a K=1088 decoded output and then the encoded
+   - hr_reserve_write holds a K=8192 decoded output and then the encoded
      output of a K=8192 encode at rate 1/3, and hr_reserve_read the payload
      read of a K=8192 encode and then the LLR read of a K=8192 decode at rate
      1/3, all until released, so their retired bursts fill the budget outside
@@ -317,8 +317,9 @@ model as in the other runs, with jobs of both codes in every run.
      every client.
    - hr_wdog_off: WDOG_LIMIT at 0. A decoded output is held on the client's
      current ID (``hold_id``) with a decode behind it and encodes on two
-     other queues, and released after 5,000 more cycles. Then a decoded
-     output and the encoded output of a K=8192 encode are held together
+     other queues, and released after 5,000 more cycles. Then the decoded
+     output of a K=8192 decode and the encoded output of a K=8192 encode are
+     held together
      until four refused descriptors on queues 2 and 3 have their records.
    - hr_random_reorder (seeds 314 and 317, and 320 with two decoders) and
      hr_random_reorder_errors: the random and random_errors traffic with half

@@ -560,7 +560,8 @@ task test_hr_two_held();
 endtask
 
 // Held responses on two write clients, or on two read clients, whose retired bursts fill the
-// budget outside the reserved one. Descriptors that validation refuses need only the
+// budget outside the reserved one. Each held transfer is longer than one ID may carry, so the
+// second one takes whatever the first leaves. Descriptors that validation refuses need only the
 // descriptor fetch and the completion writer, so their records must keep coming.
 
 task test_hr_reserve(input bit writes);
@@ -576,7 +577,7 @@ task test_hr_reserve(input bit writes);
   check_reserve = 1'b1;
 
   if (writes) begin
-    first = decode_job(0, 1088, 2 * 1088, 0, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 0, 1'b1);
+    first = decode_job(0, 8192, 2 * 8192, 0, 4, 1'b1, ChanAwgn, snr_for(8192, 16384, 2.0), 0, 1'b1);
     hr_expect_timeout(first, HrOutput);
     rule_first = hold_range(1'b1, first.out_addr, first.out_addr + addr_t'(first.out_bytes), 1, 0);
     second = encode_job(1, 8192, 3 * 8192 + 12, 0, 0, 0, 1'b0);
@@ -707,7 +708,7 @@ task test_hr_wdog_off();
   // A held decoded output and a held encoded output fill the write budget, and descriptors
   // and records still go on
   check_reserve = 1'b1;
-  held = decode_job(0, 1088, 2 * 1088, 0, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 4, 1'b1);
+  held = decode_job(0, 8192, 2 * 8192, 0, 4, 1'b1, ChanAwgn, snr_for(8192, 16384, 2.0), 4, 1'b1);
   rule = hold_range(1'b1, held.out_addr, held.out_addr + addr_t'(held.out_bytes), 1, 0);
   big = encode_job(1, 8192, 3 * 8192 + 12, 0, 0, 0, 1'b0);
   rule_big = hold_range(1'b1, big.out_addr, big.out_addr + addr_t'(big.out_bytes), 1, 0);
