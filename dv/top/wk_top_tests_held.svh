@@ -1,5 +1,4 @@
-// Held AXI responses: one request per client, the spare ID, the reserved bursts, the
-// completion window and responses reordered across IDs
+// Held AXI responses, the reserved bursts and responses reordered across IDs
 
 task run_test_held(input string name, output bit found);
   found = 1'b1;
@@ -533,7 +532,8 @@ task test_hr_two_held();
       $sformatf("C refused from B's end at %0d, TIMEOUT written at %0d", end_b, written_c));
   foreach (finished[i]) begin
     if (finished[i].queue == 3) begin
-      check(record_cycle(3, finished[i].index) < written_c, $sformatf(
+      // With no record of C, its own check has failed already
+      check(written_c == 0 || record_cycle(3, finished[i].index) < written_c, $sformatf(
             "%s written at %0d, after C's TIMEOUT at %0d",
             finished[i].name(),
             record_cycle(
@@ -559,10 +559,9 @@ task test_hr_two_held();
   wait_done(100_000);
 endtask
 
-// Held responses on two write clients, or on two read clients, whose retired bursts fill the
-// budget outside the reserved one. Each held transfer is longer than one ID may carry, so the
-// second one takes whatever the first leaves. Descriptors that validation refuses need only the
-// descriptor fetch and the completion writer, so their records must keep coming.
+// Held responses on two write or two read clients fill the budget outside the reserved
+// bursts. Each held transfer is longer than one ID may carry, so the second one takes what the
+// first leaves. Refused descriptors need only the fetch and the completion writer.
 
 task test_hr_reserve(input bit writes);
   int wdog = WdogLimitReset;
@@ -614,7 +613,7 @@ task test_hr_reserve(input bit writes);
       reserve_max_reads
       ));
 
-  // Only the reserved bursts are left: fetches and records go on
+  // Fetches and records on the reserved bursts
   for (int n = 0; n < 4; n++) begin
     wk_top_job job = invalid_job(3, n % 2 ? FieldRv : FieldIterations);
     if (n % 2) job.rv = 5;
@@ -657,10 +656,9 @@ task test_hr_reserve(input bit writes);
   wait_done(200_000);
 endtask
 
-// WDOG_LIMIT at 0: a held output response holds its job and the later outputs until it is
-// released, while encodes, fetches and records go on. The hold is set on the client's current
-// ID, so it catches the held job's first burst. Then a held decoded and encoded output take
-// every write burst but the reserved one, and refused descriptors still get their records.
+// With WDOG_LIMIT at 0 a held output holds its job and the outputs behind it until it is
+// released, while encodes, fetches and records go on. The first hold is set on the client's
+// current ID, so it catches the held job's first burst.
 
 task test_hr_wdog_off();
   wk_top_job held;
@@ -705,8 +703,7 @@ task test_hr_wdog_off();
   check(record_cycle(0, held.index) > released && record_cycle(1, behind.index) > released,
         "held job and the one behind it complete after the release");
 
-  // A held decoded output and a held encoded output fill the write budget, and descriptors
-  // and records still go on
+  // Held decoded and encoded outputs fill the write budget
   check_reserve = 1'b1;
   held = decode_job(0, 8192, 2 * 8192, 0, 4, 1'b1, ChanAwgn, snr_for(8192, 16384, 2.0), 4, 1'b1);
   rule = hold_range(1'b1, held.out_addr, held.out_addr + addr_t'(held.out_bytes), 1, 0);
