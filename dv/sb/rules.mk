@@ -5,8 +5,8 @@ SB_SIM_FLAGS := $(subst -j $(NPROC),-j 2 --build-jobs 2,$(SIM_FLAGS))
 SB_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_wb_if.sv rtl/if/wk_sb_if.sv \
 	rtl/if/wk_dma_rd_if.sv rtl/if/wk_dma_wr_if.sv rtl/if/wk_llr_wr_if.sv rtl/if/wk_llr_rb_if.sv \
 	rtl/common/wk_fifo.sv rtl/common/wk_ram_1r1w.sv -f rtl/rr/rr.f -f rtl/sb/sb.f \
-	dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv dv/sched/wk_rr_bind.sv \
-	dv/sb/wk_softbuf_checker.sv dv/sb/wk_softbuf_bind.sv \
+	dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv dv/sched/wk_rr_combine_checker.sv \
+	dv/sched/wk_rr_bind.sv dv/sb/wk_softbuf_checker.sv dv/sb/wk_softbuf_bind.sv \
 	dv/sb/tb_sb_pkg.sv dv/sb/tb_sb_rd_dma.sv dv/sb/tb_sb_wr_dma.sv dv/sb/tb_sb.sv
 SB_TB_DEPS := $(filter-out -f rtl/rr/rr.f -f rtl/sb/sb.f,$(SB_TB_SRC)) rtl/rr/rr.f rtl/sb/sb.f \
 	$(wildcard rtl/rr/*.sv rtl/sb/*.sv) $(MODEL_SRC)

@@ -14,7 +14,7 @@ SCHED_TB_DEPS := $(filter-out -f rtl/sched/sched.f,$(SCHED_TB_SRC)) rtl/sched/sc
 
 RR_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_llr_wr_if.sv \
 	rtl/if/wk_llr_rb_if.sv rtl/if/wk_sb_if.sv rtl/common/wk_ram_1r1w.sv -f rtl/rr/rr.f dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv \
-	dv/sched/wk_rr_bind.sv dv/sched/wk_rr_tb.sv
+	dv/sched/wk_rr_combine_checker.sv dv/sched/wk_rr_bind.sv dv/sched/wk_rr_tb.sv
 RR_TB_DEPS := $(filter-out -f rtl/rr/rr.f,$(RR_TB_SRC)) rtl/rr/rr.f $(wildcard rtl/rr/*.sv) \
 	$(MODEL_SRC)
 

@@ -1,15 +1,9 @@
-// Checker bind of the rate recovery unit
-bind wk_rate_recovery wk_rr_checker #(
-    .QueueBytes     (QueueBytes),
-    .QueueCountWidth(QueueCountWidth),
-    .CountWidth     (CountWidth)
-) u_checker (
+// Checker binds of the rate recovery unit and its LLR source
+bind wk_rate_recovery wk_rr_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .idle            (state == StIdle),
-    .queue_count     (queue_count),
     .chunk_valid     (chunk_valid),
-    .chunk_take      (chunk_take),
     .chunk_group_last(chunk_group_last),
     .chunk_buf       (chunk_buf),
     .walk_advance    (!walk_hold && walk_active),
@@ -25,13 +19,6 @@ bind wk_rate_recovery wk_rr_checker #(
     .tail_valid      (llr_wr.tail_valid),
     .no_tail         (job_db),
     .readout         (readout),
-    .combine         (combine),
-    .running         (state == StRun),
-    .rec_count       (rec_count),
-    .rec_take        (rec_take),
-    .chunk_npos      (chunk_npos),
-    .rec_valid       (sb.rd_valid),
-    .rec_ready       (sb.rd_ready),
     .half_full       (half_full),
     .load_start_ready(load.start_ready),
     .ro_valid        (sb.ro_valid),
@@ -41,4 +28,24 @@ bind wk_rate_recovery wk_rr_checker #(
     .wb_ready        (sb.wb_ready),
     .wb_last         (sb.wb_last),
     .rb_valid        (llr_rb.valid)
+);
+
+bind wk_rr_combine wk_rr_combine_checker #(
+    .QueueBytes     (QueueBytes),
+    .QueueCountWidth(QueueCountWidth),
+    .CountWidth     (CountWidth)
+) u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .queue_count(queue_count),
+    .chunk_valid(chunk_valid),
+    .chunk_take (chunk_take),
+    .readout    (readout),
+    .combine    (combine),
+    .running    (run),
+    .rec_count  (rec_count),
+    .rec_take   (rec_take),
+    .chunk_npos (chunk_npos),
+    .rec_valid  (rec_valid),
+    .rec_ready  (rec_ready)
 );

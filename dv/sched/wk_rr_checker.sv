@@ -1,60 +1,38 @@
-// Rate recovery invariants: byte queue bounds, store halves, request and done rules
+// Rate recovery invariants: store halves, request and done rules
 module wk_rr_checker
   import wk_pkg::*;
-#(
-    parameter int QueueBytes = 64,
-    parameter int QueueCountWidth = 7,
-    parameter int CountWidth = 4
-) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       idle,
-    input logic [QueueCountWidth-1:0] queue_count,
-    input logic                       chunk_valid,
-    input logic [     CountWidth-1:0] chunk_take,
-    input logic                       chunk_group_last,
-    input logic                       chunk_buf,
-    input logic                       walk_advance,
-    input logic                       walk_in_tail,
-    input logic                       walk_fill_buf,
-    input logic [                1:0] buf_claimed,
-    input logic                       req_valid,
-    input logic                       req_ready,
-    input logic [      AddrWidth-1:0] req_addr,
-    input logic [   XferLenWidth-1:0] req_len,
-    input logic                       load_done,
-    input logic                       llr_valid,
-    input logic                       tail_valid,
-    input logic                       no_tail,
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    idle,
+    input logic                    chunk_valid,
+    input logic                    chunk_group_last,
+    input logic                    chunk_buf,
+    input logic                    walk_advance,
+    input logic                    walk_in_tail,
+    input logic                    walk_fill_buf,
+    input logic [             1:0] buf_claimed,
+    input logic                    req_valid,
+    input logic                    req_ready,
+    input logic [   AddrWidth-1:0] req_addr,
+    input logic [XferLenWidth-1:0] req_len,
+    input logic                    load_done,
+    input logic                    llr_valid,
+    input logic                    tail_valid,
+    input logic                    no_tail,
 
     // Combining and read-out
-    input logic                       readout,
-    input logic                       combine,
-    input logic                       running,
-    input logic [QueueCountWidth-1:0] rec_count,
-    input logic                       rec_take,
-    input logic [     CountWidth-1:0] chunk_npos,
-    input logic                       rec_valid,
-    input logic                       rec_ready,
-    input logic [                1:0] half_full,
-    input logic                       load_start_ready,
-    input logic                       ro_valid,
-    input logic                       ro_ready,
-    input logic                       ro_done,
-    input logic                       wb_valid,
-    input logic                       wb_ready,
-    input logic                       wb_last,
-    input logic                       rb_valid
+    input logic       readout,
+    input logic [1:0] half_full,
+    input logic       load_start_ready,
+    input logic       ro_valid,
+    input logic       ro_ready,
+    input logic       ro_done,
+    input logic       wb_valid,
+    input logic       wb_ready,
+    input logic       wb_last,
+    input logic       rb_valid
 );
-  // The queue never overflows, and a chunk takes only bytes that are there
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_count <= QueueCountWidth'(unsigned'(QueueBytes)));
-
-  a_take_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chunk_valid |-> QueueCountWidth'(chunk_take) <= queue_count);
-
   // A store half is filled only while it is not claimed by an earlier group
   a_fill_free_half :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,20 +62,6 @@ module wk_rr_checker
   a_no_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
       no_tail && !idle |-> !walk_in_tail && !tail_valid);
-
-  // Record bytes: bounded queue, taken only when there, accepted only in the walk of a
-  // combining load
-  a_rec_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_count <= QueueCountWidth'(unsigned'(QueueBytes)));
-
-  a_rec_take_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_take |-> QueueCountWidth'(chunk_npos) <= rec_count);
-
-  a_rec_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && rec_ready |-> running && combine && !readout);
 
   // A read-out writes no LLR and ends no load, and walks only filled halves
   a_readout_no_writes :

@@ -97,16 +97,13 @@ module wk_rate_recovery
   logic rec_abort_sent;
   phase_e fail_phase;
 
-  // Record byte queue
-  logic [ChunkWidth-1:0][7:0] rec_bytes;
-  logic [ChunkWidth-1:0][CountWidth-1:0] rec_index;
-  logic [QueueCountWidth-1:0] rec_count;
-  logic [QueueCountWidth-1:0] rec_avail;
-  logic [XferLenWidth-1:0] rec_beat_bytes;
-  logic [XferLenWidth-1:0] rec_left;
+  // Byte queues and combining
+  logic all_in;
+  logic [QueueCountWidth-1:0] queue_avail;
   logic rec_all_in;
-  logic rec_take;
+  logic [QueueCountWidth-1:0] rec_avail;
   logic [CountWidth-1:0] chunk_npos;
+  logic combine_busy;
 
   // Read-out
   logic ro_out_valid;
@@ -124,15 +121,6 @@ module wk_rate_recovery
   logic failed;
   logic abort_seen;
   logic abort_pending;
-  logic [XferLenWidth-1:0] bytes_left;
-  logic all_in;
-
-  // Byte queue
-  logic [ChunkWidth-1:0][7:0] queue_bytes;
-  logic [QueueCountWidth-1:0] queue_count;
-  logic beat_take;
-  logic beat_data;
-  logic [XferLenWidth-1:0] beat_bytes;
 
   // Walk and chunk
   logic walk_hold;
@@ -151,38 +139,8 @@ module wk_rate_recovery
   logic chunk_group_last;
   logic [4:0] chunk_col_base;
   logic [3:0] chunk_tail_index;
-  logic [CountWidth-1:0] chunk_take;
-  logic [ChunkWidth-1:0][CountWidth-1:0] chunk_prefix;
-  logic [QueueCountWidth-1:0] queue_avail;
 
-  // LLR stage
-  logic llr_valid;
-  logic [1:0] llr_region;
-  logic [CountWidth-1:0] llr_rows;
-  logic [SegWidth-1:0] llr_seg;
-  logic [FirstWidth-1:0] llr_first;
-  logic [1:0] llr_mod;
-  logic llr_buf;
-  logic llr_group_last;
-  logic [4:0] llr_col_base;
-  logic [3:0] llr_tail_index;
-  logic [ChunkWidth-1:0][LlrWidth-1:0] llr_data;
-  logic [ChunkWidth-1:0][LlrWidth-1:0] llr_stored;
-
-  // Combining stage
-  logic mix_valid;
-  logic [1:0] mix_region;
-  logic [CountWidth-1:0] mix_rows;
-  logic [SegWidth-1:0] mix_seg;
-  logic [FirstWidth-1:0] mix_first;
-  logic [1:0] mix_mod;
-  logic mix_buf;
-  logic mix_group_last;
-  logic [4:0] mix_col_base;
-  logic [3:0] mix_tail_index;
-  logic [ChunkWidth-1:0][LlrWidth-1:0] mix_data;
-
-  // Store inputs, straight from the walk in a read-out
+  // Store inputs
   logic st_valid;
   logic [1:0] st_region;
   logic [CountWidth-1:0] st_rows;
@@ -193,26 +151,12 @@ module wk_rate_recovery
   logic st_group_last;
   logic [4:0] st_col_base;
   logic [3:0] st_tail_index;
+  logic [ChunkWidth-1:0][LlrWidth-1:0] st_llr;
 
   logic [1:0] buf_claimed;
   logic drain_done;
   logic drain_done_buf;
   logic store_idle;
-
-  function automatic logic [LlrWidth-1:0] saturate(input logic [7:0] value);
-    if ($signed(value) > $signed(8'(LlrMax))) return LlrWidth'(LlrMax);
-    if ($signed(value) < -$signed(8'(LlrMax))) return LlrWidth'(-LlrMax);
-    return value[LlrWidth-1:0];
-  endfunction
-
-  function automatic logic [LlrWidth-1:0] add_saturate(input logic [LlrWidth-1:0] a,
-                                                       input logic [LlrWidth-1:0] b);
-    logic signed [LlrWidth:0] sum;
-    sum = (LlrWidth + 1)'(signed'(a)) + (LlrWidth + 1)'(signed'(b));
-    if (sum > signed'((LlrWidth + 1)'(LlrMax))) return LlrWidth'(LlrMax);
-    if (sum < -signed'((LlrWidth + 1)'(LlrMax))) return LlrWidth'(-LlrMax);
-    return sum[LlrWidth-1:0];
-  endfunction
 
   // Job set-up, one step per cycle
   assign job_db = (job_code == CodeDoubleBinary);
@@ -262,7 +206,7 @@ module wk_rate_recovery
         StRun: begin
           if (stop) begin
             state <= StDrainDma;
-          end else if (!walk_active && !chunk_valid && !llr_valid && !mix_valid && store_idle
+          end else if (!walk_active && !chunk_valid && !combine_busy && store_idle
                        && all_in && req_state == ReqComplete) begin
             if (readout) begin
               if (ro_empty && !ro_out_valid) begin
@@ -470,94 +414,6 @@ module wk_rate_recovery
     end
   end
 
-  // Byte queue fed by the stream
-  localparam logic [QueueCountWidth-1:0] QueueRoom = QueueCountWidth'(unsigned'(BeatBytes));
-
-  assign llr_rd.dat_ready = (state != StRun) || (queue_count <= QueueRoom);
-  assign beat_take = llr_rd.dat_valid && llr_rd.dat_ready;
-  assign beat_data = beat_take && (state == StRun) && !llr_rd.dat_error;
-  assign beat_bytes = beat_data ? XferLenWidth'(llr_rd.dat_count) : '0;
-  assign all_in = (bytes_left == '0);
-
-  always_comb begin
-    chunk_take = '0;
-    for (int j = 0; j < ChunkWidth; j++) begin
-      chunk_prefix[j] = chunk_take;
-      chunk_take = chunk_take + CountWidth'(chunk_flags[j]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || state == StIdle || restart) begin
-      bytes_left <= '0;
-    end else if (walk_start) begin
-      bytes_left <= XferLenWidth'(job_e);
-    end else begin
-      bytes_left <= bytes_left - beat_bytes;
-    end
-  end
-
-  wk_rr_bytes #(
-      .QueueBytes(QueueBytes)
-  ) u_burst_bytes (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (state == StIdle || restart),
-      .push      (beat_data),
-      .push_data (llr_rd.dat_data),
-      .push_count(llr_rd.dat_count),
-      .pop       (chunk_valid),
-      .pop_count (chunk_take),
-      .index     (chunk_prefix),
-      .bytes     (queue_bytes),
-      .count     (queue_count)
-  );
-
-  // Record byte queue, every position of a chunk takes one record byte. The record stream
-  // is held outside the walk of a combining load, so that a beat which comes in early waits
-  // in the read instead of being taken and lost.
-  logic rec_beat;
-
-  assign sb.rd_ready = (state == StRun) && combine && (rec_count <= QueueRoom);
-  assign rec_beat = sb.rd_valid && sb.rd_ready;
-  assign rec_beat_bytes = rec_beat ? XferLenWidth'(sb.rd_count) : '0;
-  assign rec_all_in = (rec_left == '0);
-  assign chunk_npos = (chunk_region == 2'd1) ? CountWidth'({chunk_rows, 1'b0}) : chunk_rows;
-  assign rec_take = chunk_valid && combine;
-  assign rec_avail = rec_count - (rec_take ? QueueCountWidth'(chunk_npos) : '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || state == StIdle || restart) begin
-      rec_left <= '0;
-    end else if (walk_start) begin
-      rec_left <= combine ? XferLenWidth'(ncb) : '0;
-    end else begin
-      rec_left <= rec_left - rec_beat_bytes;
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < ChunkWidth; j++) begin
-      rec_index[j] = CountWidth'(unsigned'(j));
-    end
-  end
-
-  wk_rr_bytes #(
-      .QueueBytes(QueueBytes)
-  ) u_record_bytes (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (state == StIdle || restart),
-      .push      (rec_beat),
-      .push_data (sb.rd_data),
-      .push_count(sb.rd_count),
-      .pop       (rec_take),
-      .pop_count (chunk_npos),
-      .index     (rec_index),
-      .bytes     (rec_bytes),
-      .count     (rec_count)
-  );
-
   // A store half is claimed from the last chunk of its group until it is drained. The
   // claim is taken at the walk, not when the banks are written, because a group can be
   // as short as one chunk and the walk would otherwise run into a half still in flight.
@@ -577,7 +433,6 @@ module wk_rate_recovery
 
   // Walk stalls for bytes of the burst and of the record, and for a free store half. A
   // read-out stalls for a filled half and for room in the packer.
-  assign queue_avail = queue_count - (chunk_valid ? QueueCountWidth'(chunk_take) : '0);
   assign walk_hold = (state != StRun) || (readout ?
       ((!walk_in_tail && !half_full[walk_fill_buf]) || !ro_room) :
       ((walk_need_bytes && !all_in && queue_avail < QueueCountWidth'(unsigned'(ChunkWidth))) ||
@@ -616,61 +471,60 @@ module wk_rate_recovery
       .chunk_tail_index(chunk_tail_index)
   );
 
-  // Burst and record LLRs of the chunk
-  always_ff @(posedge clk) begin
-    if (!rst_n || stop) begin
-      llr_valid <= 1'b0;
-      mix_valid <= 1'b0;
-    end else begin
-      llr_valid <= chunk_valid && !readout;
-      mix_valid <= llr_valid;
-    end
-  end
+  // Burst and record LLRs of the chunk, summed
+  assign chunk_npos = (chunk_region == 2'd1) ? CountWidth'({chunk_rows, 1'b0}) : chunk_rows;
 
-  always_ff @(posedge clk) begin
-    llr_region <= chunk_region;
-    llr_rows <= chunk_rows;
-    llr_seg <= chunk_seg;
-    llr_first <= chunk_first;
-    llr_mod <= chunk_mod;
-    llr_buf <= chunk_buf;
-    llr_group_last <= chunk_group_last;
-    llr_col_base <= chunk_col_base;
-    llr_tail_index <= chunk_tail_index;
-    for (int j = 0; j < ChunkWidth; j++) begin
-      llr_data[j] <= chunk_flags[j] ? saturate(queue_bytes[j]) : '0;
-      llr_stored[j] <= (rec_take && CountWidth'(unsigned'(j)) < chunk_npos) ? saturate(
-          rec_bytes[j]
-      ) : '0;
-    end
-  end
-
-  // Saturating sum, a position in only one of the two takes that one
-  always_ff @(posedge clk) begin
-    mix_region <= llr_region;
-    mix_rows <= llr_rows;
-    mix_seg <= llr_seg;
-    mix_first <= llr_first;
-    mix_mod <= llr_mod;
-    mix_buf <= llr_buf;
-    mix_group_last <= llr_group_last;
-    mix_col_base <= llr_col_base;
-    mix_tail_index <= llr_tail_index;
-    for (int j = 0; j < ChunkWidth; j++) begin
-      mix_data[j] <= add_saturate(llr_data[j], llr_stored[j]);
-    end
-  end
-
-  assign st_valid = readout ? chunk_valid : mix_valid;
-  assign st_region = readout ? chunk_region : mix_region;
-  assign st_rows = readout ? chunk_rows : mix_rows;
-  assign st_seg = readout ? chunk_seg : mix_seg;
-  assign st_first = readout ? chunk_first : mix_first;
-  assign st_mod = readout ? chunk_mod : mix_mod;
-  assign st_buf = readout ? chunk_buf : mix_buf;
-  assign st_group_last = readout ? chunk_group_last : mix_group_last;
-  assign st_col_base = readout ? chunk_col_base : mix_col_base;
-  assign st_tail_index = readout ? chunk_tail_index : mix_tail_index;
+  wk_rr_combine #(
+      .NumSiso(NumSiso)
+  ) u_combine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (state == StIdle || restart),
+      .stop            (stop),
+      .run             (state == StRun),
+      .readout         (readout),
+      .combine         (combine),
+      .start           (walk_start),
+      .burst_len       (job_e),
+      .ncb             (ncb),
+      .burst_valid     (llr_rd.dat_valid),
+      .burst_ready     (llr_rd.dat_ready),
+      .burst_data      (llr_rd.dat_data),
+      .burst_count     (llr_rd.dat_count),
+      .burst_error     (llr_rd.dat_error),
+      .all_in          (all_in),
+      .queue_avail     (queue_avail),
+      .rec_valid       (sb.rd_valid),
+      .rec_ready       (sb.rd_ready),
+      .rec_data        (sb.rd_data),
+      .rec_beat_count  (sb.rd_count),
+      .rec_all_in      (rec_all_in),
+      .rec_avail       (rec_avail),
+      .chunk_valid     (chunk_valid),
+      .chunk_region    (chunk_region),
+      .chunk_rows      (chunk_rows),
+      .chunk_seg       (chunk_seg),
+      .chunk_first     (chunk_first),
+      .chunk_mod       (chunk_mod),
+      .chunk_flags     (chunk_flags),
+      .chunk_buf       (chunk_buf),
+      .chunk_group_last(chunk_group_last),
+      .chunk_col_base  (chunk_col_base),
+      .chunk_tail_index(chunk_tail_index),
+      .chunk_npos      (chunk_npos),
+      .busy            (combine_busy),
+      .st_valid        (st_valid),
+      .st_region       (st_region),
+      .st_rows         (st_rows),
+      .st_seg          (st_seg),
+      .st_first        (st_first),
+      .st_mod          (st_mod),
+      .st_buf          (st_buf),
+      .st_group_last   (st_group_last),
+      .st_col_base     (st_col_base),
+      .st_tail_index   (st_tail_index),
+      .st_llr          (st_llr)
+  );
 
   wk_rr_store #(
       .NumSiso(NumSiso)
@@ -693,7 +547,7 @@ module wk_rate_recovery
       .chunk_group_last(st_group_last),
       .chunk_col_base  (st_col_base),
       .chunk_tail_index(st_tail_index),
-      .chunk_llr       (mix_data),
+      .chunk_llr       (st_llr),
       .drain_done      (drain_done),
       .drain_done_buf  (drain_done_buf),
       .idle            (store_idle),
