@@ -303,6 +303,32 @@ module                 contains
 The selection is combinational, so every pick follows the context table in the
 same cycle.
 
+Rate recovery
+-------------
+
+Rate recovery walks the whole circular buffer of a job in column order,
+cutting at most one chunk of up to eight positions per clock, and writes the
+chunks into an input buffer through a double-buffered column store. A write-back read-out runs the
+same walk over the store filled from the buffer. The unit is made of the
+modules below, and ``wk_rate_recovery`` is its top.
+
+=====================  ==========================================================
+module                 contains
+=====================  ==========================================================
+``wk_rate_recovery``   job set-up, load and read-out sequencing, the burst
+                       requests, the record read and its verdicts, store-half
+                       claims, the walk's stall and the status to the scheduler
+``wk_rr_walk``         circular-buffer walk, cutting chunks
+``wk_rr_combine``      byte queues of the burst and the record, and the two
+                       stages that saturate and sum the LLRs of each chunk
+``wk_rr_bytes``        one byte queue
+``wk_rr_store``        column store and the LLR buffer ports
+``wk_rr_pack``         read-out packer into words of eight bytes
+=====================  ==========================================================
+
+A chunk of a load reaches the store two clocks after the walk cut it, and a
+chunk of a read-out goes to the store in the clock it was cut.
+
 Encoder
 -------
 

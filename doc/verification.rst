@@ -330,9 +330,9 @@ Rate recovery
    saturated bytes including -128).
 :Checks: the circular buffer against the model, ``wk_rr_checker``
    (``a_claim_once``, ``a_done_pulse``, ``a_fill_free_half``,
-   ``a_queue_bound``, ``a_quiet_idle``, ``a_req_hold``, ``a_take_present``,
-   and ``a_rec_in_walk``: no record payload beat is accepted outside the walk
-   of a combining load).
+   ``a_quiet_idle``, ``a_req_hold``) and ``wk_rr_combine_checker`` on the
+   byte queues (``a_queue_bound``, ``a_take_present``, and ``a_rec_in_walk``:
+   no record payload beat is accepted outside the walk of a combining load).
 :Cover points: ``cp_load_rv0`` to ``cp_load_rv3``, ``cp_load_wrapped``
    (k0 + E beyond Ncb).
 
@@ -661,6 +661,13 @@ every cover point.
      - 98.7% (1447/1466)
 
 Nineteen exclusions remove 63 points, and all 122 cover points are hit.
+
+These figures come from the RTL before the byte queues and combining stages of
+rate recovery moved into ``wk_rr_combine``, and the full coverage run has not
+been repeated since. After the move, only the two coverage runs of the rate
+recovery testbench (``rr_n8``, ``rr_n2``) were rerun, and their report, with
+the ``rtl/rr`` exclusions alone, counts the same 128 line and 224 branch points
+in ``rtl/rr`` and matches every one of those exclusions.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
