@@ -1,7 +1,7 @@
 // LLR source of the rate recovery unit, between the walk and the column store. The burst
-// and, for a combining load, the stored record stream into two byte queues. Each chunk of
-// the walk takes its burst bytes and one record byte per position, and two stages later the
-// store gets the saturated sum. In a read-out the walk's chunk goes straight to the store.
+// and, for a combining load, the stored record fill one byte queue each. Each chunk of the
+// walk takes its burst bytes and one record byte per position, and the store gets their
+// saturated sum two cycles later. In a read-out the walk's chunk goes straight to the store.
 module wk_rr_combine
   import wk_pkg::*;
 #(
