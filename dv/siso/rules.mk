@@ -1,6 +1,6 @@
 # SISO array unit test, bit-exact against the reference model with eight and two decoders
 SISO_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_siso_ctl_if.sv rtl/if/wk_siso_mem_if.sv \
-	rtl/common/wk_ram_1p.sv -f rtl/siso/siso.f \
+	rtl/common/wk_ram_1p.sv rtl/common/wk_ram_1r1w.sv -f rtl/siso/siso.f \
 	dv/model/wk_model_dpi_pkg.sv dv/siso/wk_siso_array_chk.sv dv/siso/wk_siso_array_bind.sv \
 	dv/siso/tb_siso_array.sv
 SISO_TB_DEPS := $(filter-out -f rtl/siso/siso.f,$(SISO_TB_SRC)) rtl/siso/siso.f \

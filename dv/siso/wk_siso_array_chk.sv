@@ -207,7 +207,7 @@ module wk_siso_array_chk
     $error("boundary RAM read and written in one cycle");
   end
 
-  // Single-port reversal buffer halves
+  // The forward pass never reads the reversal half that the backward pass is refilling
   a_rev_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       rev_write && rev_read |-> rev_write_half != rev_read_half)

@@ -171,45 +171,28 @@ module wk_siso
 
   assign beta_end = beta_q;
 
-  // Reversal buffer, one single-port half per sub-window parity. The
+  // Reversal buffer, one half per sub-window parity in the top address bit. The
   // backward pass writes one half while the forward pass reads the other.
   rev_entry_t rev_wdata;
   rev_entry_t rev_rdata;
-  logic [1:0][RevWidth-1:0] rev_rdata_raw;
-  logic rev_rd_half_q;
 
   assign rev_wdata.beta = beta_in;
   assign rev_wdata.sym  = sym_q3;
   assign rev_wdata.par  = par_q3;
   assign rev_wdata.oth  = oth_q3;
 
-  for (genvar half = 0; half < 2; half++) begin : g_rev
-    logic write;
-    logic read;
-
-    assign write = bwd_valid && (rev_waddr[OffsetWidth] == half[0]);
-    assign read  = rev_re && (rev_raddr[OffsetWidth] == half[0]);
-
-    wk_ram_1p #(
-        .Width(RevWidth),
-        .Depth(RevDepth)
-    ) u_rev (
-        .clk  (clk),
-        .en   (adv && (write || read)),
-        .we   (write),
-        .addr (write ? rev_waddr[OffsetWidth-1:0] : rev_raddr[OffsetWidth-1:0]),
-        .wdata(rev_wdata),
-        .rdata(rev_rdata_raw[half])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (adv && rev_re) begin
-      rev_rd_half_q <= rev_raddr[OffsetWidth];
-    end
-  end
-
-  assign rev_rdata = rev_entry_t'(rev_rdata_raw[rev_rd_half_q]);
+  wk_ram_1r1w #(
+      .Width(RevWidth),
+      .Depth(2 * RevDepth)
+  ) u_rev (
+      .clk  (clk),
+      .we   (adv && bwd_valid),
+      .waddr(rev_waddr),
+      .wdata(rev_wdata),
+      .re   (adv && rev_re),
+      .raddr(rev_raddr),
+      .rdata(rev_rdata)
+  );
 
   // Forward branch metrics
   trans_vec_t fwd_trans;

@@ -1,5 +1,5 @@
 rtl/pkg/wk_pkg.sv
-rtl/common/wk_ram_1p.sv
+rtl/common/wk_ram_1r1w.sv
 rtl/siso/wk_siso_pkg.sv
 rtl/siso/wk_siso_acs4.sv
 rtl/siso/wk_siso_branch.sv
