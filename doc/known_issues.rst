@@ -136,12 +136,6 @@ Weaknesses
        while writing the double-binary watchdog run, which now holds a
        response only while no other decode writes. The interface
        specification does not state the ID use.
-   * - SISO reversal buffers in flops
-     - A double-binary sub-window needs reversal halves of 32 words of 126
-       bits. Each half is just under the 4,096-bit macro limit, so the RAM
-       wrapper builds it from flops, and synthesis puts about a quarter of
-       the full-size gates into these 16 arrays (``make synth``, 711,206
-       cells against 547,634 for release 1.0).
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
