@@ -7,6 +7,7 @@ rtl/common/wk_ram_1r1w.sv
 -f rtl/dma/dma.f
 dv/dma/wk_axi_checker.sv
 dv/dma/wk_dma_client_checker.sv
+dv/dma/wk_dma_budget_checker.sv
 dv/dma/wk_dma_bind.sv
 dv/dma/tb_dma_pkg.sv
 dv/dma/tb_axi_mem.sv

@@ -63,3 +63,34 @@ bind wk_dma wk_dma_client_checker u_client_check_3 (
     .rd   (rd_payload),
     .wr   (wr_encoded)
 );
+
+bind wk_dma wk_dma_budget_checker u_budget_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .arvalid       (axi.arvalid),
+    .arready       (axi.arready),
+    .arid          (axi.arid),
+    .rvalid        (axi.rvalid),
+    .rready        (axi.rready),
+    .rid           (axi.rid),
+    .rlast         (axi.rlast),
+    .awvalid       (axi.awvalid),
+    .awready       (axi.awready),
+    .awid          (axi.awid),
+    .bvalid        (axi.bvalid),
+    .bready        (axi.bready),
+    .bid           (axi.bid),
+    .rd_burst_valid(rd_burst_valid),
+    .rd_burst_grant(rd_burst_grant),
+    .wr_burst_valid(wr_burst_valid),
+    .wr_burst_drop (wr_burst_drop),
+    .wr_burst_grant(wr_burst_grant),
+    .rd_outstanding(rd_outstanding),
+    .rd_shared     (rd_shared),
+    .rd_room       (rd_room),
+    .rd_shared_room(rd_shared_room),
+    .wr_outstanding(wr_outstanding),
+    .wr_shared     (wr_shared),
+    .wr_room       (wr_room),
+    .wr_shared_room(wr_shared_room)
+);

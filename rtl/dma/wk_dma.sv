@@ -35,14 +35,18 @@ module wk_dma
   localparam int WriteFifoDepth = 2 * MaxBurstBeats;
   localparam int OrderDepth = MaxWritesOutstanding;
 
-  // One ID never takes the whole outstanding budget. Bursts of an aborted
-  // request can wait behind a late response for a long time, and the spare ID
-  // of the next request still needs some budget to make progress.
+  // One read burst is kept for the descriptor fetch and one write burst for the
+  // completion writes, so bursts held on retired IDs of the other clients never
+  // stop them. An ID of another client takes at most 12 of the 15 shared reads
+  // or 4 of the 7 shared writes. A retired ID at its limit then still leaves a
+  // burst each for the spare ID of its client and for the two other clients.
   localparam int RdIdBursts = MaxReadsOutstanding - MaxBurstBeats;
-  localparam int WrIdBursts = MaxWritesOutstanding - 2;
+  localparam int WrIdBursts = MaxWritesOutstanding / 2;
   localparam int OrderWidth = ClientWidth + BurstLenWidth + 1;
   localparam logic [RdCountWidth-1:0] RdLimit = RdCountWidth'(unsigned'(MaxReadsOutstanding));
   localparam logic [WrCountWidth-1:0] WrLimit = WrCountWidth'(unsigned'(MaxWritesOutstanding));
+  localparam logic [RdCountWidth-1:0] RdSharedLimit = RdLimit - 1'b1;
+  localparam logic [WrCountWidth-1:0] WrSharedLimit = WrLimit - 1'b1;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0011;
 
@@ -136,18 +140,31 @@ module wk_dma
       .beat_data      (r_data)
   );
 
-  // AR arbitration
+  // AR arbitration, on registered budget flags
   logic [RdCountWidth-1:0] rd_outstanding;
+  logic [RdCountWidth-1:0] rd_outstanding_next;
+  logic [RdCountWidth-1:0] rd_shared;
+  logic [RdCountWidth-1:0] rd_shared_next;
+  logic rd_room;
+  logic rd_shared_room;
   logic [NumRdClients-1:0] ar_request;
   logic ar_room;
   logic ar_grant_valid;
   logic [ClientWidth-1:0] ar_grant_index;
   logic ar_load;
+  logic ar_shared_load;
   logic r_done;
+  logic r_shared_done;
 
   assign ar_room = !axi.arvalid || axi.arready;
-  assign ar_request = (rd_outstanding < RdLimit) ? rd_burst_valid : '0;
   assign ar_load = ar_room && ar_grant_valid;
+
+  always_comb begin
+    for (int client = 0; client < NumRdClients; client++) begin
+      ar_request[client] = rd_burst_valid[client] && rd_room
+          && ((client == RdDesc) || rd_shared_room);
+    end
+  end
 
   wk_dma_rr_arb #(
       .Requesters(NumRdClients)
@@ -191,14 +208,25 @@ module wk_dma
   assign axi.arcache = CacheModifiable;
   assign axi.arprot = '0;
 
-  // Bursts on the bus, counted until their last beat
+  // Bursts on the bus, counted until their last beat, all and shared
   assign r_done = axi.rvalid && axi.rready && axi.rlast;
+  assign r_shared_done = r_done && (int'(axi.rid[AxiIdWidth-1:1]) != RdDesc);
+  assign ar_shared_load = ar_load && (int'(ar_grant_index) != RdDesc);
+  assign rd_outstanding_next = rd_outstanding + RdCountWidth'(ar_load) - RdCountWidth'(r_done);
+  assign rd_shared_next = rd_shared + RdCountWidth'(ar_shared_load)
+      - RdCountWidth'(r_shared_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_outstanding <= '0;
+      rd_shared <= '0;
+      rd_room <= 1'b1;
+      rd_shared_room <= 1'b1;
     end else begin
-      rd_outstanding <= rd_outstanding + RdCountWidth'(ar_load) - RdCountWidth'(r_done);
+      rd_outstanding <= rd_outstanding_next;
+      rd_shared <= rd_shared_next;
+      rd_room <= (rd_outstanding_next < RdLimit);
+      rd_shared_room <= (rd_shared_next < RdSharedLimit);
     end
   end
 
@@ -343,23 +371,29 @@ module wk_dma
       .slot_retired   (wr_slot_retired[WrEncoded])
   );
 
-  // AW arbitration, drops need only a place in the W order
+  // AW arbitration on registered budget flags, drops need only a place in the W order
   logic [WrCountWidth-1:0] wr_outstanding;
+  logic [WrCountWidth-1:0] wr_outstanding_next;
+  logic [WrCountWidth-1:0] wr_shared;
+  logic [WrCountWidth-1:0] wr_shared_next;
+  logic wr_room;
+  logic wr_shared_room;
   logic [NumWrClients-1:0] aw_request;
   logic aw_room;
-  logic aw_issue_ok;
   logic aw_grant_valid;
   logic [ClientWidth-1:0] aw_grant_index;
   logic aw_load;
+  logic aw_shared_load;
+  logic b_done;
+  logic b_shared_done;
   logic order_push_ready;
 
   assign aw_room = !axi.awvalid || axi.awready;
-  assign aw_issue_ok = aw_room && (wr_outstanding < WrLimit);
 
   always_comb begin
     for (int client = 0; client < NumWrClients; client++) begin
-      aw_request[client] = wr_burst_valid[client] && order_push_ready
-          && (wr_burst_drop[client] || aw_issue_ok);
+      aw_request[client] = wr_burst_valid[client] && order_push_ready && (wr_burst_drop[client]
+          || (aw_room && wr_room && ((client == WrCpl) || wr_shared_room)));
     end
   end
 
@@ -407,12 +441,25 @@ module wk_dma
   assign axi.awcache = CacheModifiable;
   assign axi.awprot  = '0;
 
+  // Bursts on the bus, counted until their response, all and shared
+  assign b_done = axi.bvalid && axi.bready;
+  assign b_shared_done = b_done && (int'(axi.bid[AxiIdWidth-1:1]) != WrCpl);
+  assign aw_shared_load = aw_load && (int'(aw_grant_index) != WrCpl);
+  assign wr_outstanding_next = wr_outstanding + WrCountWidth'(aw_load) - WrCountWidth'(b_done);
+  assign wr_shared_next = wr_shared + WrCountWidth'(aw_shared_load)
+      - WrCountWidth'(b_shared_done);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_outstanding <= '0;
+      wr_shared <= '0;
+      wr_room <= 1'b1;
+      wr_shared_room <= 1'b1;
     end else begin
-      wr_outstanding <= wr_outstanding + WrCountWidth'(aw_load)
-          - WrCountWidth'(axi.bvalid && axi.bready);
+      wr_outstanding <= wr_outstanding_next;
+      wr_shared <= wr_shared_next;
+      wr_room <= (wr_outstanding_next < WrLimit);
+      wr_shared_room <= (wr_shared_next < WrSharedLimit);
     end
   end
 
