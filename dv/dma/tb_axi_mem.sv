@@ -1,5 +1,6 @@
 // AXI4 slave memory for the DMA testbench: random latency and backpressure,
-// responses out of order across IDs, error granules and a held address window
+// responses out of order across IDs, error granules, a held address window and
+// held IDs
 module tb_axi_mem #(
     parameter int MemBytes = 1 << 22,
     parameter logic [47:0] Base = 48'h5a_0000_0000
@@ -45,6 +46,7 @@ module tb_axi_mem #(
   longint hold_lo = -1;
   longint hold_hi = -1;
   int hold_cycles = 0;
+  bit hold_id[16];
 
   // Statistics and model-side faults
   int protocol_errors = 0;
@@ -83,7 +85,7 @@ module tb_axi_mem #(
     foreach (reads[i]) begin
       if (!seen[reads[i].id]) begin
         seen[reads[i].id] = 1'b1;
-        if (reads[i].due <= cycle) begin
+        if (reads[i].due <= cycle && !hold_id[reads[i].id]) begin
           candidates.push_back(i);
         end
       end
@@ -100,7 +102,7 @@ module tb_axi_mem #(
     foreach (bresps[i]) begin
       if (!seen[bresps[i].id]) begin
         seen[bresps[i].id] = 1'b1;
-        if (bresps[i].due <= cycle) begin
+        if (bresps[i].due <= cycle && !hold_id[bresps[i].id]) begin
           candidates.push_back(i);
         end
       end

@@ -234,6 +234,112 @@ module tb_dma;
     end
   endtask
 
+  // Bursts of the clients other than the descriptor fetch and the completion writes
+  int rd_shared_open;
+  int wr_shared_open;
+  bit waiter_ok;
+  bit waiter_done;
+  longint waiter_took;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_shared_open <= 0;
+      wr_shared_open <= 0;
+    end else begin
+      rd_shared_open <= rd_shared_open
+          + int'(axi.arvalid && axi.arready && int'(axi.arid[AxiIdWidth-1:1]) != RdDesc)
+          - int'(axi.rvalid && axi.rready && axi.rlast && int'(axi.rid[AxiIdWidth-1:1]) != RdDesc);
+      wr_shared_open <= wr_shared_open
+          + int'(axi.awvalid && axi.awready && int'(axi.awid[AxiIdWidth-1:1]) != WrCpl)
+          - int'(axi.bvalid && axi.bready && int'(axi.bid[AxiIdWidth-1:1]) != WrCpl);
+    end
+  end
+
+  function automatic void hold_client(int client, bit hold);
+    u_mem.hold_id[2*client] = hold;
+    u_mem.hold_id[2*client+1] = hold;
+  endfunction
+
+  // Retired IDs of the record and LLR reads hold every shared read burst, and
+  // descriptor reads still go out and complete. A payload read waits for the
+  // held bursts.
+  task automatic held_reads_kept();
+    bit ok;
+    longint took;
+    hold_client(RdLlr, 1'b1);
+    hold_client(RdRecord, 1'b1);
+    u_rd_llr.do_read(RdLlr * RegionBytes + 200000, 2048, -1, 300, 100, ok, took);
+    u_rd_record.do_read(RdRecord * RegionBytes + 200000 + 5, 2048, -1, 300, 100, ok, took);
+    if (rd_shared_open != MaxReadsOutstanding - 1) begin
+      fail($sformatf("rd held: %0d shared reads held, expected %0d", rd_shared_open,
+                     MaxReadsOutstanding - 1));
+    end
+    waiter_done = 1'b0;
+    fork
+      begin
+        u_rd_payload.do_read(RdPayload * RegionBytes + 200000 + 3, 300, -1, -1, 100, waiter_ok,
+                             waiter_took);
+        waiter_done = 1'b1;
+      end
+    join_none
+    for (int n = 0; n < 6; n++) begin
+      int len;
+      len = (n == 5) ? 300 : 64;
+      u_rd_desc.do_read(RdDesc * RegionBytes + 200000 + n * 1024 + ((n == 5) ? 17 : 0), len, -1,
+                        -1, 100, ok, took);
+      if (ok && took < 400 && rd_shared_open == MaxReadsOutstanding - 1 && !waiter_done) begin
+        passed++;
+      end else begin
+        fail($sformatf("rd held: descriptor read %0d ok %0b took %0d, shared %0d, payload done %0b",
+                       n, ok, took, rd_shared_open, waiter_done));
+      end
+    end
+    hold_client(RdLlr, 1'b0);
+    hold_client(RdRecord, 1'b0);
+    wait (waiter_done);
+    if (waiter_ok) passed++;
+    else fail("rd held: payload read behind the held bursts failed");
+  endtask
+
+  // The same for writes: retired IDs of the output and record writes hold
+  // every shared write burst, completion writes go on, an encoded write waits
+  task automatic held_writes_kept();
+    bit ok;
+    longint took;
+    int base;
+    base = WrRegionBase + 400000;
+    hold_client(WrOutput, 1'b1);
+    hold_client(WrRecord, 1'b1);
+    u_wr_output.do_write(base + WrOutput * RegionBytes, 1024, -1, 300, 100, ok, took);
+    u_wr_record.do_write(base + WrRecord * RegionBytes + 7, 1024, -1, 300, 100, ok, took);
+    if (wr_shared_open != MaxWritesOutstanding - 1) begin
+      fail($sformatf("wr held: %0d shared writes held, expected %0d", wr_shared_open,
+                     MaxWritesOutstanding - 1));
+    end
+    waiter_done = 1'b0;
+    fork
+      begin
+        u_wr_encoded.do_write(base + WrEncoded * RegionBytes + 9, 300, -1, -1, 100, waiter_ok,
+                              waiter_took);
+        waiter_done = 1'b1;
+      end
+    join_none
+    for (int n = 0; n < 6; n++) begin
+      u_wr_cpl.do_write(base + WrCpl * RegionBytes + n * 64, 32, -1, -1, 100, ok, took);
+      if (ok && took < 400 && wr_shared_open == MaxWritesOutstanding - 1 && !waiter_done) begin
+        passed++;
+      end else begin
+        fail($sformatf("wr held: completion write %0d ok %0b took %0d, shared %0d, encoded %0b", n,
+                       ok, took, wr_shared_open, waiter_done));
+      end
+    end
+    hold_client(WrOutput, 1'b0);
+    hold_client(WrRecord, 1'b0);
+    wait (waiter_done);
+    if (waiter_ok) passed++;
+    else fail("wr held: encoded write behind the held bursts failed");
+  endtask
+
   // Mid-traffic reset, then requests from the first cycle after it
   task automatic reset_in_traffic();
     bit ok;
@@ -295,7 +401,8 @@ module tb_dma;
     int check_failures;
     check_failures = dut.u_axi_check.failures + u_mem.protocol_errors
         + dut.u_client_check_0.failures + dut.u_client_check_1.failures
-        + dut.u_client_check_2.failures + dut.u_client_check_3.failures;
+        + dut.u_client_check_2.failures + dut.u_client_check_3.failures
+        + dut.u_budget_check.failures;
     failed += check_failures;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma failed");
@@ -342,9 +449,16 @@ module tb_dma;
     u_mem.hold_lo = -1;
     u_mem.hold_hi = -1;
     u_mem.hold_cycles = 0;
+    wait_quiet();
+
+    $display("phase: kept descriptor and completion bursts beside held IDs");
+    held_reads_kept();
+    wait_quiet();
+    held_writes_kept();
     u_mem.lat_min = 1;
     u_mem.lat_max = 100;
     wait_quiet();
+    if (check_image(WrRegionBase, MemBytes - WrRegionBase, "image after held IDs")) passed++;
 
     $display("phase: reset in mid-traffic");
     reset_in_traffic();
@@ -361,7 +475,9 @@ module tb_dma;
     throughput(4, 32768, four_rate);
     $display("read beats per clock: one client %0.3f, two clients %0.3f, four clients %0.3f",
              one_rate, two_rate, four_rate);
-    if (two_rate < 0.70) fail($sformatf("two-client read rate %0.3f below 0.70", two_rate));
+    // Two clients other than the descriptor fetch share 15 bursts, which give
+    // 15 x 4 beats per round trip of about 88 cycles
+    if (two_rate < 0.66) fail($sformatf("two-client read rate %0.3f below 0.66", two_rate));
     else passed++;
 
     finish();
