@@ -29,6 +29,14 @@ bind wk_regs_queues wk_regs_queues_checker u_checker (
     .wr_dat_ready   (cpl_wr.dat_ready),
     .wr_dat_data    (cpl_wr.dat_data),
     .wr_done        (cpl_wr.done),
+    .wr_abort       (cpl_wr.abort),
+    .wr_busy        (cpl_wr.busy),
+    .wr_axi_pending (cpl_wr.axi_pending),
+    .wr_axi_beat    (cpl_wr.axi_beat),
+    .wdog_limit     (qctl.cfg.wdog_limit),
+    .writer_req_pending     (u_writer.req_pending),
+    .writer_give_up_abort   (u_writer.give_up_abort),
+    .writer_give_up_withdraw(u_writer.give_up_withdraw),
     .qreset_req     (qctl.qreset_req),
     .qreset_done    (qctl.qreset_done),
     .commit_valid   (tbl.commit_valid),
@@ -43,5 +51,6 @@ bind wk_regs_queues wk_regs_queues_checker u_checker (
     .cq_addr        (cq_addr),
     .order_valid    (u_writer.order_valid),
     .written        (written),
+    .failed         (failed),
     .reset_clear    (reset_clear)
 );

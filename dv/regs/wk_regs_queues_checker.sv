@@ -39,6 +39,16 @@ module wk_regs_queues_checker
     input logic                    wr_dat_ready,
     input logic [AxiDataWidth-1:0] wr_dat_data,
     input logic                    wr_done,
+    input logic                    wr_abort,
+    input logic                    wr_busy,
+    input logic                    wr_axi_pending,
+    input logic                    wr_axi_beat,
+
+    // Held-response window of the completion writer
+    input logic [WdogWidth-1:0] wdog_limit,
+    input logic                 writer_req_pending,
+    input logic                 writer_give_up_abort,
+    input logic                 writer_give_up_withdraw,
 
     // Queue reset and table
     input logic [NumQueues-1:0] qreset_req,
@@ -57,6 +67,7 @@ module wk_regs_queues_checker
     input logic [ NumQueues-1:0][AddrWidth-1:0] cq_addr,
     input logic                                 order_valid,
     input logic [ NumQueues-1:0]                written,
+    input logic [ NumQueues-1:0]                failed,
     input logic [ NumQueues-1:0]                reset_clear
 );
   localparam int SlotsPerQueue = 4;
@@ -146,16 +157,17 @@ module wk_regs_queues_checker
   else $error("record matches no reserved empty slot");
 
   // Completion writes
+  // A refused request is withdrawn only when its window expires
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req_valid && !wr_req_ready |=> (wr_req_valid && $stable(
       wr_req_addr
-  ))
+  )) || writer_give_up_withdraw)
   else $error("completion request dropped or changed");
 
   a_dat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(
+      wr_dat_valid && !wr_dat_ready && !writer_give_up_withdraw |=> wr_dat_valid && $stable(
       wr_dat_data
   ))
   else $error("completion beat dropped or changed");
@@ -168,6 +180,54 @@ module wk_regs_queues_checker
   a_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> order_valid)
   else $error("completion done without a request");
+
+  // Held-response window: a record is given up exactly when the writer has
+  // waited WDOG_LIMIT consecutive cycles on its response or on a refused request
+  logic give_up;
+  logic window_wait;
+  logic [WdogWidth:0] wait_run;
+
+  assign give_up = writer_give_up_abort || writer_give_up_withdraw;
+  assign window_wait = !give_up && ((wr_axi_pending && !wr_axi_beat)
+      || (writer_req_pending && !wr_req_ready && !wr_busy));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !window_wait || give_up) begin
+      wait_run <= '0;
+    end else if (wait_run <= (WdogWidth + 1)'(wdog_limit)) begin
+      wait_run <= wait_run + 1'b1;
+    end
+  end
+
+  a_give_up_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      give_up |-> $past(wdog_limit) != '0 && wait_run >= (WdogWidth + 1)'($past(wdog_limit)))
+  else $error("completion write given up after %0d waiting cycles", wait_run);
+
+  a_give_up_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_wait && wdog_limit != '0 && wait_run == (WdogWidth + 1)'(wdog_limit - 1'b1)
+      |=> give_up)
+  else $error("completion write not given up after WDOG_LIMIT waiting cycles");
+
+  a_give_up_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      give_up |-> order_valid && $onehot(failed) && written == '0 && !wr_done && !$past(give_up))
+  else $error("give-up not charged to exactly one queue");
+
+  a_give_up_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_give_up_abort |-> wr_abort && wr_busy && !writer_give_up_withdraw)
+  else $error("give-up abort without a request in the client");
+
+  a_give_up_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_give_up_withdraw |-> !wr_req_valid && !wr_busy && !wr_abort && writer_req_pending)
+  else $error("withdrawn request offered or in the client");
+
+  a_abort_source :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> writer_give_up_abort)
+  else $error("completion write aborted outside a give-up");
 
   // Records leave each queue in fetch order
   logic [RingIndexWidth-1:0] fetched[NumQueues][$];

@@ -217,6 +217,7 @@ module wk_regs_queues
   wk_cpl_writer u_writer (
       .clk        (clk),
       .rst_n      (rst_n),
+      .wdog_limit (qctl.cfg.wdog_limit),
       .ready      (head_full & cq_ready),
       .cq_addr    (cq_addr),
       .head_record(head_record),
