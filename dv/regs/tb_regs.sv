@@ -274,10 +274,14 @@ module tb_regs;
     qctl.idle <= (jobs.size() == 0) && (cpl_queue.size() == 0);
   end
 
-  // Completion DMA model: one request at a time, done after a latency
+  // Completion DMA model: one request at a time, done after a latency. A write
+  // to an address in held_addr gets no response while it stays there. An abort
+  // with the write outstanding retires its ID until that response comes, and
+  // with both IDs retired no request is taken.
   logic [255:0] mem[logic [AddrWidth-1:0]];
   logic [AddrWidth-1:0] write_log[$];
   bit error_addr[logic [AddrWidth-1:0]];
+  bit held_addr[logic [AddrWidth-1:0]];
   int dma_ready_percent = 100;
   int dma_latency = 6;
 
@@ -285,29 +289,49 @@ module tb_regs;
   logic dma_have_data;
   logic [AddrWidth-1:0] dma_addr;
   int dma_wait;
+  logic dma_id;
+  logic [1:0] id_retired;
+  logic [AddrWidth-1:0] retired_addr[2];
+  logic dma_response;
+  int aborts = 0;
 
-  assign cpl_wr.req_ready = rst_n && !dma_active;
+  assign cpl_wr.req_ready = rst_n && !dma_active && (id_retired != 2'b11);
   assign cpl_wr.busy = dma_active;
-  assign cpl_wr.axi_pending = 1'b0;
-  assign cpl_wr.axi_beat = 1'b0;
+  assign cpl_wr.axi_pending = dma_active && dma_have_data;
+  assign dma_response = dma_active && dma_have_data && (dma_wait == 0) && !held_addr.exists(dma_addr);
+  assign cpl_wr.axi_beat = dma_response;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dma_active <= 1'b0;
       dma_have_data <= 1'b0;
+      dma_id <= 1'b0;
+      id_retired <= '0;
       cpl_wr.dat_ready <= 1'b0;
       cpl_wr.done <= 1'b0;
       cpl_wr.done_error <= 1'b0;
     end else begin
       cpl_wr.done <= 1'b0;
       cpl_wr.done_error <= 1'b0;
-      cpl_wr.dat_ready <= dma_active && !dma_have_data && ($urandom_range(99) < dma_ready_percent);
+      cpl_wr.dat_ready <= dma_active && !dma_have_data && !cpl_wr.abort
+          && ($urandom_range(99) < dma_ready_percent);
+      for (int id = 0; id < 2; id++) begin
+        if (id_retired[id] && !held_addr.exists(retired_addr[id])) id_retired[id] <= 1'b0;
+      end
       if (cpl_wr.req_valid && cpl_wr.req_ready) begin
         dma_active <= 1'b1;
         dma_have_data <= 1'b0;
         dma_addr <= cpl_wr.req_addr;
+        dma_id <= id_retired[0];
         check_eq(cpl_wr.req_len, 32, "completion request length");
         dma_wait <= dma_latency;
+      end else if (dma_active && cpl_wr.abort) begin
+        aborts++;
+        dma_active <= 1'b0;
+        if (dma_have_data) begin
+          id_retired[dma_id] <= 1'b1;
+          retired_addr[dma_id] <= dma_addr;
+        end
       end else if (dma_active) begin
         if (cpl_wr.dat_valid && cpl_wr.dat_ready) begin
           dma_have_data <= 1'b1;
@@ -315,12 +339,12 @@ module tb_regs;
           if (!error_addr.exists(dma_addr)) mem[dma_addr] = cpl_wr.dat_data;
           write_log.push_back(dma_addr);
         end else if (dma_have_data) begin
-          if (dma_wait == 0) begin
+          if (dma_response) begin
             cpl_wr.done <= 1'b1;
             cpl_wr.done_error <= error_addr.exists(dma_addr);
             if (error_addr.exists(dma_addr)) error_addr.delete(dma_addr);
             dma_active <= 1'b0;
-          end else begin
+          end else if (dma_wait != 0) begin
             dma_wait <= dma_wait - 1;
           end
         end
@@ -401,6 +425,7 @@ module tb_regs;
     write_log.delete();
     mem.delete();
     error_addr.delete();
+    held_addr.delete();
     fetch_ready_percent = after_reset_fetch_percent;
     after_reset_fetch_percent = 100;
     dma_ready_percent = 100;

@@ -501,6 +501,142 @@ task automatic t_cpl_error();
   finish_test("completion write error", e);
 endtask
 
+// Cycle at which irq[q] rises, or -1 past the limit
+task automatic wait_irq(input int q, input int limit, output longint at);
+  int waited = 0;
+  while (!irq[q] && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  at = irq[q] ? cycle : -1;
+endtask
+
+function automatic int queue_writes(input int q);
+  int count = 0;
+  foreach (write_log[i]) if (write_log[i][47:16] == cq_base(q) [47:16]) count++;
+  return count;
+endfunction
+
+// Held completion responses. The window gives the held record up after
+// WDOG_LIMIT cycles and puts its queue in ERROR while other queues go on. With
+// both completion IDs retired a refused record is given up as well, and a
+// WDOG_LIMIT of 0 holds the records of every queue until the response comes.
+task automatic t_cpl_held();
+  int e = errors;
+  longint start;
+  longint at;
+  logic [31:0] data;
+  do_reset();
+  for (int q = 0; q < NumQueues; q++) begin
+    setup_queue(q, 16, 16);
+    wr(qreg(q, QrIntMask), 0);
+    wr(qreg(q, QrCtrl), 1);
+  end
+  wr(RegWdogLimit, 200);
+  wr(RegCtrl, 1);
+
+  // Queue 1's first record is held, queues 0 and 2 complete behind it
+  held_addr[cq_base(1)] = 1'b1;
+  wr(qreg(1, QrDqTail), 3);
+  wait_fetches(3, 300);
+  complete_all(1);
+  wait_writes(1, 300);
+  start = cycle;
+  wr(qreg(0, QrDqTail), 3);
+  wr(qreg(2, QrDqTail), 3);
+  wait_fetches(9, 600);
+  complete_all(0);
+  complete_all(2);
+  wait_irq(1, 1000, at);
+  check(at >= start + 195 && at <= start + 215,
+        $sformatf("queue 1 in error %0d cycles after its record went out", at - start));
+  check_eq(aborts, 1, "held write aborted in the DMA");
+  wait_writes(7, 600);
+  wait_cycles(20);
+  check_eq(queue_writes(1), 1, "queue 1 writes no record after the held one");
+  for (int i = 0; i < 3; i++) begin
+    check_written(0, i, i);
+    check_written(2, i, i);
+  end
+  expect_reg(qreg(0, QrCqProd), 3);
+  expect_reg(qreg(2, QrCqProd), 3);
+  expect_reg(qreg(1, QrCqProd), 0);
+  expect_reg(qreg(1, QrStatus), 32'h0302);
+  expect_reg(qreg(1, QrIntCause), 32'h4);
+  check(irq[0] && irq[2] && !irq[3], "other queues interrupt on their records only");
+  wr(qreg(1, QrDqTail), 6);
+  wait_cycles(60);
+  check_eq(fetch_log.size(), 9, "no fetch in error");
+
+  // Queue reset completes with the response still held
+  wr(qreg(1, QrCtrl), 32'h2);
+  wait_cycles(100);
+  expect_reg(qreg(1, QrStatus), 32'h4);
+  expect_reg(qreg(1, QrCqProd), 0);
+
+  // A second held record retires the other ID, and the next record, refused
+  // by the DMA, is given up without being written
+  held_addr[cq_base(3)] = 1'b1;
+  wr(qreg(3, QrDqTail), 1);
+  wait_fetches(10, 300);
+  complete_all(3);
+  wait_irq(3, 1000, at);
+  check(at > 0, "queue 3 in error");
+  check_eq(aborts, 2, "second held write aborted");
+  wait_cycles(5);
+  check(!cpl_wr.req_ready, "both completion IDs retired");
+  wr(qreg(0, QrDqTail), 4);
+  wait_fetches(11, 300);
+  start = cycle;
+  complete_all(0);
+  wait_cycles(150);
+  expect_reg(qreg(0, QrStatus), 32'h0101);
+  wait_cycles(150);
+  expect_reg(qreg(0, QrStatus), 32'h0102);
+  check_eq(queue_writes(0), 3, "refused record of queue 0 not written");
+  check_eq(aborts, 2, "refused record withdrawn, not aborted");
+  expect_reg(qreg(0, QrCqProd), 3);
+
+  // Late responses free both IDs, and queue 2 goes on
+  held_addr.delete();
+  wait_cycles(5);
+  check(cpl_wr.req_ready, "IDs free after the late responses");
+  wr(qreg(2, QrDqTail), 5);
+  wait_fetches(13, 300);
+  complete_all(2);
+  wait_writes(10, 300);
+  wait_cycles(20);
+  check_written(2, 3, 3);
+  check_written(2, 4, 4);
+  expect_reg(qreg(2, QrCqProd), 5);
+
+  // With WDOG_LIMIT at 0 a held record stops every queue until it is answered
+  wr(RegWdogLimit, 0);
+  held_addr[cq_base(2) + 48'd160] = 1'b1;
+  wr(qreg(2, QrDqTail), 6);
+  wait_fetches(14, 300);
+  complete_all(2);
+  wait_writes(11, 300);
+  wr(qreg(1, QrCtrl), 1);
+  wr(qreg(1, QrDqTail), 2);
+  wait_fetches(16, 300);
+  complete_all(1);
+  wait_cycles(1000);
+  check_eq(queue_writes(1), 1, "no record of queue 1 behind the held one");
+  rd(qreg(2, QrStatus), data);
+  check_eq(data[1], 1'b0, "queue 2 not in error with the window off");
+  expect_reg(qreg(2, QrCqProd), 5);
+  held_addr.delete();
+  wait_writes(13, 300);
+  wait_cycles(20);
+  expect_reg(qreg(2, QrCqProd), 6);
+  expect_reg(qreg(1, QrCqProd), 2);
+  check_written(1, 0, 0);
+  check_written(1, 1, 1);
+  check_eq(aborts, 2, "no abort with the window off");
+  finish_test("held completion writes", e);
+endtask
+
 // Queue reset with jobs in flight, a record held and a write outstanding
 task automatic t_queue_reset();
   int e = errors;
@@ -843,6 +979,7 @@ task automatic run_tests();
   t_arbitration();
   t_coalescing();
   t_cpl_error();
+  t_cpl_held();
   t_queue_reset();
   t_reset_with_offer();
   t_table();
