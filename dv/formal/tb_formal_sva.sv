@@ -890,6 +890,16 @@ module tb_formal_dma_wr (
   int beside_stale = 0;
   int done_beside = 0;
   int beats_out = 0;
+  int kept_bursts = 0;
+  int shared_open;
+
+  // Completion bursts issued while the other clients hold every shared burst
+  always_comb begin
+    shared_open = 0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != WrCpl) shared_open++;
+    end
+  end
 
   initial begin
     int abort_percent;
@@ -911,6 +921,10 @@ module tb_formal_dma_wr (
         if (w_fire && w_stale) stale_beats++;
         if (b_fire && b_stale) stale_responses++;
         if (aw_new && aw_beside_stale) beside_stale++;
+        if (aw_new && int'(axi.awid[AxiIdWidth-2:1]) == WrCpl
+            && shared_open == MaxWritesOutstanding - 1) begin
+          kept_bursts++;
+        end
         for (int client = 0; client < NumWrClients; client++) begin
           if (done[client]) dones++;
           if (error_done[client]) error_dones++;
@@ -972,6 +986,8 @@ module tb_formal_dma_wr (
              stale_responses);
     $display("dma writes: %0d bursts beside a draining ID, %0d requests done beside one",
              beside_stale, done_beside);
+    $display("dma writes: %0d completion bursts while the other clients held %0d",
+             kept_bursts, MaxWritesOutstanding - 1);
   end
 
   assign goal_met = (beats_out > 10000) && (dones > 1000) && (error_dones > 100)

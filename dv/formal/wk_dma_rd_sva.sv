@@ -121,6 +121,23 @@ module wk_dma_rd_sva
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r_known && r_last_ok)
   else $error("beat on ID %0d that no burst expects", rid);
 
+  // One read burst is kept for the descriptor fetch
+  logic [FillWidth:0] shared_reads;
+
+  always_comb begin
+    shared_reads = (FillWidth + 1)'(arvalid && int'(arid[AxiIdWidth-2:1]) != RdDesc);
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != RdDesc) begin
+        shared_reads = shared_reads + 1'b1;
+      end
+    end
+  end
+
+  a_rd_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(shared_reads) <= MaxReadsOutstanding - 1)
+  else $error("%0d reads of the other clients outstanding", shared_reads);
+
   for (genvar client = 0; client < NumRdClients; client++) begin : g_client
     a_beat_in_request :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -155,6 +155,23 @@ module wk_dma_wr_sva
 
   // Bursts: room in the table, no ID of an earlier request still out, the
   // next beats of the request's own range
+  // One write burst is kept for the completion writes
+  logic [FillWidth:0] shared_writes;
+
+  always_comb begin
+    shared_writes = (FillWidth + 1)'(aw_new && int'(awid[AxiIdWidth-2:1]) != WrCpl);
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != WrCpl) begin
+        shared_writes = shared_writes + 1'b1;
+      end
+    end
+  end
+
+  a_wr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(shared_writes) <= MaxWritesOutstanding - 1)
+  else $error("%0d writes of the other clients outstanding", shared_writes);
+
   a_wr_table_room :
   assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> aw_room)
   else $error("more write bursts out than the outstanding limit");

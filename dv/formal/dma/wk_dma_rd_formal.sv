@@ -217,9 +217,23 @@ module wk_dma_rd_formal
     end
   end
 
+  // Read bursts of the clients other than the descriptor fetch, on the bus or
+  // waiting in the AR register
+  logic [FillWidth:0] shared_reads;
+
+  always_comb begin
+    shared_reads = (FillWidth + 1)'(axi.arvalid && int'(axi.arid[AxiIdWidth-2:1]) != RdDesc);
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != RdDesc) begin
+        shared_reads = shared_reads + 1'b1;
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (!init) begin
+      assert (int'(shared_reads) <= MaxReadsOutstanding - 1);
       if (ar_new) begin
         assert (ar_fresh);
       end
@@ -262,6 +276,8 @@ module wk_dma_rd_formal
       cover (two_burst_done[RdLlr]);
       cover (dat_fire[RdDesc] && dat_fire[RdLlr]);
       cover (dat_fire[RdLlr] && dat_last[RdLlr] && !dat_error[RdLlr] && llr_stale_out);
+      cover (ar_new && int'(axi.arid[AxiIdWidth-2:1]) == RdDesc
+             && int'(shared_reads) == MaxReadsOutstanding - 1);
     end
   end
 endmodule

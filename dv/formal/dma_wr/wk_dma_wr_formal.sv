@@ -344,6 +344,19 @@ module wk_dma_wr_formal
     end
   end
 
+  // Write bursts of the clients other than the completion writes in the table,
+  // which takes a burst from its first AWVALID, and a burst appearing on AW
+  logic [FillWidth:0] shared_writes;
+
+  always_comb begin
+    shared_writes = (FillWidth + 1)'(aw_new && int'(axi.awid[AxiIdWidth-2:1]) != WrCpl);
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != WrCpl) begin
+        shared_writes = shared_writes + 1'b1;
+      end
+    end
+  end
+
   // Properties
   if (Check == CheckData) begin : g_watch_check
     always_comb begin
@@ -354,6 +367,7 @@ module wk_dma_wr_formal
   end else if (Check == CheckBus) begin : g_bus_check
     always_comb begin
       if (!init) begin
+        assert (int'(shared_writes) <= MaxWritesOutstanding - 1);
         if (aw_new) begin
           assert (aw_room);
           assert (aw_fresh);
@@ -393,6 +407,8 @@ module wk_dma_wr_formal
       cover (done[WrCpl] && done[WrOutput]);
       cover (wr_abandoned != '0);
       cover (watch_hit && watch_lane != '0 && watch_pos != '0);
+      cover (aw_new && int'(axi.awid[AxiIdWidth-2:1]) == WrCpl
+             && int'(shared_writes) == MaxWritesOutstanding - 1);
     end
   end
 endmodule
