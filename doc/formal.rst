@@ -20,7 +20,10 @@ Results
 
 The last column is wall-clock seconds per task from one ``make formal
 FORMAL_JOBS=4`` run, four tasks side by side on a machine that other jobs
-shared, and for ``wk_sched`` from a second run of its three tasks. The
+shared, and for ``wk_sched`` from a second run of its three tasks. The nine
+DMA tasks were run again after the kept bursts were added, two side by side
+(``make formal-task-dma.bmc_one`` and so on) on a machine whose other jobs
+held a load of about 18 on 8 cores, and their times are from that run. The
 proofs of the FIFO, the completion slots and the arbiter are unbounded.
 Those of the DMA and the
 scheduler are bounded: they show that no property fails within the given
@@ -108,44 +111,47 @@ assumptions exclude those states.
      - pass
      - 2
    * - no new read burst on an ID while a burst of an earlier request is out
-       on it, every byte delivered is the next byte of the client's own
-       request (none lost, repeated, reordered or taken from another request
-       or client), byte count and last flag in place, an error only after an
-       error beat of the same request
+       on it, at most 3 of the 4 read bursts held by clients other than the
+       descriptor fetch, every byte delivered is the next byte of the
+       client's own request (none lost, repeated, reordered or taken from
+       another request or client), byte count and last flag in place, an
+       error only after an error beat of the same request
      - ``wk_dma``
      - LLR client alone, reduced sizes below
      - BMC, ABC bmc3
      - 16 steps
      - pass
-     - 89
+     - 215
    * - same
      - ``wk_dma``
      - descriptor and LLR clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 126
+     - 325
    * - reachability: burst on the second ID while the first drains, late
        beat of an aborted request dropped (also as an error beat), error
        delivered, request of two bursts done, both clients delivering in one
-       cycle, request done while a burst of an aborted one is still out
+       cycle, request done while a burst of an aborted one is still out,
+       descriptor burst issued while the LLR client holds 3 (step 8)
      - ``wk_dma``
      - descriptor and LLR clients
      - BMC, yices
      - 30 steps (all reached by step 13)
      - pass
-     - 41
+     - 70
    * - no new write burst on an ID while a burst of an earlier request is out
-       on it, no more bursts out than the table holds, every burst the next
-       beats of its own request (in order, inside the request, never across
-       a 2-beat block), W beats in AW order with the last flag in place,
-       strobes exactly the request's bytes
+       on it, no more bursts out than the table holds, at most 3 of the 4
+       write bursts held by clients other than the completion writes, every
+       burst the next beats of its own request (in order, inside the
+       request, never across a 2-beat block), W beats in AW order with the
+       last flag in place, strobes exactly the request's bytes
      - ``wk_dma``
      - decoded-output client alone, reduced sizes below
      - BMC, ABC bmc3
      - 12 steps
      - pass
-     - 52
+     - 93
    * - ``done`` only for a live request once every byte went out on AW and
        every burst has its B response, ``done_error`` exactly when a response
        of the request's own bursts failed, ``axi_beat`` exactly for a B
@@ -155,7 +161,7 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 17 steps
      - pass
-     - 70
+     - 114
    * - the watched byte (any position of any request, any value) reaches W
        at its own address with its value
      - ``wk_dma``
@@ -163,32 +169,33 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 118
+     - 151
    * - bursts and strobes as above
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, ABC bmc3
      - 11 steps
      - pass
-     - 109
+     - 186
    * - client flags as above
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 144
+     - 221
    * - reachability: abandoned count above zero, W beat and B response
        (also failed) of an aborted request, burst on the second ID while the
        first drains, request done with an error, request of two bursts done,
        request done while a burst of an aborted one is still out, both
-       clients done in one cycle, watched byte on W at a nonzero lane
+       clients done in one cycle, watched byte on W at a nonzero lane,
+       completion burst issued while the output client holds 3 (step 10)
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, yices
      - 30 steps (all reached by step 13)
      - pass
-     - 29
+     - 55
    * - one owner per input buffer, freed exactly once per owner, units only
        on the owner's buffer, a buffer in write-back neither loaded nor
        decoded until its read-out ends, a context kept while a unit holds its
@@ -313,7 +320,10 @@ six lines is missing from the package.
      - 4
 
 At these sizes a beat has four byte lanes, a burst ends at every 8-byte block,
-an ID may hold two bursts, and the return FIFOs hold 8 beats. The reduction
+an ID may hold two bursts, the clients other than the descriptor fetch or the
+completion writes may hold 3 of the 4 bursts of their direction, and the
+return FIFOs hold 8 beats. One client on its two IDs can therefore reach the
+shared limit, which the one-client tasks check as well. The reduction
 leaves out the realignment across 32 byte lanes, the 128-byte burst cut,
 IDs with more than two bursts and return FIFOs deeper than 8 beats. The read
 tasks tie the write clients off and the write tasks tie the read clients off,
@@ -572,9 +582,15 @@ top three, so the bytes of one request all differ, and every strobed W byte
 is checked against the request that owns its burst. The write checker
 (``wk_dma_wr_sva``) holds the properties of all five write tasks in one
 module, with ``a_wr_bytes`` for the data, and is bound to every ``wk_dma`` of
-this build. The FIFO checker is now bound to the FIFO harness only, because
-its marked values would be pushed more than once by the write traffic of the
-DMA's own FIFOs.
+this build. The read and write checkers also hold the kept burst of their
+direction (``a_rd_kept``, ``a_wr_kept``): the clients other than the
+descriptor fetch hold at most 15 reads, and those other than the completion
+writes at most 7 writes. The read responder of this harness takes 4 bursts
+at most, so ``a_rd_kept`` cannot fail here. The read limit is reached in the
+read proofs at their reduced sizes and in ``make test-dma``, whose bound
+``wk_dma_budget_checker`` holds both limits at full size. The FIFO checker is
+now bound to the FIFO harness only, because its marked values would be pushed
+more than once by the write traffic of the DMA's own FIFOs.
 
 The run fails unless every checker saw its events: tokens delivered, refused
 pushes, flushes with tokens inside, records out of order, queue resets, full
@@ -588,11 +604,13 @@ draining ID, and more than 10 requests done while a burst of an aborted one
 was still out. It takes a few seconds after a build of about a minute. The
 same harness runs in the second simulator, as described in ``tools/``.
 
-One run of ``make test-formal-sva`` counted 38,408 W beats, 6,688 requests
-done, 168 of them with an error and 4,706 of two bursts, 1,297 W beats and
-1,623 responses of aborted requests, 1,045 bursts beside a draining ID and
-120 requests done beside one. The second simulator (seed 1) counted 37,281,
-6,308, 154, 4,528, 1,246, 1,786, 1,218 and 109.
+One run of ``make test-formal-sva`` counted 35,706 W beats, 6,111 requests
+done, 137 of them with an error and 4,345 of two bursts, 1,238 W beats and
+1,700 responses of aborted requests, 1,122 bursts beside a draining ID and
+112 requests done beside one. It also counted 36 completion bursts issued
+while the other write clients held 7, which the run reports but does not
+require. The second simulator (seed 1, its make target in ``tools/``) counted
+38,871, 6,619, 182, 4,712, 1,300, 1,830, 1,209, 102 and 49.
 
 ``wk_sched_own_sva`` is bound to ``wk_sched`` instead, through
 ``dv/sched/wk_sched_bind.sv``, so it runs in the scheduler's unit bench
@@ -618,6 +636,11 @@ The DMA proofs are bounded and run at the reduced sizes above. Reads and
 writes are proved separately. The abandoned-write count (``wr_abandoned``)
 and the client's ``abandoned`` and ``busy`` flags have no property, and the
 write checkers see only that the abandoned count leaves zero.
+
+The kept bursts are proved at the reduced sizes only, where 3 of 4 bursts
+are shared. The held-response window of the completion writer has no proof.
+Its assertions in ``wk_regs_queues_checker`` run in ``make test-regs`` and in
+every top-level run.
 
 Liveness is not proved for any unit. A write request that never completes
 passes every DMA task as long as nothing wrong reaches the bus or the client,

@@ -107,6 +107,16 @@ Weaknesses
        WDOG_LIMIT at 0, which turns every watchdog off, such a read holds
        them until a global reset, as it would hold its own job (interface
        specification, Rings).
+   * - kept descriptor and completion bursts
+     - One read burst is kept for the descriptor fetch and one write burst
+       for the completion writes, and the client's own two IDs share it. A
+       descriptor read or completion write that was given up with its
+       burst held keeps the kept burst until its response comes. If the
+       other clients then hold all 15 reads or 7 writes on held IDs too,
+       the next descriptor read or completion record waits for the first of
+       those responses, and no window counts that wait because its burst is
+       not out yet. Found by reasoning about the budget, not seen in a run
+       (units description, DMA clients).
    * - encoded-output writes in start order
      - The encoder's output engine serves its two payload buffers in start
        order, so a younger encode's output writes begin only after the older

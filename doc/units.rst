@@ -75,14 +75,35 @@ and ``axi_beat`` is high in each cycle that a beat of the client arrives from
 AXI (for a write client, a B response). Both cover the current request only.
 The watchdog uses the last two.
 
-Each client has two AXI IDs per direction. An abort or a read error retires
-the ID in use until its bursts drain, late read beats on a retired ID are
-dropped on arrival, and the client goes on with the other ID. One ID carries
-at most 12 reads or 6 writes at once, so that a response held on an aborted
-request cannot keep all sixteen read slots busy. Read bursts of 128 bytes
-take about 88 cycles for a round trip at 80 cycles of memory latency, so
-sixteen bursts in flight give about 0.73 beats per clock, a little under the
-0.8 that the architecture's budget assumed. Loading a K=6144 rate-1/3 burst
+Each client has two AXI IDs per direction, 2c and 2c+1 for client c, and
+serves its one request on the current ID. An abort, or a read error with
+bursts still out, retires that ID: late beats and responses on it are dropped
+on arrival, and the client's next request goes out on the other ID. A retired
+ID returns to use once its last burst has its response, and while both IDs
+of a client are retired the client takes no request. A write error does not
+retire the ID, because the request ends only when every burst has its
+response.
+
+One of the 16 read bursts is kept for the descriptor fetch and one of the 8
+write bursts for the completion writes. The other clients together never
+have more than 15 reads or 7 writes outstanding, so bursts held on retired
+IDs of ended jobs never stop a descriptor fetch or a completion record. The
+DMA counts all bursts and the shared ones of each direction, from the grant
+to the last read beat or the B response, and registers a room flag for each
+count, so the AR and AW arbiters see only flops. Note that the kept burst is
+shared by the reserved client's own two IDs. A descriptor read or completion
+write that was retired with its burst held keeps that burst until the
+response comes, and while it does, the client's next burst waits whenever
+the other clients hold all 15 or 7 of theirs.
+
+One ID of the other clients carries at most 12 reads or 4 writes at once. A
+retired ID at that limit still leaves 3 of the shared bursts, one for the
+spare ID of its client and one for each of the two other clients of its
+direction. Read bursts of 128 bytes take about 88 cycles for a round trip at
+80 cycles of memory latency. One client on one ID then reaches about 0.54
+beats per clock, and the 15 shared bursts give about 0.68 to two streaming
+clients side by side, under the 0.8 that the architecture's budget assumed
+(``make test-dma`` measured 0.542 and 0.684). Loading a K=6144 rate-1/3 burst
 needs about 580 beats, well inside one decode.
 
 ``wk_dma_wr_if`` is the same for writes. The client pushes the byte stream of
@@ -116,6 +137,40 @@ slot.
 ``wk_cpl_if``: the scheduler hands over the finished record of a job, keyed by
 queue and ring index. The register block holds it in its slot and writes
 records of one queue to the completion ring in ring order.
+
+The completion writer takes the head records of the queues in turn and puts
+one 32-byte request per record on the completion client. The DMA client
+serves one request at a time, so the done pulses come back in the order in
+which the queues were served. A record whose write response is held is given
+up after a window of WDOG_LIMIT cycles (the global watchdog register). The
+window counts each cycle in which one of these holds, and starts again from
+zero in a cycle in which neither does:
+
+- the client shows the record's burst outstanding without its response
+  (``axi_pending`` high, ``axi_beat`` low), which it does from the first cycle
+  of the burst's AWVALID up to and including the cycle of its B handshake;
+- the writer's request is refused because both completion IDs are retired
+  (``req_valid`` high, ``req_ready`` and ``busy`` low).
+
+A request that waits while the client is busy with the record ahead of it is
+not counted, because that record has its own window. In the cycle after the
+WDOG_LIMIT-th counted cycle the writer aborts the request in the client, or
+withdraws the refused request, and reports the record to its queue as
+failed. The queue then goes to ERROR exactly as after an error response: it
+stops fetching, raises INT_CAUSE.ERROR, writes no further record and keeps
+its jobs' results until it is reset, and CQ_PROD does not count the record.
+The abort retires the completion ID, so the records of the other queues go
+on on the spare ID, and a reset of the queue completes once the record is
+given up. The withdrawal is the only place where a valid request is dropped
+without a transfer, and the client keeps no state of a request it has not
+taken. A late response on the retired ID, OK or not, is dropped in the DMA,
+although the record's bytes may already be in the ring entry that CQ_PROD
+names.
+
+With WDOG_LIMIT at 0 the window is off, and a held completion write stops
+the records of every queue until its response arrives or a global reset.
+The kept completion burst still lets the records go on while a held
+response of another write client stands (DMA clients above).
 
 ``wk_qctl_if``: ``qreset_req[q]`` is high from the firmware's reset request
 until the flush is done. The scheduler stops every job of queue q (staged jobs

@@ -42,18 +42,20 @@ reported as KNOWN and does not fail the run.
      - runs
    * - ``make test-regs``
      - ``tb_regs``
-     - 17 directed tests of the register block with models of the
+     - 18 directed tests of the register block with models of the
        scheduler, the completion DMA and the table: register map, ring
        rules, fetch and in-order completion, ring full, weighted and strict
-       arbitration, coalescing, completion write error, queue reset (also
+       arbitration, coalescing, completion write error, held completion
+       writes, queue reset (also
        with a pending offer), table commit, commit and read-back of both
        table banks, read and write in one cycle,
        ENABLE cleared, random traffic on four queues
    * - ``make test-dma``
      - ``tb_dma``
      - seeds 1 to 3: eight clients against a random AXI memory with error
-       granules, aborts with held responses, reset in traffic, read
-       bandwidth
+       granules, aborts with held responses, descriptor reads and
+       completion writes beside held IDs of the other clients, reset in
+       traffic, read bandwidth
    * - ``make test-sched``
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
@@ -163,7 +165,9 @@ Registers and rings
 :Checks: ``wk_regs_queues_checker`` (``a_b_after_write``, ``a_r_after_read``,
    ``a_b_stable``, ``a_r_stable``, ``a_slverr_data``, ``a_fetch_stable``,
    ``a_fetch_slot``, ``a_slot_match``, ``a_cpl_ready``, ``a_req_addr``,
-   ``a_reset_quiet``), the proofs of the completion slots and the arbiter and
+   ``a_reset_quiet``, and for the held-response window of the completion
+   writer ``a_give_up_late``, ``a_give_up_due``, ``a_give_up_one``,
+   ``a_give_up_abort``, ``a_give_up_withdraw``, ``a_abort_source``), the proofs of the completion slots and the arbiter and
    their assertions in ``make test-formal-sva``, the ring checks of the
    top-level scoreboard.
 :Cover points: ``cp_cq_full_q0`` to ``cp_cq_full_q3`` (a record waits on a
@@ -200,8 +204,11 @@ DMA
 :Checks: ``wk_axi_checker`` (valid and payload held, burst shape, outstanding
    limits, ``rready`` and ``bready`` high), ``wk_dma_client_checker`` (clients
    quiet in reset, error beat is the last, ``busy`` and ``axi_pending``
-   rules, ``done`` a pulse), the memory image of ``tb_dma`` and the top-level
-   byte checks.
+   rules, ``done`` a pulse), ``wk_dma_budget_checker`` (at most 15 reads and
+   7 writes of the clients other than the descriptor fetch and the
+   completion writes, the DMA's counts and room flags against the bus,
+   grants only within their budget), the memory image of ``tb_dma`` and the
+   top-level byte checks.
 :Cover points: ``cp_axi_read_error``, ``cp_axi_write_error``,
    ``cp_desc_abort``, ``cp_llr_abort``, ``cp_output_abort``,
    ``cp_desc_spare_id``, ``cp_llr_spare_id`` (a request accepted while the
