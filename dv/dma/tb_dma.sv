@@ -256,7 +256,7 @@ module tb_dma;
   end
 
   function automatic void hold_client(int client, bit hold);
-    u_mem.hold_id[2*client] = hold;
+    u_mem.hold_id[2*client]   = hold;
     u_mem.hold_id[2*client+1] = hold;
   endfunction
 
@@ -271,8 +271,9 @@ module tb_dma;
     u_rd_llr.do_read(RdLlr * RegionBytes + 200000, 2048, -1, 300, 100, ok, took);
     u_rd_record.do_read(RdRecord * RegionBytes + 200000 + 5, 2048, -1, 300, 100, ok, took);
     if (rd_shared_open != MaxReadsOutstanding - 1) begin
-      fail($sformatf("rd held: %0d shared reads held, expected %0d", rd_shared_open,
-                     MaxReadsOutstanding - 1));
+      fail($sformatf(
+           "rd held: %0d shared reads held, expected %0d", rd_shared_open, MaxReadsOutstanding - 1
+           ));
     end
     waiter_done = 1'b0;
     fork
@@ -285,13 +286,19 @@ module tb_dma;
     for (int n = 0; n < 6; n++) begin
       int len;
       len = (n == 5) ? 300 : 64;
-      u_rd_desc.do_read(RdDesc * RegionBytes + 200000 + n * 1024 + ((n == 5) ? 17 : 0), len, -1,
-                        -1, 100, ok, took);
+      u_rd_desc.do_read(RdDesc * RegionBytes + 200000 + n * 1024 + ((n == 5) ? 17 : 0), len, -1, -1,
+                        100, ok, took);
       if (ok && took < 400 && rd_shared_open == MaxReadsOutstanding - 1 && !waiter_done) begin
         passed++;
       end else begin
-        fail($sformatf("rd held: descriptor read %0d ok %0b took %0d, shared %0d, payload done %0b",
-                       n, ok, took, rd_shared_open, waiter_done));
+        fail($sformatf(
+             "rd held: descriptor read %0d ok %0b took %0d, shared %0d, payload done %0b",
+             n,
+             ok,
+             took,
+             rd_shared_open,
+             waiter_done
+             ));
       end
     end
     hold_client(RdLlr, 1'b0);
@@ -313,8 +320,9 @@ module tb_dma;
     u_wr_output.do_write(base + WrOutput * RegionBytes, 1024, -1, 300, 100, ok, took);
     u_wr_record.do_write(base + WrRecord * RegionBytes + 7, 1024, -1, 300, 100, ok, took);
     if (wr_shared_open != MaxWritesOutstanding - 1) begin
-      fail($sformatf("wr held: %0d shared writes held, expected %0d", wr_shared_open,
-                     MaxWritesOutstanding - 1));
+      fail($sformatf(
+           "wr held: %0d shared writes held, expected %0d", wr_shared_open, MaxWritesOutstanding - 1
+           ));
     end
     waiter_done = 1'b0;
     fork
@@ -329,8 +337,14 @@ module tb_dma;
       if (ok && took < 400 && wr_shared_open == MaxWritesOutstanding - 1 && !waiter_done) begin
         passed++;
       end else begin
-        fail($sformatf("wr held: completion write %0d ok %0b took %0d, shared %0d, encoded %0b", n,
-                       ok, took, wr_shared_open, waiter_done));
+        fail($sformatf(
+             "wr held: completion write %0d ok %0b took %0d, shared %0d, encoded %0b",
+             n,
+             ok,
+             took,
+             wr_shared_open,
+             waiter_done
+             ));
       end
     end
     hold_client(WrOutput, 1'b0);

@@ -37,13 +37,13 @@ module wk_dma_budget_checker
     input logic                    wr_room,
     input logic                    wr_shared_room
 );
-  int failures = 0;
+  int   failures = 0;
 
   // Bursts of the other clients as the bus shows them
-  int reads_shared;
-  int writes_shared;
-  int reads_all;
-  int writes_all;
+  int   reads_shared;
+  int   writes_shared;
+  int   reads_all;
+  int   writes_all;
   logic ar_fire;
   logic ar_shared;
   logic r_shared;
@@ -51,12 +51,12 @@ module wk_dma_budget_checker
   logic aw_shared;
   logic b_shared;
 
-  assign ar_fire = arvalid && arready;
+  assign ar_fire   = arvalid && arready;
   assign ar_shared = ar_fire && (int'(arid[AxiIdWidth-1:1]) != RdDesc);
-  assign r_shared = rvalid && rready && rlast && (int'(rid[AxiIdWidth-1:1]) != RdDesc);
-  assign aw_fire = awvalid && awready;
+  assign r_shared  = rvalid && rready && rlast && (int'(rid[AxiIdWidth-1:1]) != RdDesc);
+  assign aw_fire   = awvalid && awready;
   assign aw_shared = aw_fire && (int'(awid[AxiIdWidth-1:1]) != WrCpl);
-  assign b_shared = bvalid && bready && (int'(bid[AxiIdWidth-1:1]) != WrCpl);
+  assign b_shared  = bvalid && bready && (int'(bid[AxiIdWidth-1:1]) != WrCpl);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -986,8 +986,8 @@ module tb_formal_dma_wr (
              stale_responses);
     $display("dma writes: %0d bursts beside a draining ID, %0d requests done beside one",
              beside_stale, done_beside);
-    $display("dma writes: %0d completion bursts while the other clients held %0d",
-             kept_bursts, MaxWritesOutstanding - 1);
+    $display("dma writes: %0d completion bursts while the other clients held %0d", kept_bursts,
+             MaxWritesOutstanding - 1);
   end
 
   assign goal_met = (beats_out > 10000) && (dones > 1000) && (error_dones > 100)

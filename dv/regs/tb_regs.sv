@@ -292,13 +292,16 @@ module tb_regs;
   logic dma_id;
   logic [1:0] id_retired;
   logic [AddrWidth-1:0] retired_addr[2];
+  logic dma_held;
   logic dma_response;
   int aborts = 0;
+  int dat_roll;
 
   assign cpl_wr.req_ready = rst_n && !dma_active && (id_retired != 2'b11);
   assign cpl_wr.busy = dma_active;
   assign cpl_wr.axi_pending = dma_active && dma_have_data;
-  assign dma_response = dma_active && dma_have_data && (dma_wait == 0) && !held_addr.exists(dma_addr);
+  assign dma_held = held_addr.exists(dma_addr);
+  assign dma_response = dma_active && dma_have_data && (dma_wait == 0) && !dma_held;
   assign cpl_wr.axi_beat = dma_response;
 
   always @(posedge clk) begin
@@ -313,8 +316,9 @@ module tb_regs;
     end else begin
       cpl_wr.done <= 1'b0;
       cpl_wr.done_error <= 1'b0;
+      dat_roll = $urandom_range(99);
       cpl_wr.dat_ready <= dma_active && !dma_have_data && !cpl_wr.abort
-          && ($urandom_range(99) < dma_ready_percent);
+          && (dat_roll < dma_ready_percent);
       for (int id = 0; id < 2; id++) begin
         if (id_retired[id] && !held_addr.exists(retired_addr[id])) id_retired[id] <= 1'b0;
       end
@@ -329,7 +333,7 @@ module tb_regs;
         aborts++;
         dma_active <= 1'b0;
         if (dma_have_data) begin
-          id_retired[dma_id] <= 1'b1;
+          id_retired[dma_id]   <= 1'b1;
           retired_addr[dma_id] <= dma_addr;
         end
       end else if (dma_active) begin

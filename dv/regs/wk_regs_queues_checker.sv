@@ -191,6 +191,17 @@ module wk_regs_queues_checker
   assign window_wait = !give_up && ((wr_axi_pending && !wr_axi_beat)
       || (writer_req_pending && !wr_req_ready && !wr_busy));
 
+  logic [WdogWidth:0] last_limit;
+  logic give_up_before;
+  logic one_failed;
+
+  assign one_failed = $onehot(failed);
+
+  always_ff @(posedge clk) begin
+    last_limit <= (WdogWidth + 1)'(wdog_limit);
+    give_up_before <= give_up;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !window_wait || give_up) begin
       wait_run <= '0;
@@ -201,7 +212,7 @@ module wk_regs_queues_checker
 
   a_give_up_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      give_up |-> $past(wdog_limit) != '0 && wait_run >= (WdogWidth + 1)'($past(wdog_limit)))
+      give_up |-> last_limit != '0 && wait_run >= last_limit)
   else $error("completion write given up after %0d waiting cycles", wait_run);
 
   a_give_up_due :
@@ -212,7 +223,7 @@ module wk_regs_queues_checker
 
   a_give_up_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      give_up |-> order_valid && $onehot(failed) && written == '0 && !wr_done && !$past(give_up))
+      give_up |-> order_valid && one_failed && written == '0 && !wr_done && !give_up_before)
   else $error("give-up not charged to exactly one queue");
 
   a_give_up_abort :

@@ -213,8 +213,7 @@ module wk_dma
   assign r_shared_done = r_done && (int'(axi.rid[AxiIdWidth-1:1]) != RdDesc);
   assign ar_shared_load = ar_load && (int'(ar_grant_index) != RdDesc);
   assign rd_outstanding_next = rd_outstanding + RdCountWidth'(ar_load) - RdCountWidth'(r_done);
-  assign rd_shared_next = rd_shared + RdCountWidth'(ar_shared_load)
-      - RdCountWidth'(r_shared_done);
+  assign rd_shared_next = rd_shared + RdCountWidth'(ar_shared_load) - RdCountWidth'(r_shared_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -435,19 +434,18 @@ module wk_dma
     end
   end
 
-  assign axi.awsize  = 3'(LaneWidth);
+  assign axi.awsize = 3'(LaneWidth);
   assign axi.awburst = BurstIncr;
-  assign axi.awlock  = 1'b0;
+  assign axi.awlock = 1'b0;
   assign axi.awcache = CacheModifiable;
-  assign axi.awprot  = '0;
+  assign axi.awprot = '0;
 
   // Bursts on the bus, counted until their response, all and shared
   assign b_done = axi.bvalid && axi.bready;
   assign b_shared_done = b_done && (int'(axi.bid[AxiIdWidth-1:1]) != WrCpl);
   assign aw_shared_load = aw_load && (int'(aw_grant_index) != WrCpl);
   assign wr_outstanding_next = wr_outstanding + WrCountWidth'(aw_load) - WrCountWidth'(b_done);
-  assign wr_shared_next = wr_shared + WrCountWidth'(aw_shared_load)
-      - WrCountWidth'(b_shared_done);
+  assign wr_shared_next = wr_shared + WrCountWidth'(aw_shared_load) - WrCountWidth'(b_shared_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
