@@ -103,8 +103,9 @@ direction. Read bursts of 128 bytes take about 88 cycles for a round trip at
 80 cycles of memory latency. One client on one ID then reaches about 0.54
 beats per clock, and the 15 shared bursts give about 0.68 to two streaming
 clients side by side, under the 0.8 that the architecture's budget assumed
-(``make test-dma`` measured 0.542 and 0.684). Loading a K=6144 rate-1/3 burst
-needs about 580 beats, well inside one decode.
+(``make test-dma`` measured 0.542 and 0.682 to 0.686 over its three seeds).
+Loading a K=6144 rate-1/3 burst needs about 580 beats, well inside one
+decode.
 
 ``wk_dma_wr_if`` is the same for writes. The client pushes the byte stream of
 its request (every beat full except the last). ``done`` is a pulse once every
