@@ -489,8 +489,10 @@ client  read                 phase  write                   phase
 
 A client serves one request at a time, so the requests of two jobs never
 share an ID at once, and the responses of one ID always belong to one
-request. A request that is aborted (watchdog expiry, queue reset) or stopped
-by an error response while bursts of it are still outstanding retires its ID.
+request. A request that is aborted (watchdog expiry, queue reset), and a
+read stopped by an error response while bursts of it are still outstanding,
+retire their ID. A write that gets an error response still waits for the
+responses of all its bursts, so it retires nothing.
 Late responses on a retired ID are dropped, and the client's next request
 goes out on its other ID. A retired ID is used again once its last
 outstanding burst has its response. While both IDs of a client are retired,
@@ -525,14 +527,29 @@ holds for the held job, counted from the last cycle of its window.
 
 A completion write has no job left to time out, so the completion writer
 keeps a window of its own. It counts the cycles in a row in which the
-current record's burst is outstanding with no response, or in which its
-request is refused because both completion IDs are retired. When it reaches
-WDOG_LIMIT, the record's queue goes to ERROR as on an error response, the
-write is aborted and its ID retired, and CQ_PROD does not count the record.
-The records of the other queues then go on on the other ID. The retired
-burst is counted in WR_DRAIN until its response arrives. A queue reset of
-the queue in ERROR completes once that ID is retired, as for any queue in
-ERROR.
+current record's request is refused because both completion IDs are retired,
+or its burst is on AXI, from the first cycle of its ``m_axi_awvalid`` through
+the cycle of its B handshake. Any other cycle, such as a wait for the
+previous record, clears the count. The B response reaches the writer one
+cycle after its handshake, so a handshake in the last counted cycle is
+already too late. In the cycle after the WDOG_LIMIT-th counted cycle the
+writer gives the record up, and STATUS.ERROR, INT_CAUSE.ERROR and the
+interrupt follow one cycle later. The record's queue goes to ERROR as on an
+error response, and CQ_PROD does not count the record. A burst already on
+AXI is aborted and its ID retired, and a request that was still refused is
+withdrawn and never written. The records of the other queues then go on,
+after a wait of at most WDOG_LIMIT + 3 cycles. The retired burst is counted
+in WR_DRAIN until its response arrives. That late response is dropped,
+whatever its RESP, and changes neither CQ_PROD nor STATUS nor INT_CAUSE,
+although the record may already stand in the ring entry at CQ_PROD. The
+window compares its count with WDOG_LIMIT every cycle, so a limit lowered
+below the count gives up at once. A queue reset of the queue does not cut
+the window short: it completes after the give-up or the response.
+
+The kept write burst serves both completion IDs. When a given-up completion
+write still holds it and the other write clients hold all 7 of theirs on
+retired IDs, the next record waits until one of those responses arrives, and
+no window counts that wait (known issues).
 
 WDOG_LIMIT = 0 turns every window off, the completion writer's included. A
 held response then holds its job, and every later request of its client,
