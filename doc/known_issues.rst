@@ -108,6 +108,16 @@ Weaknesses
        WDOG_LIMIT at 0, which turns every watchdog off, such a read holds
        them until a global reset, as it would hold its own job (interface
        specification, Rings).
+   * - kept descriptor and completion bursts
+     - One read burst is kept for the descriptor fetch and one write burst
+       for the completion writes, and the client's own two IDs share it. A
+       descriptor read or completion write that was given up with its
+       burst held keeps the kept burst until its response comes. If the
+       other clients then hold all 15 reads or 7 writes on held IDs too,
+       the next descriptor read or completion record waits for the first of
+       those responses, and no window counts that wait because its burst is
+       not out yet. Found by reasoning about the budget, not seen in a run
+       (units description, DMA clients).
    * - encoded-output writes in start order
      - The encoder's output engine serves its two payload buffers in start
        order, so a younger encode's output writes begin only after the older
@@ -139,12 +149,6 @@ Weaknesses
        while the client serves another live job), and their RTL is not in
        yet. db_watchdog holds such a response while other decodes write, as
        it was first written, and fails until then.
-   * - SISO reversal buffers in flops
-     - A double-binary sub-window needs reversal halves of 32 words of 126
-       bits. Each half is just under the 4,096-bit macro limit, so the RAM
-       wrapper builds it from flops, and synthesis puts about a quarter of
-       the full-size gates into these 16 arrays (``make synth``, 711,206
-       cells against 547,634 for release 1.0).
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator

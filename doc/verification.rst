@@ -42,18 +42,20 @@ reported as KNOWN and does not fail the run.
      - runs
    * - ``make test-regs``
      - ``tb_regs``
-     - 17 directed tests of the register block with models of the
+     - 18 directed tests of the register block with models of the
        scheduler, the completion DMA and the table: register map, ring
        rules, fetch and in-order completion, ring full, weighted and strict
-       arbitration, coalescing, completion write error, queue reset (also
+       arbitration, coalescing, completion write error, held completion
+       writes, queue reset (also
        with a pending offer), table commit, commit and read-back of both
        table banks, read and write in one cycle,
        ENABLE cleared, random traffic on four queues
    * - ``make test-dma``
      - ``tb_dma``
      - seeds 1 to 3: eight clients against a random AXI memory with error
-       granules, aborts with held responses, reset in traffic, read
-       bandwidth
+       granules, aborts with held responses, descriptor reads and
+       completion writes beside held IDs of the other clients, reset in
+       traffic, read bandwidth
    * - ``make test-sched``
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
@@ -194,7 +196,9 @@ Registers and rings
 :Checks: ``wk_regs_queues_checker`` (``a_b_after_write``, ``a_r_after_read``,
    ``a_b_stable``, ``a_r_stable``, ``a_slverr_data``, ``a_fetch_stable``,
    ``a_fetch_slot``, ``a_slot_match``, ``a_cpl_ready``, ``a_req_addr``,
-   ``a_reset_quiet``), the proofs of the completion slots and the arbiter and
+   ``a_reset_quiet``, and for the held-response window of the completion
+   writer ``a_give_up_late``, ``a_give_up_due``, ``a_give_up_one``,
+   ``a_give_up_abort``, ``a_give_up_withdraw``, ``a_abort_source``), the proofs of the completion slots and the arbiter and
    their assertions in ``make test-formal-sva``, the ring checks of the
    top-level scoreboard.
 :Cover points: ``cp_cq_full_q0`` to ``cp_cq_full_q3`` (a record waits on a
@@ -231,8 +235,11 @@ DMA
 :Checks: ``wk_axi_checker`` (valid and payload held, burst shape, outstanding
    limits, ``rready`` and ``bready`` high), ``wk_dma_client_checker`` (clients
    quiet in reset, error beat is the last, ``busy`` and ``axi_pending``
-   rules, ``done`` a pulse), the memory image of ``tb_dma`` and the top-level
-   byte checks.
+   rules, ``done`` a pulse), ``wk_dma_budget_checker`` (at most 15 reads and
+   7 writes of the clients other than the descriptor fetch and the
+   completion writes, the DMA's counts and room flags against the bus,
+   grants only within their budget), the memory image of ``tb_dma`` and the
+   top-level byte checks.
 :Cover points: ``cp_axi_read_error``, ``cp_axi_write_error``,
    ``cp_desc_abort``, ``cp_llr_abort``, ``cp_output_abort``,
    ``cp_desc_spare_id``, ``cp_llr_spare_id`` (a request accepted while the
@@ -438,9 +445,9 @@ Rate recovery
    saturated bytes including -128).
 :Checks: the circular buffer against the model, ``wk_rr_checker``
    (``a_claim_once``, ``a_done_pulse``, ``a_fill_free_half``,
-   ``a_queue_bound``, ``a_quiet_idle``, ``a_req_hold``, ``a_take_present``,
-   and ``a_rec_in_walk``: no record payload beat is accepted outside the walk
-   of a combining load).
+   ``a_quiet_idle``, ``a_req_hold``) and ``wk_rr_combine_checker`` on the
+   byte queues (``a_queue_bound``, ``a_take_present``, and ``a_rec_in_walk``:
+   no record payload beat is accepted outside the walk of a combining load).
 :Cover points: ``cp_load_rv0`` to ``cp_load_rv3``, ``cp_load_wrapped``
    (k0 + E beyond Ncb).
 
@@ -773,6 +780,13 @@ every cover point.
      - 98.7% (1447/1466)
 
 Nineteen exclusions remove 63 points, and all 122 cover points are hit.
+
+These figures come from the RTL before the byte queues and combining stages of
+rate recovery moved into ``wk_rr_combine``, and the full coverage run has not
+been repeated since. After the move, only the two coverage runs of the rate
+recovery testbench (``rr_n8``, ``rr_n2``) were rerun, and their report, with
+the ``rtl/rr`` exclusions alone, counts the same 128 line and 224 branch points
+in ``rtl/rr`` and matches every one of those exclusions.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~

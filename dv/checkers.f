@@ -5,6 +5,7 @@ dv/regs/wk_regs_queues_checker.sv
 dv/regs/wk_regs_queues_bind.sv
 dv/dma/wk_axi_checker.sv
 dv/dma/wk_dma_client_checker.sv
+dv/dma/wk_dma_budget_checker.sv
 dv/dma/wk_dma_bind.sv
 dv/sched/wk_sched_checker.sv
 dv/sched/wk_sched_fetch_checker.sv
@@ -13,6 +14,7 @@ dv/formal/wk_sched_own_track.sv
 dv/formal/wk_sched_own_sva.sv
 dv/sched/wk_sched_bind.sv
 dv/sched/wk_rr_checker.sv
+dv/sched/wk_rr_combine_checker.sv
 dv/sched/wk_rr_bind.sv
 dv/sb/wk_softbuf_checker.sv
 dv/sb/wk_softbuf_bind.sv
