@@ -144,10 +144,10 @@ Weaknesses
        memory holds for one job's decoded output also holds the responses of
        other jobs' output writes behind it, and their watchdogs can expire
        with TIMEOUT phase 5 although their own writes are not late. The
-       held-response rules of the interface specification remove this (one
-       request per client on its current ID, a waiting job's watchdog paused
-       while the client serves another live job), and their RTL is not in
-       yet. db_watchdog holds such a response while other decodes write, as
+       rules of the interface specification (AXI IDs and held responses)
+       remove this with one request per client and a watchdog that does not
+       count while a job waits behind another live job, and the scheduler
+       part of them is not in the RTL yet. db_watchdog holds such a response while other decodes write, as
        it was first written, and fails until then.
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant

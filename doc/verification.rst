@@ -290,9 +290,9 @@ Watchdog
 Held responses
 ~~~~~~~~~~~~~~
 
-The held-response runs test the rules of the interface specification on AXI
-IDs, the reserved bursts, the watchdog pause and the completion window with
-the holds of the memory model. Every job they post is checked against the
+The held-response runs test the rules of the interface specification (AXI
+IDs and held responses) on the IDs of a client, the kept bursts, the
+watchdog pause and the completion window with the holds of the memory model. Every job they post is checked against the
 model as in the other runs, with jobs of both codes in every run.
 
 :Tests: ``make test-top``, all with WDOG_LIMIT at 2000 unless stated.
