@@ -412,10 +412,13 @@ task test_hr_completion(input bit with_reset);
   // and carry on to the checks that follow
   reg_read(qreg(0, QrStatus), value);
   if (with_reset && !value[1]) rule.release_hold();
+  // The window counts from the first cycle of AWVALID and the log has the handshake, so a
+  // few cycles of AW backpressure are allowed for
   start = last_aw(rule.lo, rule.hi, error_seen);
   window_end = start + longint'(wdog);
   check(
-      rule.fired && start != 0 && error_seen >= window_end && error_seen <= window_end + FaultBound,
+      rule.fired && start != 0 && error_seen + 8 >= window_end &&
+        error_seen <= window_end + FaultBound,
       $sformatf("queue 0 ERROR seen at %0d, held record write issued at %0d", error_seen, start));
   read_check(qreg(0, QrStatus), 32'h3, 32'h2, "queue 0 inactive in ERROR");
   read_check(qreg(0, QrIntCause), 32'h4, 32'h4, "queue 0 INT_CAUSE.ERROR");
