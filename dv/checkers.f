@@ -20,6 +20,8 @@ dv/enc/wk_enc_checker.sv
 dv/enc/wk_enc_bind.sv
 dv/deccore/wk_iter_ctrl_checker.sv
 dv/deccore/wk_iter_ctrl_bind.sv
+dv/checkers/wk_iter_drain_chk.sv
+dv/checkers/wk_iter_drain_bind.sv
 dv/siso/wk_siso_array_chk.sv
 dv/siso/wk_siso_array_bind.sv
 dv/top/wk_top_probe_bind.sv

@@ -45,11 +45,10 @@ bind wk_sched wk_sched_checker u_checker (
     .cpl_ctx         (cpl_ctx),
     .wb_active       (wb_active),
     .wb_ctx          (wb_ctx),
-    .out_pick_valid  (out_pick_valid),
-    .out_pick        (out_pick),
+    .out_counting    (u_out_wdog.counting),
+    .out_ctx         (out_ctx),
     .load_eligible   (u_select.load_eligible),
-    .ready_eligible  (u_select.ready_eligible),
-    .output_waiting  (u_select.output_waiting)
+    .ready_eligible  (u_select.ready_eligible)
 );
 
 bind wk_sched_wdog wk_sched_wdog_checker u_checker (

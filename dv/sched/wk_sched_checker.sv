@@ -54,16 +54,16 @@ module wk_sched_checker
     input logic [CtxWidth-1:0]                 cpl_ctx,
     input logic                                wb_active,
     input logic [CtxWidth-1:0]                 wb_ctx,
-    input logic                                out_pick_valid,
-    input logic [CtxWidth-1:0]                 out_pick,
+    input logic                                out_counting,
+    input logic [CtxWidth-1:0]                 out_ctx,
 
     // Contexts that could be picked
     input logic [NumCtx-1:0] load_eligible,
-    input logic [NumCtx-1:0] ready_eligible,
-    input logic [NumCtx-1:0] output_waiting
+    input logic [NumCtx-1:0] ready_eligible
 );
   localparam logic [3:0] CtxFree = 4'd0;
   localparam logic [3:0] CtxStaged = 4'd2;
+  localparam logic [3:0] CtxOutput = 4'd6;
   localparam logic [3:0] CtxWriteback = 4'd7;
   localparam logic [3:0] CtxEncode = 4'd8;
   localparam logic [2:0] BufFree = 3'd0;
@@ -105,9 +105,6 @@ module wk_sched_checker
   // The oldest candidates of the cycle in which a start is picked
   pick_t load_oldest_q;
   pick_t ready_oldest_q;
-  pick_t output_oldest;
-
-  assign output_oldest = oldest(output_waiting);
 
   always_ff @(posedge clk) begin
     load_oldest_q  <= oldest(load_eligible);
@@ -309,7 +306,7 @@ module wk_sched_checker
       cpl_index
   ));
 
-  // Loads and decodes start, and output waits are charged, oldest job first in fetch order
+  // Loads and decodes start oldest job first in fetch order
   a_load_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       load_start_valid
@@ -320,7 +317,16 @@ module wk_sched_checker
       dec_start_valid
   ) |-> ready_oldest_q.valid && dec_job.ctx == ready_oldest_q.ctx);
 
-  a_output_oldest :
+  // The output window counts only for the live job that the drain holds, so a job queued
+  // behind it is paused, and a window never passes from one job to the next
+  a_out_wdog_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pick_valid |-> output_oldest.valid && output_oldest.ctx == out_pick);
+      out_counting |-> ctx_state[out_ctx] == CtxOutput && !ctx_abort_dec[out_ctx]);
+
+  a_out_wdog_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) out_counting && $past(
+      out_counting
+  ) |-> $stable(
+      out_ctx
+  ));
 endmodule

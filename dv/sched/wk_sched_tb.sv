@@ -441,6 +441,7 @@ module wk_sched_tb;
 
   assign dec.start_ready = rst_n && !dec_active;
   assign dec.busy = dec_active || out_active;
+  assign dec.waiting_ctx = out_job.ctx;
 
   always @(posedge clk) begin
     dec.released <= 1'b0;

@@ -28,6 +28,7 @@ interface wk_dec_if;
 
   logic busy;
   logic waiting;
+  logic [CtxWidth-1:0] waiting_ctx;
 
   modport sched(
       output start_valid,
@@ -51,7 +52,8 @@ interface wk_dec_if;
       output abort_ctx,
       input abort_done,
       input busy,
-      input waiting
+      input waiting,
+      input waiting_ctx
   );
 
   modport unit(
@@ -76,6 +78,7 @@ interface wk_dec_if;
       input abort_ctx,
       output abort_done,
       output busy,
-      output waiting
+      output waiting,
+      output waiting_ctx
   );
 endinterface

@@ -540,7 +540,8 @@ module wk_iter_ctrl
       .result_half_iters(dec.result_half_iters),
       .result_crc_rem   (dec.result_crc_rem),
       .busy             (drain_busy),
-      .waiting          (dec.waiting)
+      .waiting          (dec.waiting),
+      .waiting_ctx      (dec.waiting_ctx)
   );
 
   // Abort of one job, wherever it is

@@ -45,8 +45,9 @@ module wk_iter_drain
     output logic    [HalfIterWidth-1:0] result_half_iters,
     output logic    [     CrcWidth-1:0] result_crc_rem,
 
-    output logic busy,
-    output logic waiting
+    output logic                busy,
+    output logic                waiting,
+    output logic [CtxWidth-1:0] waiting_ctx
 );
   localparam int CountWidth = BeatCountWidth;
   localparam int LaneBytesWidth = $clog2(LaneBits / 8 + 1);
@@ -127,7 +128,12 @@ module wk_iter_drain
   assign drain_retire = drain_valid && data_done && done_seen && !result_valid && !drain_hit;
 
   assign busy = filled_valid || drain_valid || result_valid;
-  assign waiting = drain_valid && req_sent && !done_seen && out_wr.axi_pending && !out_wr.axi_beat;
+
+  // Only the drain job is timed, so a job behind it does not count while it drains. A request
+  // refused by an idle client counts, since the client then has both AXI IDs retired.
+  assign waiting = drain_valid && ((req_sent && !done_seen && out_wr.axi_pending
+      && !out_wr.axi_beat) || (out_wr.req_valid && !out_wr.req_ready && !out_wr.busy));
+  assign waiting_ctx = drain_job.ctx;
 
   // Fill guard for the next output pass
   assign fill_block = filled_valid;

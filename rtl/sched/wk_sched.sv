@@ -95,8 +95,8 @@ module wk_sched
   logic [CtxWidth-1:0] dec_abort_ctx;
   logic dec_abort_pick_valid;
   logic [CtxWidth-1:0] dec_abort_pick;
-  logic out_pick_valid;
-  logic [CtxWidth-1:0] out_pick;
+  logic [CtxWidth-1:0] out_ctx;
+  logic out_live;
   logic out_wdog_expire;
   logic out_wdog_hit;
 
@@ -177,8 +177,6 @@ module wk_sched
       .load_pick           (load_pick),
       .dec_pick_valid      (dec_pick_valid),
       .dec_pick            (dec_pick),
-      .out_pick_valid      (out_pick_valid),
-      .out_pick            (out_pick),
       .wb_pick_valid       (wb_pick_valid),
       .wb_pick             (wb_pick),
       .enc_pick_valid      (enc_pick_valid),
@@ -249,8 +247,11 @@ module wk_sched
       .enc           (enc)
   );
 
-  // Watchdogs: the loader on its record and LLR bursts, the output drain of the oldest
-  // released job, and the record writes of the write-back
+  // Watchdogs: the loader on its record and LLR bursts, the output drain on the job it holds,
+  // and the record writes of the write-back
+  assign out_ctx  = dec.waiting_ctx;
+  assign out_live = (ctx_state[out_ctx] == CtxOutput) && !ctx_abort_dec[out_ctx];
+
   wk_sched_wdog u_load_wdog (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -262,7 +263,7 @@ module wk_sched
   wk_sched_wdog u_out_wdog (
       .clk    (clk),
       .rst_n  (rst_n),
-      .waiting(out_pick_valid && dec.waiting),
+      .waiting(dec.waiting && out_live),
       .limit  (qctl.cfg.wdog_limit),
       .expire (out_wdog_expire)
   );
@@ -276,7 +277,7 @@ module wk_sched
   );
 
   assign load_wdog_hit = load_wdog_expire && !load.done;
-  assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_pick);
+  assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
   assign wb_wdog_hit = wb_wdog_expire && !wb.done;
   assign wb_dec_result = dec.result_valid && dec.result_ctx == wb_ctx;
 
@@ -450,14 +451,14 @@ module wk_sched
       // Output drain timeout. The record keeps HALF_ITERS and CRC_REM from the release, and
       // sets WRITES_PENDING whenever output was cut, since the job's own count is not kept.
       if (out_wdog_hit) begin
-        ctx_abort_dec[out_pick] <= 1'b1;
-        ctx_stopped[out_pick] <= 1'b1;
-        ctx_rec_valid[out_pick] <= 1'b1;
-        ctx_result[out_pick].status <= StatusTimeout;
-        ctx_result[out_pick].detail <= PhaseOutputWrite;
-        ctx_result[out_pick].flags[FlagWritesPending] <= 1'b1;
-        ctx_result[out_pick].flags[FlagCrcPass] <= ctx_crc_pass[out_pick];
-        ctx_result[out_pick].flags[FlagIlConflict] <= !ctx_job[out_pick].entry_cf;
+        ctx_abort_dec[out_ctx] <= 1'b1;
+        ctx_stopped[out_ctx] <= 1'b1;
+        ctx_rec_valid[out_ctx] <= 1'b1;
+        ctx_result[out_ctx].status <= StatusTimeout;
+        ctx_result[out_ctx].detail <= PhaseOutputWrite;
+        ctx_result[out_ctx].flags[FlagWritesPending] <= 1'b1;
+        ctx_result[out_ctx].flags[FlagCrcPass] <= ctx_crc_pass[out_ctx];
+        ctx_result[out_ctx].flags[FlagIlConflict] <= !ctx_job[out_ctx].entry_cf;
       end
 
       // Decoder aborts go out one at a time because abort_done names no context

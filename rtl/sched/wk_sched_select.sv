@@ -39,8 +39,6 @@ module wk_sched_select
     output logic [CtxWidth-1:0] load_pick,
     output logic                dec_pick_valid,
     output logic [CtxWidth-1:0] dec_pick,
-    output logic                out_pick_valid,
-    output logic [CtxWidth-1:0] out_pick,
     output logic                wb_pick_valid,
     output logic [CtxWidth-1:0] wb_pick,
     output logic                enc_pick_valid,
@@ -56,7 +54,6 @@ module wk_sched_select
   logic [NumCtx-1:0] ctx_held;
   logic [NumCtx-1:0] load_eligible;
   logic [NumCtx-1:0] ready_eligible;
-  logic [NumCtx-1:0] output_waiting;
   logic [NumCtx-1:0] record_waiting;
   logic [NumCtx-1:0] wb_eligible;
   logic [NumCtx-1:0] enc_eligible;
@@ -137,7 +134,6 @@ module wk_sched_select
       enc_eligible[i] = (ctx_state[i] == CtxStaged) && !ctx_flush[i] &&
           (ctx_job[i].opcode == OpEncode) && !enc_start_pending[i];
       ready_eligible[i] = (ctx_state[i] == CtxReady) && !ctx_flush[i];
-      output_waiting[i] = (ctx_state[i] == CtxOutput) && !ctx_abort_dec[i];
       cpl_offered[i] = cpl_valid && is_ctx(cpl_ctx, i);
       record_waiting[i] = ctx_rec_valid[i] && !cpl_offered[i];
       wb_eligible[i] = ctx_wb_need[i] && !ctx_flush[i] && !ctx_stopped[i] && !ctx_abort_dec[i];
@@ -158,13 +154,6 @@ module wk_sched_select
       .older     (older),
       .valid     (dec_pick_valid),
       .pick      (dec_pick)
-  );
-
-  wk_sched_pick u_out_pick (
-      .candidates(output_waiting),
-      .older     (older),
-      .valid     (out_pick_valid),
-      .pick      (out_pick)
   );
 
   wk_sched_pick u_wb_pick (

@@ -45,6 +45,7 @@ module wk_sched_formal
     input logic [7:0] dec_status,
     input logic       dec_abort_end,
     input logic       dec_waiting,
+    input logic       dec_waiting_pick,
 
     // Soft-buffer manager
     input logic       wb_ready,
@@ -257,7 +258,8 @@ module wk_sched_formal
   assign dec.result_crc_rem = '0;
   assign dec.abort_done = dec_abort_end && dec_aborting;
   assign dec.busy = |dec_held;
-  assign dec.waiting = dec_waiting && (|dec_held);
+  assign dec.waiting = dec_waiting && dec_held[dec_waiting_pick];
+  assign dec.waiting_ctx = dec_ctx[dec_waiting_pick];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -91,6 +91,7 @@ module wk_sched_ports
     input  logic                        dec_abort_done,
     input  logic                        dec_busy,
     input  logic                        dec_waiting,
+    input  logic    [     CtxWidth-1:0] dec_waiting_ctx,
 
     // Write-back
     output logic    wb_start_valid,
@@ -223,6 +224,7 @@ module wk_sched_ports
   assign dec.abort_done = dec_abort_done;
   assign dec.busy = dec_busy;
   assign dec.waiting = dec_waiting;
+  assign dec.waiting_ctx = dec_waiting_ctx;
   assign dec_start_valid = dec.start_valid;
   assign dec_job = dec.start_valid ? dec.job : '0;
   assign dec_buf_sel = dec.start_valid && dec.buf_sel;
