@@ -7,6 +7,12 @@ module wk_sched_fetch_checker
     input logic                 rst_n,
     input logic                 waiting,
     input logic [WdogWidth-1:0] wdog,
+    input logic                 wdog_expire,
+    input logic                 requesting,
+    input logic                 resetting,
+    input logic                 req_valid,
+    input logic                 req_ready,
+    input logic                 req_busy,
     input logic                 lk_valid,
     input logic                 lk_bank,
     input logic                 desc_code,
@@ -20,6 +26,20 @@ module wk_sched_fetch_checker
   // The window only grows while descriptor bursts are out and no beat comes back
   a_fetch_wdog :
   assert property (@(posedge clk) disable iff (!rst_n) wdog != '0 |-> $past(waiting));
+
+  // The request is offered only to an idle client, so a refusal means both AXI IDs are
+  // retired. The window counts it unless the queue is being reset, and only its expiry
+  // withdraws the request.
+  a_fetch_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !req_busy);
+
+  a_fetch_refused_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      requesting && !resetting && req_valid && !req_ready |-> waiting);
+
+  a_fetch_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready && !wdog_expire |=> req_valid);
 
   // A failed or timed-out read never reaches the table
   a_lookup_clean :

@@ -103,6 +103,7 @@ module wk_sched_tb;
   desc_t desc_mem[longint];
   bit desc_error[longint];
   bit desc_stall[longint];
+  bit desc_refused[longint];
   typedef struct {
     int qid;
     int index;
@@ -315,8 +316,18 @@ module wk_sched_tb;
   int rd_beat;
   int rd_wait;
   bit rd_active = 1'b0;
-  assign desc_rd.req_ready = rst_n && !rd_active;
+  logic rd_refuse;
+
+  // A refused descriptor models a client with both AXI IDs retired: idle, and taking nothing
+  always_comb rd_refuse = desc_rd.req_valid && desc_refused[longint'(desc_rd.req_addr)];
+  assign desc_rd.req_ready = rst_n && !rd_active && !rd_refuse;
   assign desc_rd.busy = rd_active;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_refuse && !stall_start.exists(addr_key[longint'(desc_rd.req_addr)]))
+      stall_start[addr_key[longint'(desc_rd.req_addr)]] = cycle;
+  end
+
   assign desc_rd.axi_pending = rd_active && rd_beat < 2;
 
   always @(posedge clk) begin
@@ -1084,6 +1095,17 @@ module wk_sched_tb;
     post(1, d, good(100));
     wait_all();
     check_all_done("faults");
+
+    // A descriptor read that the client refuses while idle times out, and the next
+    // descriptor of the queue is fetched
+    desc_stall[DescBase+64'h1_0000*2+64*next_index[2]] = 1'b1;
+    desc_refused[DescBase+64'h1_0000*2+64*next_index[2]] = 1'b1;
+    d = make_decode(204, 1024, 3000, 0);
+    post(2, d, good(100));
+    d = make_decode(205, 1024, 3000, 0);
+    post(2, d, good(100));
+    wait_all();
+    check_all_done("refused descriptor read");
 
     // A long decode with jobs waiting for the decoder must not time out
     p = good(3000);

@@ -108,7 +108,7 @@ module wk_sched_fetch
       // The descriptor's bytes are in, or its read was given up
       read_done <= (state == FData && (qreset_req[qid] || wdog_expire ||
                                        (desc_rd.dat_valid && desc_rd.dat_last))) ||
-          (state == FAbort);
+          (state == FAbort) || (state == FRequest && wdog_expire);
       case (state)
         FIdle: begin
           read_error <= 1'b0;
@@ -130,6 +130,11 @@ module wk_sched_fetch
           if (desc_rd.req_ready) begin
             desc_rd.req_valid <= 1'b0;
             state <= (drop || qreset_req[qid]) ? FAbort : FData;
+          end else if (wdog_expire) begin
+            // The client never took the request, so it is withdrawn with nothing to abort
+            desc_rd.req_valid <= 1'b0;
+            timed_out <= 1'b1;
+            state <= FFinish;
           end
         end
         FData: begin
@@ -273,8 +278,12 @@ module wk_sched_fetch
     end
   end
 
-  // Watchdog: consecutive cycles with descriptor bursts out and no beat back
-  assign waiting = (state == FData) && desc_rd.axi_pending && !desc_rd.axi_beat;
+  // Watchdog: consecutive cycles with descriptor bursts out and no beat back, or with the
+  // request refused by an idle client, which then has both AXI IDs retired. A reset request
+  // is not timed, because the reset drops it once the client takes it.
+  assign waiting = ((state == FData) && desc_rd.axi_pending && !desc_rd.axi_beat) ||
+      ((state == FRequest) && !drop && !qreset_req[qid] && desc_rd.req_valid &&
+       !desc_rd.req_ready && !desc_rd.busy);
   assign wdog_count = waiting && (wdog_limit != '0);
   assign wdog_expire = wdog_count && (wdog >= wdog_limit - 1'b1);
 
