@@ -100,4 +100,18 @@ module wk_softbuf_checker
   a_wr_beat_in_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr.dat_valid && rec_wr.dat_ready |-> rec_wr.busy);
+
+  // A write-back starts only after every response of the one before, so its record writes
+  // never wait at the client, and its window counts only bursts of its own job
+  a_wr_request_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.req_valid |-> rec_wr.req_ready);
+
+  // The record read is offered only to an idle client, so a refusal means both AXI IDs are
+  // retired, and rate recovery counts it
+  a_rd_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_rd.req_valid |-> !rec_rd.busy);
+
+  a_rd_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.rd_refused == (rec_rd.req_valid && !rec_rd.req_ready));
 endmodule

@@ -20,6 +20,9 @@ module wk_rr_checker
     input logic [                1:0] buf_claimed,
     input logic                       req_valid,
     input logic                       req_ready,
+    input logic                       req_busy,
+    input logic                       req_beat,
+    input logic                       waiting,
     input logic [      AddrWidth-1:0] req_addr,
     input logic [   XferLenWidth-1:0] req_len,
     input logic                       load_done,
@@ -72,6 +75,15 @@ module wk_rr_checker
   ) && $stable(
       req_len
   ));
+
+  // The LLR read is offered only to an idle client, so a refusal means both AXI IDs are
+  // retired, and the load's window counts it in the next cycle
+  a_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !req_busy);
+
+  a_refused_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !readout && req_valid && !req_ready && !req_beat |=> waiting);
 
   // Done is a pulse, and nothing is written while no load runs
   a_done_pulse :

@@ -153,6 +153,7 @@ module wk_rr_tb;
   assign sb.rd_busy = rec_active;
   assign sb.rd_pending = rec_active && rec_taken < rec_ncb;
   assign sb.rd_beat = sb.rd_valid && sb.rd_ready;
+  assign sb.rd_refused = 1'b0;
   assign sb.rd_error = 1'b0;
 
   always @(posedge clk) begin

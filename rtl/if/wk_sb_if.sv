@@ -29,6 +29,7 @@ interface wk_sb_if;
   logic rd_busy;
   logic rd_pending;
   logic rd_beat;
+  logic rd_refused;
 
   // Write-back read-out
   logic ro_valid;
@@ -66,6 +67,7 @@ interface wk_sb_if;
       input rd_busy,
       input rd_pending,
       input rd_beat,
+      input rd_refused,
       input ro_valid,
       output ro_ready,
       input ro_buf,
@@ -100,6 +102,7 @@ interface wk_sb_if;
       output rd_busy,
       output rd_pending,
       output rd_beat,
+      output rd_refused,
       output ro_valid,
       input ro_ready,
       output ro_buf,

@@ -734,8 +734,10 @@ module wk_rate_recovery
   logic rec_pending;
   logic rec_hold;
 
-  assign llr_pending = llr_rd.axi_pending;
-  assign rec_pending = sb.rd_pending && combine;
+  // A request refused by an idle client waits too, because both of its AXI IDs are retired
+  assign llr_pending = llr_rd.axi_pending
+      || (llr_rd.req_valid && !llr_rd.req_ready && !llr_rd.busy);
+  assign rec_pending = (sb.rd_pending || sb.rd_refused) && combine;
   assign rec_hold = combine && !rec_all_in && rec_avail < QueueCountWidth'(unsigned'(ChunkWidth));
 
   always_ff @(posedge clk) begin

@@ -312,4 +312,5 @@ module wk_sb_read
   assign sb.rd_busy = (state != ReadIdle);
   assign sb.rd_pending = (state == ReadHeader || state == ReadPayload) && rec_rd.axi_pending;
   assign sb.rd_beat = rec_rd.axi_beat;
+  assign sb.rd_refused = rec_rd.req_valid && !rec_rd.req_ready && !rec_rd.busy;
 endmodule
