@@ -524,7 +524,7 @@ wk_sched
     holds has released its buffer and no abort is open. Each job releases its
     buffer at most once and ends with one result (OK, CRC_FAIL or a write
     error), or with the completion of an abort of its context. A result may
-    come without a release.
+    come without a release. Its output wait may name any job it holds.
   - The soft-buffer manager takes one write-back at a time, pulses
     ``released`` at most once and ``done`` once per taken start (OK or a
     write error), also after an abort.

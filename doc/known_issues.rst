@@ -128,14 +128,32 @@ Weaknesses
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
        it in 26 s. The cause of the first result is not known.
-   * - a held write response and other jobs on its AXI ID
-     - Write bursts of one client share an AXI ID, so a B response that the
-       memory holds for one job's decoded output also holds the responses of
-       other jobs' output writes behind it, and their watchdogs can expire
-       with TIMEOUT phase 5 although their own writes are not late. Found
-       while writing the double-binary watchdog run, which now holds a
-       response only while no other decode writes. The interface
-       specification does not state the ID use.
+   * - a held record write response and the next write-back
+     - An aborted write-back reports done only once every record write it
+       issued has its response, because the process interlock is released
+       with it. The soft-buffer manager runs one write-back at a time, so a
+       record write response that the memory holds also holds the write-back
+       of the next failed HARQ decode, of any process, and that job's record,
+       until the response arrives. No window counts for the waiting job, so
+       the delay is not bounded by WDOG_LIMIT, as the interface specification
+       asks for held responses.
+       Found by reading the write-back, not by a test.
+   * - jobs behind a request that both AXI IDs refuse
+     - After two held responses on one client, the client refuses requests
+       until a late response arrives. The window of the job whose request is
+       refused counts, and the job ends with TIMEOUT WDOG_LIMIT cycles later.
+       Rate recovery, the record read, the output drain and the encoder's
+       engines keep an aborted request on offer until the client
+       takes it, so the jobs behind that one wait in their unit, without a
+       window, until a late response arrives. The descriptor fetch withdraws
+       its refused request at expiry, so each queued descriptor ends in turn.
+       Found by reading the units, not by a test.
+   * - a held record write and the next load
+     - Rate recovery reads the buffer out for a write-back and loads jobs,
+       one at a time. A read-out that stalls behind held record writes keeps
+       the next load waiting, without a window, until the write-back's window
+       expires and stops the read-out. Found by reading the units, not by a
+       test.
    * - SISO reversal buffers in flops
      - A double-binary sub-window needs reversal halves of 32 words of 126
        bits. Each half is just under the 4,096-bit macro limit, so the RAM

@@ -139,7 +139,8 @@ its ``cf`` equals its ``ok``.
 ``buf_sel``. ``done`` is a pulse with ``StatusOk`` or ``StatusDmaReadError``.
 After ``abort`` the unit stops, lets its DMA stream drain and pulses ``done``
 once idle (the status is then ignored). ``waiting`` is high while the unit
-waits on its DMA stream with bursts outstanding.
+waits on its DMA stream with bursts outstanding, or while the client refuses
+its request (see the watchdog below).
 
 The load also reads and combines the HARQ record when the job has COMBINE
 set. ``done_phase`` names the phase of a read error (record read or LLR
@@ -167,8 +168,9 @@ on ``rd_valid`` and ``rd_ready``, every beat full except the last, and
 ``rd_crc_ok``. A read error ends the read at any point with ``rd_done`` and
 ``rd_error``. A refused header gets no ``rd_done``, because the manager aborts
 the read itself. ``rd_abort`` stops the read wherever it is, and ``rd_busy``
-stays high until the manager is idle again. ``rd_pending`` and ``rd_beat``
-show the record stream to the load's watchdog.
+stays high until the manager is idle again. ``rd_pending``, ``rd_beat`` and
+``rd_refused`` show the record stream to the load's watchdog, the last one
+while the record read client refuses the request.
 
 For a write-back the manager raises ``ro_valid`` with the buffer, K and the
 code (``ro_code``), and
@@ -214,11 +216,11 @@ buffer, with the CRC result for the HARQ write-back decision. ``result_*``
 is offered once the job's output bytes have all been written (or a write
 failed), keyed by the job context. ``abort_valid`` stops the job of context
 ``abort_ctx`` wherever it is, and ``abort_done`` pulses once the unit no
-longer holds anything of it.
+longer holds anything of it. ``waiting`` is high while the job in the output
+drain waits on its own output writes, and ``waiting_ctx`` names that job.
 
 When several contexts could start a load or a decode, the scheduler starts the
-one whose descriptor was fetched first, and the output watchdog likewise counts
-for the oldest job that waits on its output.
+one whose descriptor was fetched first.
 
 Scheduler
 ---------
@@ -277,11 +279,57 @@ phase                      counts while
 descriptor read            the fetch waits on the descriptor's beats
 record read, LLR read      the load waits (``waiting``), phase from
                            ``waiting_phase``
-decoded output             the oldest draining job waits on its output writes
+decoded output             the job in the output drain waits on its output
+                           writes (``waiting``, ``waiting_ctx``)
 record write               the started write-back waits on its record writes
 payload read, encoded      per payload buffer of the encoder, ``slot_waiting``,
 output                     phase from ``slot_phase``
 =========================  ======================================================
+
+A job waits on its own DMA stream when it has bursts outstanding and no beat
+or response arrives, or when the client refuses its request while idle. The
+DMA client refuses an idle request only while both of its AXI IDs are retired,
+that is, after two requests were stopped with responses still due. The window
+of the refused job then counts and ends it with TIMEOUT instead of holding it
+until a late response comes back. The descriptor fetch withdraws its refused
+request when the window expires, because nothing of it went out. A fetch
+whose queue is being reset is not timed, and its request is aborted once the
+client takes it. The other units keep an aborted request on offer until the
+client takes it, then abort it.
+
+A job is never timed while it waits behind another job on the same client,
+because that job has a window of its own. Each client has exactly one user
+that serves one job at a time, and the user offers a request only once the
+client has finished or aborted the one before (the checkers assert that every
+request meets an idle client). A job behind a held response therefore waits
+in its unit, not at the client, and its window starts only once its own
+request is offered:
+
+================  ===================================  ==========================
+client            where the next job waits             its window starts
+================  ===================================  ==========================
+descriptor read   in its queue, one fetch at a time    at its own request
+record read,      staged, one load at a time           when its load starts
+LLR read
+payload read      in its payload buffer, for the       when the load engine
+                  load engine                          takes its buffer
+decoded output    in the decoder or the filled slot    when it enters the drain
+                  of the drain
+record write      staged for the write-back, one at a  when its write-back starts
+                  time
+encoded output    in its payload buffer, for the       when the output engine
+                  output engine                        takes its buffer
+================  ===================================  ==========================
+
+Say job A holds the decoded output with a B response that the memory keeps
+back. The drain holds A, the output window counts for A, and job B waits in
+the filled slot without counting. When A's window expires, A ends with
+TIMEOUT in phase 5, and the decoder abort reaches the drain a few cycles
+later. The drain aborts A's request, the client retires A's AXI ID, and B
+enters the drain with its window at zero. B's request goes out on the
+client's other ID. An aborted write-back is the exception: it reports
+``done`` only once every record write it issued has its response, so the
+next write-back waits for the held response itself (known issues).
 
 The scheduler is made of the modules below. ``wk_sched`` is the top of the
 unit, and the pickers sit inside ``wk_sched_select``.
