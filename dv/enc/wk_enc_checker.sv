@@ -22,10 +22,18 @@ module wk_enc_checker
 
     input logic load_busy,
     input logic load_slot,
+    input logic load_stop,
+    input logic load_waiting,
+    input logic pay_axi_beat,
     input logic perm_busy,
     input logic perm_slot,
     input logic match_busy,
     input logic match_slot,
+    input logic match_stop,
+    input logic match_waiting,
+    input logic enc_axi_beat,
+    input logic [1:0] slot_waiting,
+    input logic [1:0] slot_queued,
 
     input logic match_db,
     input logic match_issue,
@@ -37,8 +45,10 @@ module wk_enc_checker
 
     input logic pay_req_valid,
     input logic pay_req_ready,
+    input logic pay_busy,
     input logic enc_req_valid,
     input logic enc_req_ready,
+    input logic enc_busy,
     input logic enc_dat_valid,
     input logic enc_dat_ready
 );
@@ -138,6 +148,45 @@ module wk_enc_checker
   else begin
     failures++;
     $error("two encoder engines on one payload buffer");
+  end
+
+  // Each engine offers its request only to an idle client, so a job never waits at a client
+  // behind the other buffer's request, and a refusal means both AXI IDs are retired
+  assert property (@(posedge clk) disable iff (!rst_n) pay_req_valid |-> !pay_busy)
+  else begin
+    failures++;
+    $error("payload read offered while the client holds a request");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) enc_req_valid |-> !enc_busy)
+  else begin
+    failures++;
+    $error("encoded write offered while the client holds a request");
+  end
+
+  // A refused request counts in the job's window from the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_busy && !load_stop && pay_req_valid && !pay_req_ready && !pay_axi_beat |=> load_waiting)
+  else begin
+    failures++;
+    $error("refused payload read not counted");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_busy && !match_stop && enc_req_valid && !enc_req_ready && !enc_axi_beat
+      |=> match_waiting)
+  else begin
+    failures++;
+    $error("refused encoded write not counted");
+  end
+
+  // A buffer's window counts only for an engine that took its own job, so a job queued
+  // behind the other buffer's job on the payload read or the encoded write is paused
+  for (genvar s = 0; s < 2; s++) begin : g_paused
+    assert property (@(posedge clk) disable iff (!rst_n) slot_waiting[s] |->
+        !slot_queued[s] && (load_slot == 1'(s) || match_slot == 1'(s)))
+    else begin
+      failures++;
+      $error("payload buffer %0d counts a wait for an engine held by the other buffer", s);
+    end
   end
 
   // A double-binary circular buffer has no tail region
