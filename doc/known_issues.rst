@@ -142,11 +142,11 @@ Weaknesses
      - After two held responses on one client, the client refuses requests
        until a late response arrives. The window of the job whose request is
        refused counts, and the job ends with TIMEOUT WDOG_LIMIT cycles later.
-       Rate recovery, the record read, the output drain and the encoder's
-       engines keep an aborted request on offer until the client
-       takes it, so the jobs behind that one wait in their unit, without a
-       window, until a late response arrives. The descriptor fetch withdraws
-       its refused request at expiry, so each queued descriptor ends in turn.
+       Rate recovery, the record read and the output drain keep an aborted
+       request on offer until the client takes it, so the jobs behind that
+       one wait in their unit, without a window, until a late response
+       arrives. The descriptor fetch and the encoder's engines withdraw a
+       refused request when its job ends, so each job behind it ends in turn.
        Found by reading the units, not by a test.
    * - a held record write and the next load
      - Rate recovery reads the buffer out for a write-back and loads jobs,

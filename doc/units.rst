@@ -292,10 +292,11 @@ DMA client refuses an idle request only while both of its AXI IDs are retired,
 that is, after two requests were stopped with responses still due. The window
 of the refused job then counts and ends it with TIMEOUT instead of holding it
 until a late response comes back. The descriptor fetch withdraws its refused
-request when the window expires, because nothing of it went out. A fetch
-whose queue is being reset is not timed, and its request is aborted once the
-client takes it. The other units keep an aborted request on offer until the
-client takes it, then abort it.
+request when the window expires, because nothing of it went out, and so do
+the encoder's engines when their job is stopped. A fetch whose queue is being
+reset is not timed, and its request is aborted once the client takes it. Rate
+recovery, the record read and the output drain keep an aborted request on
+offer until the client takes it, then abort it.
 
 A job is never timed while it waits behind another job on the same client,
 because that job has a window of its own. Each client has exactly one user
@@ -422,11 +423,11 @@ takes about K/4 clocks at E = 3K+12, or 2,048 clocks at K=8,192. A payload
 read error ends the load at once.
 
 ``abort_valid`` is a pulse, and the encoder takes no job while an abort is
-pending. An engine that has a DMA request on offer keeps it on offer until it
-is taken, then aborts the stream. ``slot_waiting`` is high for a buffer while
-its load or output engine has its request refused, has a beat refused, or has
-bursts outstanding with no beat or response arriving. A job that waits for
-an engine busy with the other buffer does not count as waiting.
+pending. An engine that is stopped aborts a stream that the client has taken,
+and withdraws a request that the client refuses. ``slot_waiting`` is high for
+a buffer while its load or output engine has its request refused, has a beat
+refused, or has bursts outstanding with no beat or response arriving. A job
+that waits for an engine busy with the other buffer does not count as waiting.
 
 A double-binary job runs through the same engines and stores at the same
 rate. Each byte the load takes is four couples, and encoder 1 steps over

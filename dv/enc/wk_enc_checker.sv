@@ -54,7 +54,7 @@ module wk_enc_checker
 );
   int failures = 0;
 
-  // Offers hold until taken
+  // Offers hold until taken, except that a stop withdraws an engine request
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && !result_ready && !abort_pending |=> result_valid && $stable(
       result_ctx
@@ -66,16 +66,16 @@ module wk_enc_checker
     $error("encoder result withdrawn or changed without an abort");
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-      pay_req_valid && !pay_req_ready |=> pay_req_valid)
+      pay_req_valid && !pay_req_ready && !load_stop |=> pay_req_valid)
   else begin
     failures++;
-    $error("payload read request withdrawn");
+    $error("payload read request withdrawn without a stop");
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-      enc_req_valid && !enc_req_ready |=> enc_req_valid)
+      enc_req_valid && !enc_req_ready && !match_stop |=> enc_req_valid)
   else begin
     failures++;
-    $error("encoded write request withdrawn");
+    $error("encoded write request withdrawn without a stop");
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_dat_valid && !enc_dat_ready && !abort_pending |=> enc_dat_valid)
@@ -161,6 +161,18 @@ module wk_enc_checker
   else begin
     failures++;
     $error("encoded write offered while the client holds a request");
+  end
+
+  // A stop leaves no request on offer, taken or not
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy && load_stop |=> !pay_req_valid)
+  else begin
+    failures++;
+    $error("payload read request left on offer after a stop");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) match_busy && match_stop |=> !enc_req_valid)
+  else begin
+    failures++;
+    $error("encoded write request left on offer after a stop");
   end
 
   // A refused request counts in the job's window from the next cycle

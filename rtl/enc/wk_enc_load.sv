@@ -71,8 +71,9 @@ module wk_enc_load
   assign req_fire = pay_rd.req_valid && pay_rd.req_ready;
   assign dat_fire = pay_rd.dat_valid && pay_rd.dat_ready;
 
-  // A request on offer stays on offer until it is taken
-  assign stop_now = busy && stop && !(pay_rd.req_valid && !pay_rd.req_ready);
+  // A stop withdraws a request that the idle client refuses, because the client then has both
+  // AXI IDs retired and would hold the engine until a late response frees one
+  assign stop_now = busy && stop;
 
   assign pay_rd.dat_ready = busy && rd_open && (state == LoadPayload)
       && (!beat_valid || (beat_left == BeatLeftWidth'(1)));
@@ -141,6 +142,7 @@ module wk_enc_load
         busy <= 1'b0;
         beat_valid <= 1'b0;
         rd_open <= 1'b0;
+        pay_rd.req_valid <= 1'b0;
         pay_rd.abort <= (rd_open || req_fire) && !(dat_fire && pay_rd.dat_last);
       end else if (busy) begin
         if (dat_fire) begin

@@ -161,7 +161,8 @@ module wk_enc_match
   logic req_fire;
 
   assign req_fire = enc_wr.req_valid && enc_wr.req_ready;
-  assign stop_now = busy && stop && !(enc_wr.req_valid && !enc_wr.req_ready);
+  // A stop withdraws a request that the client refuses, as in the load engine
+  assign stop_now = busy && stop;
 
   // Piece size of this clock
   assign data_column = br5(column);
@@ -507,6 +508,7 @@ module wk_enc_match
         done_seen <= 1'b0;
         write_error <= 1'b0;
       end else if (stop_now) begin
+        enc_wr.req_valid <= 1'b0;
         enc_wr.abort <= (req_sent || req_fire) && !done_seen && !enc_wr.done;
         req_sent <= 1'b0;
       end else if (busy) begin
