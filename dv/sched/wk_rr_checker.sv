@@ -16,6 +16,9 @@ module wk_rr_checker
     input logic                    req_ready,
     input logic [   AddrWidth-1:0] req_addr,
     input logic [XferLenWidth-1:0] req_len,
+    input logic                    req_busy,
+    input logic                    req_beat,
+    input logic                    waiting,
     input logic                    load_done,
     input logic                    llr_valid,
     input logic                    tail_valid,
@@ -23,6 +26,7 @@ module wk_rr_checker
 
     // Combining and read-out
     input logic       readout,
+    input logic       running,
     input logic [1:0] half_full,
     input logic       load_start_ready,
     input logic       ro_valid,
@@ -50,6 +54,15 @@ module wk_rr_checker
   ) && $stable(
       req_len
   ));
+
+  // The LLR read is offered only to an idle client, so a refusal means both AXI IDs are
+  // retired, and the load's window counts it in the next cycle
+  a_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !req_busy);
+
+  a_refused_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !readout && req_valid && !req_ready && !req_beat |=> waiting);
 
   // Done is a pulse, and nothing is written while no load runs
   a_done_pulse :
