@@ -519,9 +519,25 @@ ID. The block confines such a response to the job it belongs to:
   holds the responses. Once a retired ID has its responses, the client takes
   requests again.
 
+Each client has one user in the block, which serves one job at a time, so a
+job that needs a busy client waits in that unit (the output drain, the
+loader, the write-back, an encoder engine or the descriptor fetch), and that
+wait is one for an engine. The waiting job's window starts from zero in the
+first cycle in which its request is refused or a burst of it is out with no
+response. A request is refused only while both IDs of the client are
+retired. When a job ends while its request has not been taken, the request
+is withdrawn and never reaches AXI, so the job behind it gets its own turn,
+and with both IDs still retired it ends with TIMEOUT WDOG_LIMIT cycles
+later, and so on for every job behind it. A load that waits on both the
+record read and the LLR read ends with phase 2 or 3, and which one is free.
+
 A held response therefore delays the jobs queued behind it on the same client
 by at most the held job's watchdog window (WDOG_LIMIT cycles) and the few
-cycles of its ending, and delays no job on another client. Every other job
+cycles of its ending, and delays no job on another client, with two
+exceptions. The descriptor fetch serves all queues (Rings). Rate recovery
+both loads jobs and reads buffers out for write-back, so a read-out that
+stalls behind held record writes delays the next load by at most the
+write-back's window. Every other job
 completes with its own status and output, and the 4,000-cycle rule above
 holds for the held job, counted from the last cycle of its window.
 
