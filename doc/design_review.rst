@@ -196,3 +196,76 @@ Review of the double-binary tail-biting codes
      - ``make perf``, db_perf_512 (0.482) and db_perf_6144 (1.089);
        ``make test-deccore``, 86 clocks per half-iteration at K=512 against
        88 and 438 at K=6144 against 440
+
+Review of the held responses
+----------------------------
+
+The first plan for held responses ran two requests of one client at once, on
+its two AXI IDs. The review showed that every client's return storage,
+credits and done reporting, the completion writer's order and the process
+interlock assume one request per client, so the plan was changed to keep one
+request per client and to fix what the watchdog counts instead (interface
+specification, AXI IDs and held responses).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - HR-1
+     - Queue 0's descriptor fetch goes out on ID 0 and queue 1's on ID 1 two
+       cycles later, and memory returns ID 1 first. One return FIFO per
+       client fills in arrival order, so each queue's context is built from
+       the other's descriptor, and an error on the older ID after the client
+       has moved on is lost.
+     - breaks function
+     - One request per client stays, so one ID carries the responses of one
+       request at a time.
+     - ``make test-top``: hr_random_reorder and hr_random_reorder_errors,
+       random traffic of both codes on four queues with responses reordered
+       across IDs, every output and record against the model
+   * - HR-2
+     - With two IDs on the completion client, queue 1's B response comes
+       first and moves queue 0's producer index before queue 0's record has
+       landed, and an SLVERR is charged to the wrong queue.
+     - breaks ordering
+     - As HR-1.
+     - ``make test-top``: hr_random_reorder runs, with the completion order
+       of every queue checked
+   * - HR-3
+     - X (queue 0, PID 7, COMBINE) fetches first and its read is held. Y
+       (queue 1, PID 7) fetches on the other ID, finds no live older job of
+       PID 7 and reads the record, and X then checks only older contexts, so
+       both jobs read and write record 7 at once.
+     - breaks function
+     - As HR-1: the descriptor fetch stays serial.
+     - ``make test-top``: harq_dr3_held_fetch, the interlock run with a held
+       descriptor read
+   * - HR-4
+     - Job A holds 6 write bursts on one ID and job B the last 2 on the other,
+       and both are held. No AW can issue, so no completion record is
+       written on any queue. The read side stops descriptor fetches the same
+       way.
+     - breaks a target
+     - One of the 8 write bursts is kept for completion records and one of
+       the 16 read bursts for descriptor fetches, and a completion write held
+       for WDOG_LIMIT cycles puts its queue in ERROR and retires its ID.
+     - ``make test-top``: hr_reserve_write, hr_reserve_read, hr_completion,
+       hr_completion_reset, hr_two_held; ``make test-dma``, retired IDs
+       holding all 15 shared reads and 7 shared writes; ``make formal``, the
+       DMA tasks with a property for each kept burst; ``make test-regs``,
+       held completion writes
+   * - HR-5
+     - A's output response is held at t0 and B's at t0 + 30 on the other ID.
+       B's window starts only when A expires, so B ends about 4,070 cycles
+       after its responses stopped.
+     - minor
+     - With one request per client, B's request starts only after A has
+       ended, and its window counts from then. The specification states the
+       delay that a held response adds to the jobs behind it.
+     - ``make test-top``: hr_two_held (both builds) and hr_output, each held
+       job's record measured against 4,000 cycles from the end of its window
