@@ -45,11 +45,10 @@ bind wk_sched wk_sched_checker u_checker (
     .cpl_ctx         (cpl_ctx),
     .wb_active       (wb_active),
     .wb_ctx          (wb_ctx),
-    .out_pick_valid  (out_pick_valid),
-    .out_pick        (out_pick),
+    .out_counting    (u_out_wdog.counting),
+    .out_ctx         (out_ctx),
     .load_eligible   (u_select.load_eligible),
-    .ready_eligible  (u_select.ready_eligible),
-    .output_waiting  (u_select.output_waiting)
+    .ready_eligible  (u_select.ready_eligible)
 );
 
 bind wk_sched_wdog wk_sched_wdog_checker u_checker (
@@ -62,19 +61,25 @@ bind wk_sched_wdog wk_sched_wdog_checker u_checker (
 );
 
 bind wk_sched_fetch wk_sched_fetch_checker u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .waiting   (waiting),
-    .wdog      (wdog),
-    .lk_valid  (tbl.lk_valid),
-    .lk_bank   (tbl.lk_bank),
-    .desc_code (desc.code),
-    .read_error(read_error),
-    .timed_out (timed_out),
-    .fin_valid (fin_valid),
-    .fin_drop  (fin_drop),
-    .fin_record(fin_record),
-    .fin_job   (fin_job)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .waiting    (waiting),
+    .wdog       (wdog),
+    .wdog_expire(wdog_expire),
+    .requesting (state == FRequest),
+    .resetting  (drop || qreset_req[qid]),
+    .req_valid  (desc_rd.req_valid),
+    .req_ready  (desc_rd.req_ready),
+    .req_busy   (desc_rd.busy),
+    .lk_valid   (tbl.lk_valid),
+    .lk_bank    (tbl.lk_bank),
+    .desc_code  (desc.code),
+    .read_error (read_error),
+    .timed_out  (timed_out),
+    .fin_valid  (fin_valid),
+    .fin_drop   (fin_drop),
+    .fin_record (fin_record),
+    .fin_job    (fin_job)
 );
 
 bind wk_sched wk_sched_own_sva u_own_sva (
