@@ -114,10 +114,10 @@ Weaknesses
        descriptor read or completion write that was given up with its
        burst held keeps the kept burst until its response comes. If the
        other clients then hold all 15 reads or 7 writes on held IDs too,
-       the next descriptor read or completion record waits for the first of
-       those responses, and no window counts that wait because its burst is
-       not out yet. Found by reasoning about the budget, not seen in a run
-       (units description, DMA clients).
+       the next descriptor read ends with TIMEOUT and the next completion
+       record puts its queue in ERROR, WDOG_LIMIT cycles later, although
+       neither was held itself (interface specification, AXI IDs and held
+       responses). Found by reasoning about the budget, not seen in a run.
    * - encoded-output writes in start order
      - The encoder's output engine serves its two payload buffers in start
        order, so a younger encode's output writes begin only after the older
