@@ -9,5 +9,6 @@ bind wk_iter_drain wk_iter_drain_chk u_drain_chk (
     .drain_ctx  (drain_job.ctx),
     .req_valid  (out_wr.req_valid),
     .req_ready  (out_wr.req_ready),
+    .req_abort  (drain_hit),
     .busy       (out_wr.busy)
 );

@@ -12,6 +12,7 @@ module wk_iter_drain_chk
     input logic [CtxWidth-1:0] drain_ctx,
     input logic                req_valid,
     input logic                req_ready,
+    input logic                req_abort,
     input logic                busy
 );
   // The drain offers a request only to an idle client, so it never waits behind another
@@ -27,6 +28,17 @@ module wk_iter_drain_chk
   // view names that job
   a_drain_own_request :
   assert property (@(posedge clk) disable iff (!rst_n) waiting && busy |-> req_sent);
+
+  // The request stays on offer until taken, unless its job is aborted
+  a_drain_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready && !req_abort |=> req_valid);
+
+  a_drain_withdraw_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready ##1 !req_valid |-> $past(
+      req_abort
+  ));
 
   a_drain_view_job :
   assert property (@(posedge clk) disable iff (!rst_n)

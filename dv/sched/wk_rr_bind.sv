@@ -16,6 +16,8 @@ bind wk_rate_recovery wk_rr_checker u_checker (
     .req_len         (llr_rd.req_len),
     .req_busy        (llr_rd.busy),
     .req_beat        (llr_rd.axi_beat || (combine && sb.rd_beat)),
+    .req_abort       (abort_pending),
+    .load_stopped    (abort_seen || failed),
     .waiting         (load.waiting),
     .load_done       (load.done),
     .llr_valid       (llr_wr.valid),

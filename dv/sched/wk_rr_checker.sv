@@ -18,6 +18,8 @@ module wk_rr_checker
     input logic [XferLenWidth-1:0] req_len,
     input logic                    req_busy,
     input logic                    req_beat,
+    input logic                    req_abort,
+    input logic                    load_stopped,
     input logic                    waiting,
     input logic                    load_done,
     input logic                    llr_valid,
@@ -46,14 +48,21 @@ module wk_rr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       chunk_valid && chunk_group_last |-> !buf_claimed[chunk_buf]);
 
-  // Request held with a stable payload until it is taken
+  // Request held with a stable payload until it is taken, or withdrawn by an abort
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
+      req_valid && !req_ready && !req_abort |=> req_valid && $stable(
       req_addr
   ) && $stable(
       req_len
   ));
+
+  // A withdrawn request belongs to a load that was aborted or failed its record read
+  a_req_withdraw_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready ##1 !req_valid |-> $past(
+      req_abort
+  ) && load_stopped);
 
   // The LLR read is offered only to an idle client, so a refusal means both AXI IDs are
   // retired, and the load's window counts it in the next cycle

@@ -122,8 +122,8 @@ module wk_iter_drain
   assign result_hit = abort_pending && result_valid && (result_ctx == abort_ctx);
   assign abort_busy = filled_hit || drain_hit || result_hit;
 
-  // An aborted request that is still being offered is let through first
-  assign drain_clear = drain_hit && !out_wr.req_valid;
+  // An aborted request that the client has not taken is withdrawn with the job
+  assign drain_clear = drain_hit && !(out_wr.req_valid && out_wr.req_ready);
   assign filled_move = filled_valid && !drain_valid && !filled_hit;
   assign drain_retire = drain_valid && data_done && done_seen && !result_valid && !drain_hit;
 
@@ -179,7 +179,8 @@ module wk_iter_drain
         done_error <= 1'b0;
         data_done <= 1'b0;
       end else if (drain_clear) begin
-        drain_valid  <= 1'b0;
+        drain_valid <= 1'b0;
+        out_wr.req_valid <= 1'b0;
         out_wr.abort <= req_sent && !done_seen;
       end else if (drain_retire) begin
         drain_valid <= 1'b0;

@@ -370,9 +370,14 @@ module wk_rate_recovery
           end
         end
         ReqWrapped, ReqUnwrapped: begin
+          // A stopped load withdraws a request that the client has not taken
           if (llr_rd.req_ready) begin
             llr_rd.req_valid <= 1'b0;
             req_state <= (req_state == ReqWrapped) ? ReqWrappedData : ReqUnwrappedData;
+          end else if (abort_pending) begin
+            llr_rd.req_valid <= 1'b0;
+            abort_pending <= 1'b0;
+            req_state <= ReqComplete;
           end
         end
         ReqWrappedData, ReqUnwrappedData: begin
@@ -390,6 +395,7 @@ module wk_rate_recovery
           end
         end
         ReqComplete: begin
+          abort_pending <= 1'b0;
           if (state == StDone || restart) begin
             req_state <= ReqNone;
           end

@@ -37,7 +37,6 @@ module wk_sb_read
   logic [SeqWidth-1:0] job_seq;
   logic addr_valid;
   logic [AddrWidth-1:0] rec_addr;
-  logic abort_pending;
 
   // Header fields of the first beat
   logic [31:0] hdr_magic;
@@ -120,7 +119,6 @@ module wk_sb_read
       state <= ReadIdle;
       rec_rd.req_valid <= 1'b0;
       rec_rd.abort <= 1'b0;
-      abort_pending <= 1'b0;
       sb.hdr_valid <= 1'b0;
       sb.hdr_ok <= 1'b0;
       sb.rd_done <= 1'b0;
@@ -132,7 +130,6 @@ module wk_sb_read
       sb.rd_done   <= 1'b0;
       case (state)
         ReadIdle: begin
-          abort_pending <= 1'b0;
           if (sb.rd_start) begin
             state <= ReadAddr;
           end
@@ -146,16 +143,18 @@ module wk_sb_read
           end
         end
         ReadReq: begin
+          // An abort withdraws a request that the client has not taken
           if (rec_rd.req_ready) begin
             rec_rd.req_valid <= 1'b0;
-            if (abort_pending || sb.rd_abort) begin
+            if (sb.rd_abort) begin
               rec_rd.abort <= 1'b1;
               state <= ReadIdle;
             end else begin
               state <= ReadHeader;
             end
           end else if (sb.rd_abort) begin
-            abort_pending <= 1'b1;
+            rec_rd.req_valid <= 1'b0;
+            state <= ReadIdle;
           end
         end
         ReadHeader: begin
