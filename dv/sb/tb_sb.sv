@@ -467,8 +467,9 @@ module tb_sb;
       job.code = 1'b1;
       load_and_check(job, 1'b0, "double-binary pid 92", result);
       run_wb(job, 1'b0, at, status, cycles, released_at);
-      check(!rec_wr.busy && !rec_wr.abandoned && released_at >= 0, $sformatf(
+      check(!rec_wr.busy && wb.retired == rec_wr.abandoned && released_at >= 0, $sformatf(
             "double-binary write-back aborted at %0d", at));
+      while (rec_wr.abandoned) @(posedge clk);
       job.combine = 1'b1;
       load_and_check(job, 1'b1, "double-binary record after abort", result);
     end
@@ -481,6 +482,7 @@ module tb_sb;
     status_e status;
     int cycles;
     int released_at;
+    int early_done = 0;
     int sizes[$] = '{256, 320, 448, 1024, 1088, 2112, 6144, 8000, 8192};
     void'($urandom(Seed));
     cfg = '0;
@@ -622,20 +624,24 @@ module tb_sb;
     check(status == StatusDmaWriteError, "header write error");
     u_wr_dma.error_request = -1;
 
-    // Write-back aborted in every phase: done only after the abandoned writes answer
+    // Write-back aborted in every phase: done once the client is idle, with writes left on a
+    // retired ID shown on wb.retired
     for (int at = 1; at < 2000; at += 173) begin
       int done_cycle;
       job = make_job(2048, 5000, 0, 60, 1'b0);
       load_and_check(job, 1'b0, "pid 60", result);
       u_wr_dma.hold_responses = 1'b0;
       run_wb(job, 1'b0, at, status, cycles, released_at);
-      check(!rec_wr.busy && !rec_wr.abandoned && released_at >= 0, $sformatf(
-            "write-back aborted at %0d: busy %0d abandoned %0d released %0d",
+      check(!rec_wr.busy && wb.retired == rec_wr.abandoned && released_at >= 0, $sformatf(
+            "write-back aborted at %0d: busy %0d abandoned %0d retired %0d released %0d",
             at,
             rec_wr.busy,
             rec_wr.abandoned,
+            wb.retired,
             released_at
             ));
+      if (rec_wr.abandoned) early_done++;
+      while (rec_wr.abandoned) @(posedge clk);
       job.combine = 1'b1;
       get_record(60, SbHeaderBytes + ncb_of(2048));
       if (wk_dpi_record_check(seen, 60, job.ndi, 2048, job.seq) == RecordOk) begin
@@ -645,6 +651,28 @@ module tb_sb;
         load_and_check(job, 1'b1, "torn record after abort", result);
         check(result.discarded, $sformatf("torn record refused (abort at %0d)", at));
       end
+    end
+
+    check(early_done > 0, $sformatf(
+          "aborted write-backs end before their retired writes answer (%0d times)", early_done));
+
+    // Responses held on the retired ID: the aborted write-back ends, and the write-back of
+    // another process runs to its end on the other ID while they are still held
+    begin
+      job_s other;
+      job = make_job(2048, 5000, 0, 62, 1'b0);
+      load_and_check(job, 1'b0, "pid 62", result);
+      other = make_job(1024, 2000, 0, 63, 1'b0);
+      load_and_check(other, 1'b1, "pid 63", result);
+      u_wr_dma.hold_retired = 1'b1;
+      run_wb(job, 1'b0, 300, status, cycles, released_at);
+      check(rec_wr.abandoned && wb.retired && cycles < 400, $sformatf(
+            "aborted write-back ends with its responses held, after %0d cycles", cycles));
+      wb_and_check(other, 1'b1, "write-back behind a held record write", cycles);
+      check(rec_wr.abandoned && wb.retired, "the held responses are still outstanding");
+      u_wr_dma.hold_retired = 1'b0;
+      while (rec_wr.abandoned) @(posedge clk);
+      check(!wb.retired, "retired view falls with the last late response");
     end
 
     // Read-out takes the unit ahead of a waiting load

@@ -15,6 +15,7 @@ module tb_sb_wr_dma
   int error_request = -1;
   int abandon_cycles = 60;
   bit hold_responses = 1'b0;
+  bit hold_retired = 1'b0;
   int requests = 0;
 
   longint addr;
@@ -38,7 +39,7 @@ module tb_sb_wr_dma
     port.done_error <= 1'b0;
     port.axi_beat <= 1'b0;
     port.axi_pending <= active && data_in;
-    if (abandon_left > 0 && !hold_responses) abandon_left <= abandon_left - 1;
+    if (abandon_left > 0 && !hold_responses && !hold_retired) abandon_left <= abandon_left - 1;
     if (!rst_n) begin
       active <= 1'b0;
       abandon_left <= 0;

@@ -38,10 +38,13 @@ module wk_softbuf_checker
   a_released_before_done :
   assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> released_seen || wb.released);
 
-  // Nothing of an aborted write-back is left on the bus when it reports done
+  // An aborted write-back reports done once the client is idle, and the scheduler sees
+  // whether record writes are still left on a retired ID
   a_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb.done |-> !rec_wr.busy && !rec_wr.abandoned);
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> !rec_wr.busy);
+
+  a_retired_view :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.retired == rec_wr.abandoned);
 
   // Read-out request held until taken, and word stream held until taken
   // A read-out request is withdrawn only by an abort of its write-back
@@ -101,10 +104,28 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr.dat_valid && rec_wr.dat_ready |-> rec_wr.busy);
 
-  // A write-back starts only after every response of the one before, so its record writes
-  // never wait at the client, and its window counts only bursts of its own job
-  a_wr_request_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.req_valid |-> rec_wr.req_ready);
+  // A record write is offered only to an idle client, so a refusal means both AXI IDs are
+  // retired, and the write-back's window counts it
+  a_wr_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.req_valid |-> !rec_wr.busy);
+
+  a_wr_refused_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr.req_valid && !rec_wr.req_ready |-> wb.waiting);
+
+  // A record write request stays on offer until taken, unless its write-back is aborted
+  a_wr_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr.req_valid && !rec_wr.req_ready && !wb.abort && !wb_aborted |=> rec_wr.req_valid);
+
+  a_wr_withdraw_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr.req_valid && !rec_wr.req_ready ##1 !rec_wr.req_valid |-> wb_aborted);
+
+  // The read-out starts only once the client can take the record write
+  a_ro_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb.ro_valid |-> rec_wr.req_ready || !rec_wr.req_valid);
 
   // The record read is offered only to an idle client, so a refusal means both AXI IDs are
   // retired, and rate recovery counts it
@@ -114,4 +135,15 @@ module wk_softbuf_checker
   a_rd_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       sb.rd_refused == (rec_rd.req_valid && !rec_rd.req_ready));
+
+  // A record read request stays on offer until taken, unless rate recovery aborts it
+  a_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_rd.req_valid && !rec_rd.req_ready && !sb.rd_abort |=> rec_rd.req_valid);
+
+  a_rd_withdraw_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_rd.req_valid && !rec_rd.req_ready ##1 !rec_rd.req_valid |-> $past(
+      sb.rd_abort
+  ));
 endmodule

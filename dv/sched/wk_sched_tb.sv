@@ -599,9 +599,26 @@ module wk_sched_tb;
   int wb_started[int];
   int wb_done_cycle[int];
   int wb_aborts = 0;
+  int wb_retired_left;
+  int wb_retired_tag;
+  int wb_retired_end[int];
 
   assign wb.start_ready = rst_n && !wb_active;
   assign wb.busy = wb_active;
+  assign wb.retired = (wb_retired_left > 0);
+
+  // An aborted write-back leaves record writes on a retired ID for a while after its done
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_retired_left <= 0;
+    end else if (wb_active && wb.abort) begin
+      wb_retired_left <= 400;
+      wb_retired_tag <= int'(wb_job.tag);
+    end else if (wb_retired_left > 0) begin
+      wb_retired_left <= wb_retired_left - 1;
+      if (wb_retired_left == 1) wb_retired_end[wb_retired_tag] = cycle;
+    end
+  end
 
   always @(posedge clk) begin
     wb.released <= 1'b0;
@@ -1264,11 +1281,18 @@ module wk_sched_tb;
     d.pid = 8'd93;
     d.combine = 1'b1;
     post(3, d, good(100));
+    d = make_decode(813, 1024, 3000, 0);
+    d.pid = 8'd95;
+    d.harq = 1'b1;
+    post(0, d, crc_failed(200));
     wait_all();
     check_all_done("record write faults");
-    check(loads_started.exists(812) && wb_done_cycle.exists(811
-          ) && loads_started[812] > wb_done_cycle[811],
-          "the held job loads after the aborted write-back drained");
+    check(loads_started.exists(812) && wb_retired_end.exists(811
+          ) && loads_started[812] > wb_retired_end[811],
+          "the held job loads after the retired record writes of its process are answered");
+    check(wb_started.exists(813) && wb_done_cycle.exists(811) && wb_retired_end.exists(811
+          ) && wb_started[813] > wb_done_cycle[811] && wb_started[813] < wb_retired_end[811],
+          "the write-back of another process starts while the retired record writes wait");
 
     // Queue reset during a write-back: no record, the abort goes out and the reset waits
     qctl.cfg.wdog_limit = 16'd2000;

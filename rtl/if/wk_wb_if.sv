@@ -15,6 +15,7 @@ interface wk_wb_if;
   logic abort;
   logic busy;
   logic waiting;
+  logic retired;
 
   modport sched(
       output start_valid,
@@ -26,7 +27,8 @@ interface wk_wb_if;
       input done_status,
       output abort,
       input busy,
-      input waiting
+      input waiting,
+      input retired
   );
 
   modport unit(
@@ -39,6 +41,7 @@ interface wk_wb_if;
       output done_status,
       input abort,
       output busy,
-      output waiting
+      output waiting,
+      output retired
   );
 endinterface

@@ -274,12 +274,21 @@ module wk_sb_write
         words_done <= 1'b1;
       end
 
-      // Request handshake, the open request is aborted as soon as it is taken
+      // Request handshake. A stopped write-back aborts a request that was taken and
+      // withdraws one that was not, which the client refuses while both IDs are retired.
       if (rec_wr.req_valid && rec_wr.req_ready) begin
         rec_wr.req_valid <= 1'b0;
         if (stopping) begin
           rec_wr.abort <= 1'b1;
         end
+      end else if (rec_wr.req_valid && stopping) begin
+        rec_wr.req_valid <= 1'b0;
+      end
+
+      // A read-out held back by a refused request starts once the client takes it
+      if (state == WbPayload && !stopping && !sb.ro_valid && !ro_accepted && rec_wr.req_valid
+          && rec_wr.req_ready) begin
+        sb.ro_valid <= 1'b1;
       end
 
       case (state)
@@ -298,7 +307,7 @@ module wk_sb_write
         WbAddr: begin
           if (addr_valid) begin
             rec_wr.req_valid <= 1'b1;
-            sb.ro_valid <= 1'b1;
+            sb.ro_valid <= rec_wr.req_ready;
             state <= WbPayload;
           end
         end
@@ -335,13 +344,14 @@ module wk_sb_write
           end
         end
         WbAbort: begin
-          // Everything issued must have its response before the interlock is let go
+          // We end once the client is idle. Writes left on a retired ID are reported on
+          // wb.retired, and the scheduler holds the process interlock until they are answered.
           drain_wait <= 1'b0;
           if (!ro_accepted && !sb.ro_valid) begin
             ro_ended <= 1'b1;
           end
           if (!drain_wait && !sb.ro_valid && !rec_wr.req_valid && (!ro_accepted || ro_ended)
-              && !rec_wr.busy && !rec_wr.abandoned && !rec_wr.abort) begin
+              && !rec_wr.busy && !rec_wr.abort) begin
             state <= WbDone;
           end
         end
@@ -383,7 +393,9 @@ module wk_sb_write
 
   // Status towards the scheduler
   assign wb.busy = (state != WbIdle);
-  assign wb.waiting = (state == WbPayloadWait || state == WbHdrWait
+  assign wb.waiting = ((state == WbPayloadWait || state == WbHdrWait
       || ((state == WbPayload || state == WbHdrData) && rec_wr.busy))
-      && rec_wr.axi_pending && !rec_wr.axi_beat;
+      && rec_wr.axi_pending && !rec_wr.axi_beat)
+      || (rec_wr.req_valid && !rec_wr.req_ready && !rec_wr.busy);
+  assign wb.retired = rec_wr.abandoned;
 endmodule

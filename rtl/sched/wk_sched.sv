@@ -103,14 +103,13 @@ module wk_sched
   // Write-back
   logic wb_pick_valid;
   logic [CtxWidth-1:0] wb_pick;
-  logic wb_take;
+  logic wb_start;
   logic wb_active;
   logic [CtxWidth-1:0] wb_ctx;
   logic wb_abort_sent;
-  logic wb_abort_now;
   logic wb_dec_result;
-  logic wb_wdog_expire;
   logic wb_wdog_hit;
+  logic [NumCtx-1:0] ctx_rec_hold;
 
   // Encoder
   logic enc_pick_valid;
@@ -159,6 +158,7 @@ module wk_sched
       .ctx_wb_need         (ctx_wb_need),
       .ctx_wb_busy         (ctx_wb_busy),
       .ctx_stopped         (ctx_stopped),
+      .ctx_rec_hold        (ctx_rec_hold),
       .older               (older),
       .enc_start_pending   (enc_start_pending),
       .qreset_req          (qctl.qreset_req),
@@ -196,7 +196,6 @@ module wk_sched
   assign fetch_take = fetch.valid && fetch.ready;
   assign load_take = load.start_valid && load.start_ready;
   assign dec_take = dec.start_valid && dec.start_ready;
-  assign wb_take = wb.start_valid && wb.start_ready;
   assign cpl_take = cpl.valid && cpl.ready;
   assign dec.result_ready = 1'b1;
 
@@ -247,8 +246,28 @@ module wk_sched
       .enc           (enc)
   );
 
-  // Watchdogs: the loader on its record and LLR bursts, the output drain on the job it holds,
-  // and the record writes of the write-back
+  wk_sched_wb u_wb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wdog_limit   (qctl.cfg.wdog_limit),
+      .pick_valid   (wb_pick_valid),
+      .pick         (wb_pick),
+      .pick_job     (ctx_job[wb_pick]),
+      .pick_buf     (ctx_buf[wb_pick]),
+      .start        (wb_start),
+      .ctx_flush    (ctx_flush),
+      .ctx_stopped  (ctx_stopped),
+      .ctx_abort_dec(ctx_abort_dec),
+      .active       (wb_active),
+      .ctx          (wb_ctx),
+      .abort_sent   (wb_abort_sent),
+      .wdog_hit     (wb_wdog_hit),
+      .ctx_rec_hold (ctx_rec_hold),
+      .wb           (wb)
+  );
+
+  // Watchdogs: the loader on its record and LLR bursts and the output drain on the job it
+  // holds. The write-back keeps its own.
   assign out_ctx  = dec.waiting_ctx;
   assign out_live = (ctx_state[out_ctx] == CtxOutput) && !ctx_abort_dec[out_ctx];
 
@@ -268,22 +287,9 @@ module wk_sched
       .expire (out_wdog_expire)
   );
 
-  wk_sched_wdog u_wb_wdog (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .waiting(wb_active && !wb.start_valid && wb.waiting && !wb_abort_sent),
-      .limit  (qctl.cfg.wdog_limit),
-      .expire (wb_wdog_expire)
-  );
-
   assign load_wdog_hit = load_wdog_expire && !load.done;
   assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
-  assign wb_wdog_hit = wb_wdog_expire && !wb.done;
   assign wb_dec_result = dec.result_valid && dec.result_ctx == wb_ctx;
-
-  // A write-back stops with its job, or on a reset of its queue
-  assign wb_abort_now = wb_active && !wb.start_valid && !wb_abort_sent && !wb.done &&
-      (ctx_flush[wb_ctx] || ctx_stopped[wb_ctx] || ctx_abort_dec[wb_ctx]);
 
   // Context and buffer state
   always_ff @(posedge clk) begin
@@ -316,17 +322,11 @@ module wk_sched
       dec.abort_valid <= 1'b0;
       dec_abort_busy <= 1'b0;
       dec_abort_ctx <= '0;
-      wb.start_valid <= 1'b0;
-      wb.abort <= 1'b0;
-      wb_active <= 1'b0;
-      wb_ctx <= '0;
-      wb_abort_sent <= 1'b0;
       cpl.valid <= 1'b0;
       cpl_ctx <= '0;
     end else begin
       load.abort <= 1'b0;
       dec.abort_valid <= 1'b0;
-      wb.abort <= 1'b0;
 
       // Fetch transfer reserves a context, the youngest of all
       if (fetch_take) begin
@@ -480,15 +480,7 @@ module wk_sched
       end
 
       // Write-back start, one at a time, from the buffer the job decoded
-      if (wb.start_valid) begin
-        if (wb_take) begin
-          wb.start_valid <= 1'b0;
-        end
-      end else if (wb_pick_valid && !wb_active) begin
-        wb.start_valid <= 1'b1;
-        wb_active <= 1'b1;
-        wb_ctx <= wb_pick;
-        wb_abort_sent <= 1'b0;
+      if (wb_start) begin
         ctx_wb_need[wb_pick] <= 1'b0;
         ctx_wb_busy[wb_pick] <= 1'b1;
       end
@@ -502,20 +494,15 @@ module wk_sched
         end
       end
 
-      if (wb_abort_now) begin
-        wb.abort <= 1'b1;
-        wb_abort_sent <= 1'b1;
-      end
-
       // Read-out ended
       if (wb_active && wb.released && ctx_has_buf[wb_ctx]) begin
         ctx_has_buf[wb_ctx] <= 1'b0;
         buf_state[ctx_buf[wb_ctx]] <= BufFree;
       end
 
-      // Last record write answered, which opens the process interlock
+      // Write-back over. A stopped one may leave retired record writes, which hold the
+      // process interlock through ctx_rec_hold.
       if (wb_active && wb.done) begin
-        wb_active <= 1'b0;
         ctx_wb_busy[wb_ctx] <= 1'b0;
         if (ctx_has_buf[wb_ctx]) begin
           ctx_has_buf[wb_ctx] <= 1'b0;
@@ -529,8 +516,6 @@ module wk_sched
       // Record write timeout. The job ends at once and the interlock stays held until the
       // aborted write-back has its responses. A decode still draining output is cut too.
       if (wb_wdog_hit) begin
-        wb.abort <= 1'b1;
-        wb_abort_sent <= 1'b1;
         ctx_stopped[wb_ctx] <= 1'b1;
         ctx_rec_valid[wb_ctx] <= 1'b1;
         ctx_result[wb_ctx].status <= StatusTimeout;
@@ -664,10 +649,6 @@ module wk_sched
     if (!dec.start_valid) begin
       dec.job <= ctx_job[dec_pick];
       dec.buf_sel <= ctx_buf[dec_pick];
-    end
-    if (!wb.start_valid) begin
-      wb.job <= ctx_job[wb_pick];
-      wb.buf_sel <= ctx_buf[wb_pick];
     end
   end
 

@@ -17,6 +17,7 @@ module wk_sched_select
     input logic       [    NumCtx-1:0]                 ctx_wb_need,
     input logic       [    NumCtx-1:0]                 ctx_wb_busy,
     input logic       [    NumCtx-1:0]                 ctx_stopped,
+    input logic       [    NumCtx-1:0]                 ctx_rec_hold,
     input logic       [    NumCtx-1:0][    NumCtx-1:0] older,
     input logic       [    NumCtx-1:0]                 enc_start_pending,
     input logic       [ NumQueues-1:0]                 qreset_req,
@@ -101,16 +102,17 @@ module wk_sched_select
 
   // Process interlock. Only jobs that read or write their record take part: a job with
   // COMBINE or HARQ stays staged while an older one of its process is in flight, and a
-  // stopped job keeps its process held until its last record write has a response.
+  // stopped job keeps its process held, and its context taken, until its last record write
+  // has a response.
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
       ctx_pid[i] = ctx_job[i].pid;
       ctx_uses_record[i] = (ctx_job[i].opcode == OpDecode) &&
           (ctx_job[i].combine || ctx_job[i].harq);
       ctx_live[i] = in_flight(ctx_state[i]) || ctx_abort_load[i] || ctx_abort_dec[i] ||
-          ctx_wb_need[i] || ctx_wb_busy[i];
+          ctx_wb_need[i] || ctx_wb_busy[i] || ctx_rec_hold[i];
       ctx_units[i] = ctx_abort_load[i] || ctx_abort_dec[i] || ctx_abort_enc[i] ||
-          ctx_wb_need[i] || ctx_wb_busy[i];
+          ctx_wb_need[i] || ctx_wb_busy[i] || ctx_rec_hold[i];
     end
   end
 

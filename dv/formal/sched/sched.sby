@@ -22,8 +22,8 @@ cover_short: smtbmc yices
 bmc_full: abc bmc3
 
 [script]
-short: read_slang wk_pkg.sv wk_fetch_if.sv wk_dma_rd_if.sv wk_tbl_if.sv wk_qctl_if.sv wk_cpl_if.sv wk_load_if.sv wk_dec_if.sv wk_wb_if.sv wk_enc_if.sv wk_sched_pick.sv wk_sched_wdog.sv wk_sched_fetch_stub.sv wk_sched_enc.sv wk_sched_select.sv wk_sched.sv wk_sched_own_track.sv wk_sched_formal.sv --top wk_sched_formal
-~short: read_slang wk_pkg.sv wk_fetch_if.sv wk_dma_rd_if.sv wk_tbl_if.sv wk_qctl_if.sv wk_cpl_if.sv wk_load_if.sv wk_dec_if.sv wk_wb_if.sv wk_enc_if.sv wk_sched_pick.sv wk_sched_wdog.sv wk_sched_fetch.sv wk_sched_enc.sv wk_sched_select.sv wk_sched.sv wk_sched_own_track.sv wk_sched_formal.sv --top wk_sched_formal
+short: read_slang wk_pkg.sv wk_fetch_if.sv wk_dma_rd_if.sv wk_tbl_if.sv wk_qctl_if.sv wk_cpl_if.sv wk_load_if.sv wk_dec_if.sv wk_wb_if.sv wk_enc_if.sv wk_sched_pick.sv wk_sched_wdog.sv wk_sched_fetch_stub.sv wk_sched_enc.sv wk_sched_wb.sv wk_sched_select.sv wk_sched.sv wk_sched_own_track.sv wk_sched_formal.sv --top wk_sched_formal
+~short: read_slang wk_pkg.sv wk_fetch_if.sv wk_dma_rd_if.sv wk_tbl_if.sv wk_qctl_if.sv wk_cpl_if.sv wk_load_if.sv wk_dec_if.sv wk_wb_if.sv wk_enc_if.sv wk_sched_pick.sv wk_sched_wdog.sv wk_sched_fetch.sv wk_sched_enc.sv wk_sched_wb.sv wk_sched_select.sv wk_sched.sv wk_sched_own_track.sv wk_sched_formal.sv --top wk_sched_formal
 prep -top wk_sched_formal
 short: setundef -undriven -anyseq
 memory_map
@@ -44,6 +44,7 @@ wk_pkg.sv ${FORMAL_SCHED_PKG}
 ../../../rtl/sched/wk_sched_wdog.sv
 ../../../rtl/sched/wk_sched_fetch.sv
 ../../../rtl/sched/wk_sched_enc.sv
+../../../rtl/sched/wk_sched_wb.sv
 ../../../rtl/sched/wk_sched_select.sv
 ../../../rtl/sched/wk_sched.sv
 ../wk_sched_own_track.sv

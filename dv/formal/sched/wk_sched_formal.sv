@@ -53,6 +53,7 @@ module wk_sched_formal
     input logic       wb_end,
     input logic [7:0] wb_status,
     input logic       wb_waiting,
+    input logic       wb_retired,
 
     // Encoder
     input logic                enc_ready,
@@ -315,6 +316,7 @@ module wk_sched_formal
   assign wb.done_status = status_e'(wb_status);
   assign wb.busy = wb_busy;
   assign wb.waiting = wb_waiting && wb_busy;
+  assign wb.retired = wb_retired;
 
   // Encoder: two payload buffers, results in any order, abort of one context at a time
   logic [NumSlots-1:0] enc_held;
@@ -390,7 +392,7 @@ module wk_sched_formal
   assign ctx_has_buf = u_dut.ctx_has_buf;
   assign ctx_buf = u_dut.ctx_buf;
   assign ctx_stuck = u_dut.ctx_abort_load | u_dut.ctx_abort_dec | u_dut.ctx_wb_need |
-      u_dut.ctx_wb_busy;
+      u_dut.ctx_wb_busy | u_dut.ctx_rec_hold;
   assign buf_state = u_dut.buf_state;
   for (genvar i = 0; i < NumCtx; i++) begin : g_job
     assign uses_record[i] = u_dut.ctx_job[i].opcode == OpDecode &&

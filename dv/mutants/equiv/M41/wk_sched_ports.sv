@@ -104,6 +104,7 @@ module wk_sched_ports
     output logic    wb_abort,
     input  logic    wb_busy,
     input  logic    wb_waiting,
+    input  logic    wb_retired,
 
     // Encoder
     output logic                                 enc_start_valid,
@@ -239,6 +240,7 @@ module wk_sched_ports
   assign wb.done_status = wb_done_status;
   assign wb.busy = wb_busy;
   assign wb.waiting = wb_waiting;
+  assign wb.retired = wb_retired;
   assign wb_start_valid = wb.start_valid;
   assign wb_job = wb.start_valid ? wb.job : '0;
   assign wb_buf_sel = wb.start_valid && wb.buf_sel;

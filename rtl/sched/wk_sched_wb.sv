@@ -1,0 +1,102 @@
+// Write-back dispatch of the scheduler. We start the oldest pending write-back, one at a
+// time, stop it with its job or on its own watchdog, and keep the process interlock of a
+// stopped write-back held while its record writes still wait on a retired AXI ID. The
+// record write client only shows whether any of its IDs is retired, so every hold clears
+// together once none is.
+module wk_sched_wb
+  import wk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [WdogWidth-1:0] wdog_limit,
+
+    // Oldest pending write-back
+    input  logic                pick_valid,
+    input  logic [CtxWidth-1:0] pick,
+    input  job_t                pick_job,
+    input  logic                pick_buf,
+    output logic                start,
+
+    // Contexts that stop a running write-back
+    input logic [NumCtx-1:0] ctx_flush,
+    input logic [NumCtx-1:0] ctx_stopped,
+    input logic [NumCtx-1:0] ctx_abort_dec,
+
+    // Running write-back
+    output logic                active,
+    output logic [CtxWidth-1:0] ctx,
+    output logic                abort_sent,
+    output logic                wdog_hit,
+    output logic [  NumCtx-1:0] ctx_rec_hold,
+
+    wk_wb_if.sched wb
+);
+  logic abort_now;
+  logic wdog_expire;
+
+  assign start = !wb.start_valid && pick_valid && !active;
+
+  // Record write watchdog
+  wk_sched_wdog u_wdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(active && !wb.start_valid && wb.waiting && !abort_sent),
+      .limit  (wdog_limit),
+      .expire (wdog_expire)
+  );
+
+  assign wdog_hit = wdog_expire && !wb.done;
+
+  // A write-back stops with its job, or on a reset of its queue
+  assign abort_now = active && !wb.start_valid && !abort_sent && !wb.done &&
+      (ctx_flush[ctx] || ctx_stopped[ctx] || ctx_abort_dec[ctx]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.start_valid <= 1'b0;
+      wb.abort <= 1'b0;
+      active <= 1'b0;
+      ctx <= '0;
+      abort_sent <= 1'b0;
+    end else begin
+      wb.abort <= 1'b0;
+
+      if (wb.start_valid) begin
+        if (wb.start_ready) begin
+          wb.start_valid <= 1'b0;
+        end
+      end else if (start) begin
+        wb.start_valid <= 1'b1;
+        active <= 1'b1;
+        ctx <= pick;
+        abort_sent <= 1'b0;
+      end
+
+      if (abort_now || wdog_hit) begin
+        wb.abort   <= 1'b1;
+        abort_sent <= 1'b1;
+      end
+
+      if (active && wb.done) begin
+        active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!wb.start_valid) begin
+      wb.job <= pick_job;
+      wb.buf_sel <= pick_buf;
+    end
+  end
+
+  // Retired record writes of stopped write-backs
+  always_ff @(posedge clk) begin
+    if (!rst_n || !wb.retired) begin
+      ctx_rec_hold <= '0;
+    end else if (active && wb.done && abort_sent) begin
+      ctx_rec_hold[ctx] <= 1'b1;
+    end
+  end
+endmodule
