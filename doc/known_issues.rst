@@ -140,31 +140,41 @@ Weaknesses
        within its 1,200 s budget on a loaded machine, and the rerun proved
        it in 26 s. The cause of the first result is not known.
    * - a held record write response and the next write-back
-     - An aborted write-back reports done only once every record write it
-       issued has its response, because the process interlock is released
-       with it. The soft-buffer manager runs one write-back at a time, so a
-       record write response that the memory holds also holds the write-back
-       of the next failed HARQ decode, of any process, and that job's record,
-       until the response arrives. No window counts for the waiting job, so
-       the delay is not bounded by WDOG_LIMIT, as the interface specification
-       asks for held responses.
-       Found by reading the write-back, not by a test.
+     - An aborted write-back now ends once the record write client is idle,
+       and the scheduler holds only the stopped job's process until its
+       retired record writes are answered, so the next write-back of another
+       process starts on the spare ID. The record write client shows only
+       whether either ID is retired, so when two write-backs are aborted in
+       turn with both IDs held, both processes stay held until neither ID is
+       retired. The next job of either process may then wait, in the
+       interlock and without a window, for the other process's late
+       responses. The scheduler and soft-buffer benches show the aborted
+       write-back ending with its responses held and the next one running
+       (``make test-sched``, ``make test-sb``). No top-level run holds a
+       record write response yet.
    * - jobs behind a request that both AXI IDs refuse
-     - After two held responses on one client, the client refuses requests
-       until a late response arrives. The window of the job whose request is
-       refused counts, and the job ends with TIMEOUT WDOG_LIMIT cycles later.
-       Rate recovery, the record read and the output drain keep an aborted
-       request on offer until the client takes it, so the jobs behind that
-       one wait in their unit, without a window, until a late response
-       arrives. The descriptor fetch and the encoder's engines withdraw a
-       refused request when its job ends, so each job behind it ends in turn.
-       Found by reading the units, not by a test.
+     - Rate recovery, the record read, the output drain and the write-back
+       now withdraw a request that the client has not taken when its job is
+       aborted, as the descriptor fetch and the encoder's engines do, and
+       their checkers assert that only a stopped job's request is
+       withdrawn. No run yet holds two responses on one client, so that
+       each job behind ends in turn with TIMEOUT WDOG_LIMIT cycles apart is
+       shown by reading the units and by the assertions, not by a test.
    * - a held record write and the next load
      - Rate recovery reads the buffer out for a write-back and loads jobs,
-       one at a time. A read-out that stalls behind held record writes keeps
-       the next load waiting, without a window, until the write-back's window
-       expires and stops the read-out. Found by reading the units, not by a
-       test.
+       one at a time. A read-out that stalls behind held record writes of its
+       own write-back keeps the next load waiting, without a window of its
+       own, until the write-back's window expires and stops the read-out. The
+       delay is therefore at most one WDOG_LIMIT window and the few cycles of
+       the read-out's stop (units description, Rate recovery). A read-out no
+       longer starts while the record write client refuses its request.
+       Found by reading the units, not by a test.
+   * - shared write bursts behind two held IDs of one client
+     - An ID may hold 4 of the 7 shared write bursts, so the two retired IDs
+       of one write client can hold all 7. A record write that was taken
+       then has no burst on AXI, so the write-back's window does not count,
+       and its read-out stalls rate recovery until one of the held responses
+       arrives. Found by reading the DMA's burst limits, not by a test.
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator

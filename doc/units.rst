@@ -209,10 +209,22 @@ HARQ set failed its CRC, from input buffer ``buf_sel``. ``released`` is a
 pulse once the read-out of the buffer has ended, after which the buffer is
 free for the next load. ``done`` is a pulse once the header write has its
 response, with ``StatusOk`` or ``StatusDmaWriteError``. After ``abort`` the
-unit writes no header, stops its read-out and pulses ``done`` only when every
-record write it issued has its response, so the process interlock stays held
-until then. ``waiting`` is high while the unit waits on its record writes
-with bursts outstanding.
+unit writes no header, stops its read-out, withdraws a record write request
+that the client has not taken and aborts one that it has. It pulses ``done``
+as soon as the read-out has ended and the record write client is idle, even
+when bursts of the aborted request still wait for their responses on a
+retired AXI ID. ``retired`` is high while the record write client has a
+retired ID, and the scheduler uses it to keep the process interlock of the
+stopped job held (see the scheduler below). ``waiting`` is high while the
+unit waits on its record writes with bursts outstanding, or while the client
+refuses its request because both IDs are retired.
+
+The read-out is offered to rate recovery only once the record write client
+can take the request. In normal operation the client is idle and ready, so
+the read-out is offered as soon as the record address is known. When both
+record write IDs are retired, the read-out waits until the request is taken,
+so a write-back that is refused never holds rate recovery, and its window
+ends it while the next load runs.
 
 ``wk_sb_if``: rate recovery starts the record read of a combining load with
 ``rd_start`` and the job's PID, K, NDI, SEQ and code (``rd_code``). The
@@ -309,14 +321,30 @@ WRITEBACK    a decode with HARQ set fails its CRC      ``wb.released`` or ``wb.d
 Write-backs run one at a time, oldest first, as soon as the soft-buffer
 manager takes one. The decoded output of the same job drains meanwhile, and
 the record is handed over once both are over. A job stopped by an error or a
-reset skips a write-back that has not started and aborts one that has, and
-its context stays in use until ``wb.done``, so the process interlock is held
-until the last record write has its response.
+reset skips a write-back that has not started and aborts one that has. The
+aborted write-back ends as soon as the record write client is idle, so the
+next write-back, of any process, starts on the client's other AXI ID. When
+``wb.retired`` is high at the aborted write-back's ``done``, some of its
+record writes still wait for their responses, and the scheduler sets the
+context's record-write hold (``ctx_rec_hold``). The context then stays in
+use, holding the process interlock and its queue's reset, until
+``wb.retired`` falls. A write-back that ends normally sets no hold.
+
+The record write client shows only whether any of its two IDs is retired,
+not which one. When two write-backs are aborted in turn with responses held
+on both IDs, we cannot tell which of the two gets its responses first, so
+both holds clear together once neither ID is retired. The next job of either
+process may then wait for the other process's held responses as well. This
+is an interlock wait, which no window counts, as for any job behind the
+interlock. Jobs of other processes are not held, and the next write-back
+is refused while both IDs are retired, so its window counts and ends it with
+TIMEOUT WDOG_LIMIT cycles later.
 
 The process interlock is checked in staging. A decode job with COMBINE or
 HARQ set is not offered to the loader while an older context (in fetch
 order) of the same PID with either flag is staged, loading, decoding,
-draining, writing back or still waiting on an aborted unit. The check uses
+draining, writing back, still waiting on an aborted unit or holding its
+record writes. The check uses
 the age matrix that orders every pick, so a retransmission never loads
 before the packet it retransmits.
 
@@ -338,6 +366,7 @@ record read, LLR read      the load waits (``waiting``), phase from
 decoded output             the job in the output drain waits on its output
                            writes (``waiting``, ``waiting_ctx``)
 record write               the started write-back waits on its record writes
+                           or on its refused request
 payload read, encoded      per payload buffer of the encoder, ``slot_waiting``,
 output                     phase from ``slot_phase``
 =========================  ======================================================
@@ -351,8 +380,14 @@ until a late response comes back. The descriptor fetch withdraws its refused
 request when the window expires, because nothing of it went out, and so do
 the encoder's engines when their job is stopped. A fetch whose queue is being
 reset is not timed, and its request is aborted once the client takes it. Rate
-recovery, the record read and the output drain keep an aborted request on
-offer until the client takes it, then abort it.
+recovery (the LLR read), the record read, the output drain and the write-back
+withdraw a request that the client has not taken when its job is aborted,
+and abort one that it has. So after two held responses on one client, each
+job that needs the client ends in turn with TIMEOUT, WDOG_LIMIT cycles
+after the one before, and once an ID has its late responses the client takes
+requests again. The checkers assert that a request stays on offer until it
+is taken unless its job is aborted (or, for the LLR read, its record read
+failed).
 
 A job is never timed while it waits behind another job on the same client,
 because that job has a window of its own. Each client has exactly one user
@@ -384,9 +419,9 @@ the filled slot without counting. When A's window expires, A ends with
 TIMEOUT in phase 5, and the decoder abort reaches the drain a few cycles
 later. The drain aborts A's request, the client retires A's AXI ID, and B
 enters the drain with its window at zero. B's request goes out on the
-client's other ID. An aborted write-back is the exception: it reports
-``done`` only once every record write it issued has its response, so the
-next write-back waits for the held response itself (known issues).
+client's other ID. An aborted write-back works the same way: it ends once
+the record write client is idle, and the process interlock, not the next
+write-back, waits for the held response.
 
 The scheduler is made of the modules below. ``wk_sched`` is the top of the
 unit, and the pickers sit inside ``wk_sched_select``.
@@ -402,6 +437,8 @@ module                 contains
 ``wk_sched_fetch``     descriptor fetch and validation
 ``wk_sched_enc``       encode dispatch, encoder results and aborts, the
                        watchdogs of the payload buffers
+``wk_sched_wb``        write-back start and abort, its watchdog, the
+                       record-write holds of stopped write-backs
 ``wk_sched_wdog``      one watchdog window
 =====================  ==========================================================
 
@@ -433,6 +470,17 @@ module                 contains
 
 A chunk of a load reaches the store two clocks after the walk cut it, and a
 chunk of a read-out goes to the store in the clock it was cut.
+
+The unit serves one load or one read-out at a time. A read-out follows the
+record writes of its write-back, so it stalls when their bursts back up
+behind a held response on the write-back's own AXI ID. The next load then
+waits in the unit, and no window counts that wait. The write-back's window
+does count, so the delay of that load is bounded by one WDOG_LIMIT window
+plus the few cycles in which the aborted read-out stops. We keep this bound
+rather than buffer a whole record (up to 24,588 bytes) to free the unit
+early. A read-out never starts while the record write client refuses the
+request, so a write-back behind two held responses does not stall the
+unit at all.
 
 Encoder
 -------
