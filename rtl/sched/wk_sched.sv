@@ -288,7 +288,7 @@ module wk_sched
   );
 
   assign load_wdog_hit = load_wdog_expire && !load.done;
-  assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
+  assign out_wdog_hit  = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
   assign wb_dec_result = dec.result_valid && dec.result_ctx == wb_ctx;
 
   // Context and buffer state
