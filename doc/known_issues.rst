@@ -183,12 +183,6 @@ Weaknesses
        interface specification (AXI IDs and held responses) asks. The run
        fails 7 of its 114 checks until its expectations are brought in line,
        and it is listed in KNOWN_FAILURES.
-   * - shared write bursts behind two held IDs of one client
-     - An ID may hold 4 of the 7 shared write bursts, so the two retired IDs
-       of one write client can hold all 7. A record write that was taken
-       then has no burst on AXI, so the write-back's window does not count,
-       and its read-out stalls rate recovery until one of the held responses
-       arrives. Found by reading the DMA's burst limits, not by a test.
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
