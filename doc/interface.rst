@@ -518,10 +518,6 @@ ID. The block confines such a response to the job it belongs to:
   the second held job ended, instead of holding it for as long as memory
   holds the responses. Once a retired ID has its responses, the client takes
   requests again.
-- A request whose next burst is held back because the outstanding budget is
-  full counts the wait as well, because the budget may be full of bursts
-  that retired IDs still hold. Bursts of live jobs return within the memory
-  latency, so this wait is short in normal traffic.
 
 Each client has one user in the block, which serves one job at a time, so a
 job that needs a busy client waits in that unit (the output drain, the
@@ -568,10 +564,8 @@ the window short: it completes after the give-up or the response.
 
 The kept write burst serves both completion IDs. When a given-up completion
 write still holds it and the other write clients hold all 7 of theirs on
-retired IDs, the next record's burst is held back by the budget, its window
-counts, and its queue goes to ERROR after WDOG_LIMIT cycles in the same way.
-A descriptor read held back by a given-up descriptor read and 15 retired
-reads ends with TIMEOUT, phase 1.
+retired IDs, the next record waits until one of those responses arrives, and
+no window counts that wait (known issues).
 
 WDOG_LIMIT = 0 turns every window off, the completion writer's included. A
 held response then holds its job, and every later request of its client,

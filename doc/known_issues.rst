@@ -114,10 +114,10 @@ Weaknesses
        descriptor read or completion write that was given up with its
        burst held keeps the kept burst until its response comes. If the
        other clients then hold all 15 reads or 7 writes on held IDs too,
-       the next descriptor read ends with TIMEOUT and the next completion
-       record puts its queue in ERROR, WDOG_LIMIT cycles later, although
-       neither was held itself (interface specification, AXI IDs and held
-       responses). Found by reasoning about the budget, not seen in a run.
+       the next descriptor read or completion record waits for the first of
+       those responses, and no window counts that wait because its burst is
+       not out yet. Found by reasoning about the budget, not seen in a run
+       (units description, DMA clients).
    * - encoded-output writes in start order
      - The encoder's output engine serves its two payload buffers in start
        order, so a younger encode's output writes begin only after the older
@@ -183,6 +183,12 @@ Weaknesses
        interface specification (AXI IDs and held responses) asks. The run
        fails 7 of its 114 checks until its expectations are brought in line,
        and it is listed in KNOWN_FAILURES.
+   * - shared write bursts behind two held IDs of one client
+     - An ID may hold 4 of the 7 shared write bursts, so the two retired IDs
+       of one write client can hold all 7. A record write that was taken
+       then has no burst on AXI, so the write-back's window does not count,
+       and its read-out stalls rate recovery until one of the held responses
+       arrives. Found by reading the DMA's burst limits, not by a test.
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator

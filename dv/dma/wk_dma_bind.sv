@@ -92,7 +92,5 @@ bind wk_dma wk_dma_budget_checker u_budget_check (
     .wr_outstanding(wr_outstanding),
     .wr_shared     (wr_shared),
     .wr_room       (wr_room),
-    .wr_shared_room(wr_shared_room),
-    .rd_budget_wait(rd_budget_wait),
-    .wr_budget_wait(wr_budget_wait)
+    .wr_shared_room(wr_shared_room)
 );

@@ -35,10 +35,7 @@ module wk_dma_budget_checker
     input logic [WrCountWidth-1:0] wr_outstanding,
     input logic [WrCountWidth-1:0] wr_shared,
     input logic                    wr_room,
-    input logic                    wr_shared_room,
-
-    input logic [NumRdClients-1:0] rd_budget_wait,
-    input logic [NumWrClients-1:0] wr_budget_wait
+    input logic                    wr_shared_room
 );
   int   failures = 0;
 
@@ -161,29 +158,5 @@ module wk_dma_budget_checker
   else begin
     failures++;
     $error("no write burst left for the completion writes");
-  end
-
-  // A burst that the full budget holds back counts in its job's watchdog, and a
-  // burst that went out never does
-  for (genvar client = 0; client < NumRdClients; client++) begin : g_rd_wait
-    a_rd_full_waits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rd_burst_valid[client] && !rd_room |=> rd_budget_wait[client]);
-
-    a_rd_wait_held_back :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_budget_wait[client] |-> $past(
-        rd_burst_valid[client] && !rd_burst_grant[client]
-    ));
-  end
-
-  for (genvar client = 0; client < NumWrClients; client++) begin : g_wr_wait
-    a_wr_full_waits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_burst_valid[client] && !wr_burst_drop[client] && !wr_room |=> wr_budget_wait[client]);
-
-    a_wr_wait_held_back :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_budget_wait[client] |-> $past(
-        wr_burst_valid[client] && !wr_burst_grant[client]
-    ));
   end
 endmodule

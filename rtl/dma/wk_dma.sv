@@ -57,7 +57,6 @@ module wk_dma
   logic [NumRdClients-1:0] rd_burst_slot;
   logic [NumRdClients-1:0] rd_burst_grant;
   logic [NumRdClients-1:0] rd_beat_valid;
-  logic [NumRdClients-1:0] rd_budget_wait;
 
   logic r_valid;
   logic [AxiIdWidth-1:0] r_id;
@@ -81,8 +80,7 @@ module wk_dma
       .beat_slot      (r_id[0]),
       .beat_last      (r_last),
       .beat_error     (r_error),
-      .beat_data      (r_data),
-      .budget_wait    (rd_budget_wait[RdDesc])
+      .beat_data      (r_data)
   );
 
   wk_dma_rd_client #(
@@ -101,8 +99,7 @@ module wk_dma
       .beat_slot      (r_id[0]),
       .beat_last      (r_last),
       .beat_error     (r_error),
-      .beat_data      (r_data),
-      .budget_wait    (rd_budget_wait[RdRecord])
+      .beat_data      (r_data)
   );
 
   wk_dma_rd_client #(
@@ -121,8 +118,7 @@ module wk_dma
       .beat_slot      (r_id[0]),
       .beat_last      (r_last),
       .beat_error     (r_error),
-      .beat_data      (r_data),
-      .budget_wait    (rd_budget_wait[RdLlr])
+      .beat_data      (r_data)
   );
 
   wk_dma_rd_client #(
@@ -141,8 +137,7 @@ module wk_dma
       .beat_slot      (r_id[0]),
       .beat_last      (r_last),
       .beat_error     (r_error),
-      .beat_data      (r_data),
-      .budget_wait    (rd_budget_wait[RdPayload])
+      .beat_data      (r_data)
   );
 
   // AR arbitration, on registered budget flags
@@ -234,19 +229,6 @@ module wk_dma
     end
   end
 
-  // A burst held back by the budget counts in its job's watchdog, because the
-  // budget may be full of bursts that retired IDs still hold
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_budget_wait <= '0;
-    end else begin
-      for (int client = 0; client < NumRdClients; client++) begin
-        rd_budget_wait[client] <= rd_burst_valid[client]
-            && !(rd_room && ((client == RdDesc) || rd_shared_room));
-      end
-    end
-  end
-
   // R channel, always ready, one register stage before the clients
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,7 +269,6 @@ module wk_dma
   logic [NumWrClients-1:0] wr_resp_valid;
   logic [NumWrClients-1:0][NumSlots-1:0][WrCountWidth-1:0] wr_slot_count;
   logic [NumWrClients-1:0][NumSlots-1:0] wr_slot_retired;
-  logic [NumWrClients-1:0] wr_budget_wait;
 
   logic b_valid;
   logic [AxiIdWidth-1:0] b_id;
@@ -314,8 +295,7 @@ module wk_dma
       .resp_slot      (b_id[0]),
       .resp_error     (b_error),
       .slot_count     (wr_slot_count[WrCpl]),
-      .slot_retired   (wr_slot_retired[WrCpl]),
-      .budget_wait    (wr_budget_wait[WrCpl])
+      .slot_retired   (wr_slot_retired[WrCpl])
   );
 
   wk_dma_wr_client #(
@@ -339,8 +319,7 @@ module wk_dma
       .resp_slot      (b_id[0]),
       .resp_error     (b_error),
       .slot_count     (wr_slot_count[WrOutput]),
-      .slot_retired   (wr_slot_retired[WrOutput]),
-      .budget_wait    (wr_budget_wait[WrOutput])
+      .slot_retired   (wr_slot_retired[WrOutput])
   );
 
   wk_dma_wr_client #(
@@ -364,8 +343,7 @@ module wk_dma
       .resp_slot      (b_id[0]),
       .resp_error     (b_error),
       .slot_count     (wr_slot_count[WrRecord]),
-      .slot_retired   (wr_slot_retired[WrRecord]),
-      .budget_wait    (wr_budget_wait[WrRecord])
+      .slot_retired   (wr_slot_retired[WrRecord])
   );
 
   wk_dma_wr_client #(
@@ -389,8 +367,7 @@ module wk_dma
       .resp_slot      (b_id[0]),
       .resp_error     (b_error),
       .slot_count     (wr_slot_count[WrEncoded]),
-      .slot_retired   (wr_slot_retired[WrEncoded]),
-      .budget_wait    (wr_budget_wait[WrEncoded])
+      .slot_retired   (wr_slot_retired[WrEncoded])
   );
 
   // AW arbitration on registered budget flags, drops need only a place in the W order
@@ -481,17 +458,6 @@ module wk_dma
       wr_shared <= wr_shared_next;
       wr_room <= (wr_outstanding_next < WrLimit);
       wr_shared_room <= (wr_shared_next < WrSharedLimit);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_budget_wait <= '0;
-    end else begin
-      for (int client = 0; client < NumWrClients; client++) begin
-        wr_budget_wait[client] <= wr_burst_valid[client] && !wr_burst_drop[client]
-            && !(wr_room && ((client == WrCpl) || wr_shared_room));
-      end
     end
   end
 

@@ -31,10 +31,7 @@ module wk_dma_rd_client
     input logic                    beat_slot,
     input logic                    beat_last,
     input logic                    beat_error,
-    input logic [AxiDataWidth-1:0] beat_data,
-
-    // Burst offered and held back by the outstanding budget
-    input logic budget_wait
+    input logic [AxiDataWidth-1:0] beat_data
 );
   localparam int BlockWidth = $clog2(BurstBytes);
   localparam int BeatTotalWidth = XferLenWidth - LaneWidth + 1;
@@ -168,8 +165,7 @@ module wk_dma_rd_client
     end
   end
 
-  assign client.axi_pending = active && !slot_retired[slot_cur]
-      && ((slot_count[slot_cur] != '0) || budget_wait);
+  assign client.axi_pending = active && !slot_retired[slot_cur] && (slot_count[slot_cur] != '0);
   assign client.axi_beat = active && beat_valid && (beat_slot == slot_cur)
       && !slot_retired[slot_cur];
 

@@ -39,10 +39,7 @@ module wk_dma_wr_client
     input logic resp_error,
 
     output logic [NumSlots-1:0][SlotCountWidth-1:0] slot_count,
-    output logic [NumSlots-1:0] slot_retired,
-
-    // Burst offered and held back by the outstanding budget
-    input logic budget_wait
+    output logic [NumSlots-1:0] slot_retired
 );
   localparam int BeatTotalWidth = XferLenWidth - LaneWidth + 1;
   localparam logic [SlotCountWidth-1:0] IdLimit = SlotCountWidth'(unsigned'(IdBursts));
@@ -278,7 +275,7 @@ module wk_dma_wr_client
     end
   end
 
-  assign client.axi_pending = active && ((slot_count[slot_cur] != '0) || budget_wait);
+  assign client.axi_pending = active && (slot_count[slot_cur] != '0);
   assign client.abandoned = |slot_retired;
   assign client.axi_beat = active && resp_valid && (resp_slot == slot_cur)
       && !slot_retired[slot_cur];
