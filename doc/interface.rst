@@ -537,7 +537,17 @@ cycles of its ending, and delays no job on another client, with two
 exceptions. The descriptor fetch serves all queues (Rings). Rate recovery
 both loads jobs and reads buffers out for write-back, so a read-out that
 stalls behind held record writes delays the next load by at most the
-write-back's window. Every other job
+write-back's window.
+
+The bursts of retired IDs still count against the outstanding budget until
+their responses arrive, because memory may return them at any time. One ID
+carries at most 12 reads or 4 writes, so one held response leaves room for
+every other client, but several held at once can fill the 15 shared reads or
+the 7 shared writes. A job whose burst is then held back waits, without
+counting, until the first of those responses arrives, and completes with its
+own status and output. Its delay is bounded by how long memory holds the
+responses and not by WDOG_LIMIT, so memory must return every response in
+the end, as AXI requires (known issues). Every other job
 completes with its own status and output, and the 4,000-cycle rule above
 holds for the held job, counted from the last cycle of its window.
 
