@@ -144,9 +144,10 @@ module wk_iter_ctrl_checker
       result_crc_rem
   )) || abort_pending);
 
-  // Output request and data stream
+  // Output request and data stream. A request may be withdrawn when its job is
+  // stopped, which the drain's own checker asserts
   a_req_hold :
-  assert property (req_valid && !req_ready |=> req_valid && $stable(req_addr) && $stable(req_len));
+  assert property (req_valid && !req_ready ##1 req_valid |-> $stable(req_addr) && $stable(req_len));
   a_dat_hold :
   assert property (dat_valid && !dat_ready |=> (dat_valid && $stable(
       dat_data
