@@ -281,9 +281,20 @@ Watchdog
    (WDOG_LIMIT lowered below three windows that have counted past it, raised
    and set to 0 in open windows).
 :Checks: ``a_expire_limit`` and ``a_expire_at_limit`` (a window expires at
-   the limit, or at once past a lowered one), ``a_load_wdog``, ``a_out_wdog`` and ``a_fetch_wdog`` (the count
-   moves only while the job waits on its own responses), WRITES_PENDING and
-   WR_DRAIN in the top-level scoreboard.
+   the limit, or at once past a lowered one), ``a_fetch_wdog``,
+   ``a_out_wdog_live`` and ``a_out_wdog_one_job`` (the count moves only for
+   the live job that the output drain holds), the request rules of every job
+   client (``a_req_idle``, ``a_drain_req_idle`` and ``a_fetch_req_idle``:
+   a request meets only an idle client; ``a_refused_waits``,
+   ``a_drain_refused_waits``, ``a_fetch_refused_waits`` and
+   ``a_wr_refused_waits``: a refused request counts; ``a_req_hold``,
+   ``a_drain_req_hold``, ``a_fetch_req_hold``, ``a_rd_req_hold`` and
+   ``a_wr_req_hold``: a request holds until taken unless its job stops;
+   ``a_req_withdraw_stopped``, ``a_drain_withdraw_aborted``,
+   ``a_rd_withdraw_aborted`` and ``a_wr_withdraw_aborted``: a withdrawn
+   request belonged to a stopped job), ``a_retired_view`` (the write-back
+   sees the record client's retired IDs), WRITES_PENDING and WR_DRAIN in the
+   top-level scoreboard.
 :Cover points: ``cp_status_timeout``, ``cp_timeout_descriptor``,
    ``cp_timeout_llr``, ``cp_timeout_output``, ``cp_flag_writes_pending``.
 
