@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Prove one mutant row equivalent to the design: the row's fault goes into a copy of its file
-# under the build folder, and the row's own folder holds the file list, script and blacklist.
+# under the build folder, and the row's own folder holds the file list and the proof.
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 row=$1
@@ -38,47 +38,115 @@ if cmp -s "$file" "$mutant"; then
   echo "$row: the fault changed nothing in the copy"
   exit 1
 fi
+case $mutant in
+  /*) mutant_path=$mutant ;;
+  *) mutant_path=$PWD/$mutant ;;
+esac
 
-# A row whose fault only shows under inputs that the rest of the design never gives has a
-# property proof instead: proof.sby proves those inputs unreachable in the unchanged design
-if [[ -f $here/proof.sby ]]; then
-  sed "s|^|$PWD/|" "$here/files.f" > "$work/files.f"
-  cp "$here/proof.sby" "$work/"
-  start=$(date +%s)
-  rc=0
-  ( cd "$work" && timeout "$limit" sby -f proof.sby > sby.log 2>&1 ) || rc=$?
-  seconds=$(($(date +%s) - start))
-  tasks=$(grep -c "DONE (PASS, rc=0)" "$work/sby.log")
-  expected=$(sed -n '/^\[tasks\]/,/^\[/p' "$here/proof.sby" | grep -cE '^[A-Za-z0-9_]+$')
-  if [[ $rc -eq 0 && $tasks -ge 1 && $tasks -eq $expected ]]; then
-    echo "$row: proved equivalent, property proved by k-induction in $tasks tasks, $seconds s"
-    exit 0
-  fi
-  if [[ $rc -eq 124 ]]; then
-    echo "$row: NOT proved, time-out after $seconds s (see $work/sby.log)"
-  else
-    echo "$row: NOT proved, $tasks of $expected tasks passed (see $work/sby.log)"
-  fi
-  exit 1
+# Anything short of a full proof is reported as partial and fails: a signal left unmatched,
+# or a step that the folder's by_hand file says was read by hand
+partial=()
+if [[ -s $here/by_hand ]]; then
+  partial+=("$(grep -c . "$here/by_hand") step(s) argued by hand")
 fi
+if [[ -f $here/blacklist ]] && grep -q '[^[:space:]]' "$here/blacklist"; then
+  partial+=("$(grep -c '[^[:space:]]' "$here/blacklist") signal(s) left unmatched")
+fi
+verdict() {
+  if [[ ${#partial[@]} -gt 0 ]]; then
+    local reasons
+    reasons=$(IFS=','; echo "${partial[*]}" | sed 's/,/, /g')
+    echo "$row: NOT proved, partial proof ($reasons), the tool part $1"
+    exit 1
+  fi
+  echo "$row: proved equivalent, $1"
+  exit 0
+}
 
-if ! grep -qxF "$file" "$here/files.f"; then
-  echo "$row: $file is not in $here/files.f"
-  exit 1
-fi
 sed "s|^|$PWD/|" "$here/files.f" > "$work/gold.f"
 if [[ -n ${PKG:-} ]]; then
   # A package copy with smaller sizes, as the formal proofs of the same unit use
   sed -i "s|^$PWD/rtl/pkg/wk_pkg.sv\$|$PKG|" "$work/gold.f"
   grep -qxF "$PKG" "$work/gold.f" || { echo "$row: no package line to replace"; exit 1; }
 fi
-case $mutant in
-  /*) mutant_path=$mutant ;;
-  *) mutant_path=$PWD/$mutant ;;
-esac
+
+# A miter holds the design and the mutant side by side. The mutant's modules (listed in
+# mutant_modules) take the suffix _mutant, in the faulty copy and in copies of the gold
+# files that define them, so the miter can instantiate both.
+if [[ -f $here/miter.sby ]]; then
+  modules=$(tr -s '[:space:]' ' ' < "$here/mutant_modules")
+  grep -qxF "$file" "$here/files.f" || { echo "$row: $file is not in $here/files.f"; exit 1; }
+  : > "$work/mutant.f"
+  for source in $(cat "$here/files.f"); do
+    from=$source
+    copy=$work/gate/$(basename "$source")
+    if [[ $source == "$file" ]]; then
+      from=$mutant
+    fi
+    defines=0
+    for module in $modules; do
+      grep -qE "^[[:space:]]*module[[:space:]]+$module\b" "$from" && defines=1
+    done
+    [[ $defines -eq 1 ]] || continue
+    [[ $source == "$file" ]] || cp "$source" "$copy"
+    for module in $modules; do
+      sed -i -E "s/\b$module\b/${module}_mutant/g" "$copy"
+    done
+    case $copy in
+      /*) echo "$copy" ;;
+      *) echo "$PWD/$copy" ;;
+    esac >> "$work/mutant.f"
+  done
+  grep -qxF "$mutant_path" "$work/mutant.f" || { echo "$row: $file defines none of mutant_modules"; exit 1; }
+  cp "$work/gold.f" "$work/files.f"
+  cp "$here/miter.sby" "$work/"
+  if grep -qE '^mode[[:space:]]+(bmc|cover)' "$here/miter.sby"; then
+    echo "$row: NOT proved, miter.sby is not an unbounded proof"
+    exit 1
+  fi
+
+  start=$(date +%s)
+  rc=0
+  ( cd "$work" && timeout "$limit" sby -f miter.sby > sby.log 2>&1 ) || rc=$?
+  seconds=$(($(date +%s) - start))
+  tasks=$(grep -c "DONE (PASS, rc=0)" "$work/sby.log")
+  expected=$(sed -n '/^\[tasks\]/,/^\[/p' "$here/miter.sby" | grep -cE '^[A-Za-z0-9_]+$')
+  # The miter must instantiate the mutant's modules, which only the faulty copies define
+  read_mutant=$expected
+  for module in $modules; do
+    if ! cat "$work/files.f" "$work/mutant.f" | xargs grep -qE "^[[:space:]]*${module}_mutant\b"; then
+      read_mutant=0
+    fi
+  done
+  if [[ $rc -eq 0 && $tasks -ge 1 && $tasks -eq $expected && $read_mutant -eq $expected ]]; then
+    verdict "miter proved by induction in $tasks task(s), $seconds s"
+  fi
+  if [[ $rc -eq 124 ]]; then
+    echo "$row: NOT proved, time-out after $seconds s (see $work/sby.log)"
+  elif [[ $rc -ne 0 || $tasks -ne $expected ]]; then
+    echo "$row: NOT proved, $tasks of $expected tasks passed (see $work/sby.log)"
+  else
+    echo "$row: NOT proved, $read_mutant of $expected tasks instantiate the mutant (see $work/sby.log)"
+  fi
+  exit 1
+fi
+
+if [[ ! -f $here/equiv.ys ]]; then
+  echo "$row: NOT proved, no equiv.ys or miter.sby in $here"
+  exit 1
+fi
+if ! grep -qxF "$PWD/$file" "$work/gold.f"; then
+  echo "$row: $file is not in $here/files.f"
+  exit 1
+fi
 sed "s|^$PWD/$file\$|$mutant_path|" "$work/gold.f" > "$work/gate.f"
 grep -qxF "$mutant_path" "$work/gate.f" || { echo "$row: no line of $file to replace"; exit 1; }
-cp "$here/equiv.ys" "$here/blacklist" "$work/"
+cp "$here/equiv.ys" "$work/"
+if [[ -f $here/blacklist ]]; then
+  cp "$here/blacklist" "$work/"
+else
+  : > "$work/blacklist"
+fi
 
 start=$(date +%s)
 rc=0
@@ -89,8 +157,7 @@ seconds=$(($(date +%s) - start))
 summary=$(grep -E "Of those cells [0-9]+ are proven and [0-9]+ are unproven" "$work/equiv.log" | tail -1)
 cells=$(grep -oE "Found [0-9]+ \\\$equiv cells" "$work/equiv.log" | tail -1 | grep -oE "[0-9]+")
 if [[ $rc -eq 0 ]] && grep -q "are proven and 0 are unproven" <<< "$summary"; then
-  echo "$row: proved equivalent, $cells matched signal bits, $seconds s"
-  exit 0
+  verdict "$cells of $cells matched signal bits proved, $seconds s"
 fi
 if [[ $rc -eq 124 ]]; then
   echo "$row: NOT proved, time-out after $seconds s (see $work/equiv.log)"
