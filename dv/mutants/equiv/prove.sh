@@ -100,8 +100,10 @@ if [[ -f $here/miter.sby ]]; then
   grep -qxF "$mutant_path" "$work/mutant.f" || { echo "$row: $file defines none of mutant_modules"; exit 1; }
   cp "$work/gold.f" "$work/files.f"
   cp "$here/miter.sby" "$work/"
-  if grep -qE '^mode[[:space:]]+(bmc|cover)' "$here/miter.sby"; then
-    echo "$row: NOT proved, miter.sby is not an unbounded proof"
+  # Tasks prove the miter, or cover that the fault's case is reached; a bounded check is none
+  modes=$(grep -E '^([A-Za-z0-9_ ]+:)?[[:space:]]*mode[[:space:]]' "$here/miter.sby" | awk '{print $NF}')
+  if ! grep -qx prove <<< "$modes" || grep -qvxE 'prove|cover' <<< "$modes"; then
+    echo "$row: NOT proved, miter.sby must run in prove mode (and may add cover tasks)"
     exit 1
   fi
 
@@ -111,6 +113,7 @@ if [[ -f $here/miter.sby ]]; then
   seconds=$(($(date +%s) - start))
   tasks=$(grep -c "DONE (PASS, rc=0)" "$work/sby.log")
   expected=$(sed -n '/^\[tasks\]/,/^\[/p' "$here/miter.sby" | grep -cE '^[A-Za-z0-9_]+$')
+  [[ $expected -eq 0 ]] && expected=1
   # The miter must instantiate the mutant's modules, which only the faulty copies define
   read_mutant=$expected
   for module in $modules; do
@@ -119,7 +122,7 @@ if [[ -f $here/miter.sby ]]; then
     fi
   done
   if [[ $rc -eq 0 && $tasks -ge 1 && $tasks -eq $expected && $read_mutant -eq $expected ]]; then
-    verdict "miter proved by induction in $tasks task(s), $seconds s"
+    verdict "miter proved, $tasks of $expected SymbiYosys tasks passed, $seconds s"
   fi
   if [[ $rc -eq 124 ]]; then
     echo "$row: NOT proved, time-out after $seconds s (see $work/sby.log)"
