@@ -43,6 +43,14 @@ Failing checks
        enters, which has not been tried. Bursts that carry the systematic
        bits decode (db_loopback).
 
+   * - ``M41`` (``make mutants-equiv``)
+     - The equivalence proof of this mutant row is partial, so the row is
+       reported as unproved. It leaves 23 signals of the scheduler unmatched
+       (the picks and the start payloads), and that the decoder, write-back
+       and encoder ignore their start payloads while ``start_valid`` is low
+       was read in their RTL and not proved (dv/mutants/README.rst). The
+       tool part proves every matched bit at four contexts.
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -146,14 +154,6 @@ Weaknesses
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
        build that includes the SISO array.
-   * - equivalence of mutants M44 and M47
-     - The proofs of these two rows are partial, and ``make mutants``
-       accepts them as proved. For M44 the proof shows that the two start
-       positions of the walk's set-up agree whenever the set-up runs with
-       k = 32 x NumSiso, and that this is the only k for which the mutated
-       comparison differs rests on a reading of the set-up. For M47 the
-       proof matches every bit of the descriptor fetch except the
-       circulation flag itself, whose equality at the point of use rests on
-       a reading of the beat order (dv/mutants/README.rst). Three other
-       proved rows (M42, M43, M51) are equivalent because elaboration gives
-       the same logic, so they add nothing to the tests.
+   * - mutants equivalent by elaboration
+     - Three proved rows (M42, M43, M51) are equivalent because elaboration
+       gives the same logic, so they add nothing to the tests.
