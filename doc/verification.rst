@@ -320,8 +320,9 @@ model as in the other runs, with jobs of both codes in every run.
      read of a K=8192 encode and then the LLR read of a K=8192 decode at rate
      1/3, all until released, so their retired bursts fill the budget outside
      the reserved one. Four descriptors that validation refuses and a K=256
-     decode follow on other queues, and after the release a round of jobs on
-     every client.
+     decode follow on other queues. The first response is released 12,000
+     cycles after the K=256 decode is posted, the second once that decode has
+     its record, and then a round of jobs runs on every client.
    - hr_wdog_off: WDOG_LIMIT at 0. A decoded output is held on the client's
      current ID (``hold_id``) with a decode behind it and encodes on two
      other queues, and released after 5,000 more cycles. Then the decoded
@@ -355,7 +356,13 @@ model as in the other runs, with jobs of both codes in every run.
    and that jobs after A's release finish while B is held. The reserve runs
    check that the held bursts reach exactly 7 writes or 15 reads, that every
    refused descriptor has its record within 4,000 cycles of being posted,
-   and that the K=256 decode ends with TIMEOUT on the filled client.
+   and that the K=256 decode, whose burst finds the budget full, has no
+   record before the first release. Its burst reaches the port only after
+   that release, and it completes with OK and the model's output within
+   4,000 cycles of it, while the second response is still held. The bound
+   is the fault rule's figure for what a survived fault adds to a job,
+   because the wait ends with the first response and the job then has only
+   its own transfers and its decode left.
    hr_wdog_off checks that the encodes finish and the held job waits while
    the response is held, that the held job and the one behind finish
    exactly after the release, and the refused descriptors' records. The

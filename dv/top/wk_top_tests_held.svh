@@ -564,7 +564,8 @@ endtask
 
 // Held responses on two write or two read clients fill the budget outside the reserved
 // bursts. Each held transfer is longer than one ID may carry, so the second one takes what the
-// first leaves. Refused descriptors need only the fetch and the completion writer.
+// first leaves. Refused descriptors need only the fetch and the completion writer. A job whose
+// burst finds the budget full waits, without a window, for the first held response.
 
 task test_hr_reserve(input bit writes);
   int wdog = WdogLimitReset;
@@ -626,17 +627,11 @@ task test_hr_reserve(input bit writes);
     repeat (300) @(posedge vif.clk);
   end
 
-  // A job of the filled side ends with TIMEOUT on its own client
-  if (writes) begin
-    starved = decode_job(2, 256, 2 * 256, 0, 4, 1'b1, ChanAwgn, snr_for(256, 512, 2.0), 1, 1'b0);
-    expect_fault(starved, StatusTimeout, PhaseOutputWrite, 1'b1);
-  end else begin
-    starved = decode_job(2, 256, 2 * 256, 0, 4, 1'b1, ChanAwgn, snr_for(256, 512, 2.0), 1, 1'b0);
-    expect_fault(starved, StatusTimeout, PhaseLlrRead, 1'b0);
-  end
-  starved.flag_mask[FlagWritesPending] = 1'b0;
+  // A job of the filled side waits for room without counting
+  starved = decode_job(2, 256, 2 * 256, 0, 4, 1'b1, ChanAwgn, snr_for(256, 512, 2.0), 1, 1'b0);
+  check(starved.status == StatusOk, "K=256 burst of the held-back job decodes in the model");
   post(starved);
-  wait_done(60_000);
+  while (pending[3].size() != 0 && cycle < starved.posted_cycle + 60_000) @(posedge vif.clk);
   foreach (refused[i]) begin
     longint unsigned written = record_cycle(3, refused[i].index);
     check(written != 0 && written <= refused[i].posted_cycle + FaultBound, $sformatf(
@@ -646,10 +641,42 @@ task test_hr_reserve(input bit writes);
           written
           ));
   end
+
+  // Long enough for any counted window to have ended the job and written its record
+  while (cycle < starved.posted_cycle + 4 * wdog + FaultBound) @(posedge vif.clk);
+  check(record_cycle(2, starved.index) == 0, $sformatf(
+        "%s: record written at %0d while the budget is still full",
+        starved.name(),
+        record_cycle(
+            2, starved.index
+        )
+        ));
   check(!rule_first.released && !rule_second.released,
         "every refused descriptor completed while both responses were held");
 
+  // The first response frees room, the second stays held until the job is done
   rule_first.release_hold();
+  wait_record_of(starved, 2 * FaultBound, "held-back job after the first release");
+  seen = record_cycle(2, starved.index);
+  if (writes) begin
+    check(first_aw(starved.out_addr, starved.out_addr + addr_t'(starved.out_bytes),
+                   starved.posted_cycle) > rule_first.release_cycle,
+          "held-back decoded output reached the port only after the first release");
+  end else begin
+    check(first_read(starved.in_addr, starved.in_addr + addr_t'(starved.e),
+                     starved.posted_cycle) > rule_first.release_cycle,
+          "held-back LLR read reached the port only after the first release");
+  end
+  check(seen > rule_first.release_cycle && seen <= rule_first.release_cycle + FaultBound,
+        $sformatf(
+        "%s: first release at %0d, record written at %0d",
+        starved.name(),
+        rule_first.release_cycle,
+        seen
+        ));
+  note($sformatf("%s: record %0d cycles after the first release", starved.name(),
+                 seen - rule_first.release_cycle));
+
   rule_second.release_hold();
   wait_bits(RegWrDrain, 32'hF, 32'h0, 10 * wdog, "WR_DRAIN back to 0", seen);
   for (int q = 0; q < 3; q++) begin
