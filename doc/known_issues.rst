@@ -159,10 +159,10 @@ Weaknesses
        their checkers assert that only a stopped job's request is
        withdrawn. For the record read, the top-level run abort_record_read
        shows each job behind ending in turn with TIMEOUT, WDOG_LIMIT cycles
-       apart (see the row on that run below). For the LLR read, the output
-       drain and the write-back, no run yet holds two responses on one
-       client, so the same outcome rests on reading the units and on the
-       assertions.
+       apart, and the client serving again once the held responses are in.
+       For the LLR read, the output drain and the write-back, no run yet
+       holds two responses on one client, so the same outcome rests on
+       reading the units and on the assertions.
    * - a held record write and the next load
      - Rate recovery reads the buffer out for a write-back and loads jobs,
        one at a time. A read-out that stalls behind held record writes of its
@@ -172,17 +172,6 @@ Weaknesses
        the read-out's stop (units description, Rate recovery). A read-out no
        longer starts while the record write client refuses its request.
        Found by reading the units, not by a test.
-   * - abort_record_read expects the old record read
-     - The top-level run abort_record_read (seed 81) still expects a record
-       read request that a queue reset stops to stay on offer until the
-       held record response arrives, and the combining jobs posted after the
-       reset to end with OK. The record read now withdraws the request, so
-       the reset completes while both record read IDs are still retired, and
-       the next three combining jobs end with TIMEOUT in phase 2, 404 cycles
-       apart (WDOG_LIMIT 400 and the few cycles of each ending), as the
-       interface specification (AXI IDs and held responses) asks. The run
-       fails 7 of its 114 checks until its expectations are brought in line,
-       and it is listed in KNOWN_FAILURES.
    * - shared write bursts behind two held IDs of one client
      - An ID may hold 4 of the 7 shared write bursts, so the two retired IDs
        of one write client can hold all 7. A record write that was taken

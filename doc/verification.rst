@@ -382,8 +382,11 @@ Queue reset and global reset
    the queue's descriptor read is held) and cover_reset (resets with records
    waiting on a full ring, with one job loaded and one staged behind a long
    decode, and while a load waits on a held LLR response), the abort runs
-   (abort_record_read: a reset while the record address is computed and
-   while the record request waits for an ID, headers held past the watchdog;
+   (abort_record_read: a reset while the record address is computed, two
+   headers held past the watchdog so that both record-read IDs are retired,
+   a reset while the next record request is refused, three combining jobs
+   that then end with TIMEOUT in phase 2 one after the other, and combining
+   jobs after the headers return;
    abort_rr_verdict: resets while the record read finishes its CRC-32 and
    while rate recovery waits for the verdict; abort_writeback: a reset
    meeting the read-out handshake and the payload request, and withdrawing a
@@ -401,7 +404,14 @@ Queue reset and global reset
    probe, times the abort from it and fails when the abort lands outside
    its window. It then checks the faulted job's record, the HARQ record in
    memory, the next job of the queue and process and the other queues
-   against the model.
+   against the model. abort_record_read also checks that the refused
+   request's reset completes before the held headers return, that each
+   combining job behind them ends with TIMEOUT no earlier than WDOG_LIMIT
+   cycles after its request was first refused (seen through the probe) and
+   within 4,000 cycles of that window's end, that these records are at
+   least WDOG_LIMIT cycles apart with every window over before the first
+   header returns, and that the combining jobs posted after the return
+   complete with OK.
 :Cover points: ``cp_qreset_job_in_flight``, ``cp_qreset_aborts_load``,
    ``cp_qreset_aborts_decode``, ``cp_cause_reset_done``,
    ``cp_global_reset_busy``, and one point per abort window:

@@ -357,8 +357,8 @@ task fire_in_load(input int q, input wk_abort_trace trace, input bit use_llr, in
   timed_fire();
 endtask
 
-// Record read: an abort while the address is computed, while the request waits for the DMA,
-// and while the header is awaited
+// Record read: an abort while the address is computed, while the header is awaited, and
+// while the request is refused because both record IDs are retired
 
 task test_abort_record_read();
   int k = 1088;
@@ -368,9 +368,14 @@ task test_abort_record_read();
   wk_top_job timed[2];
   wk_top_fault hold[2];
   wk_top_fault desc_hold;
+  wk_top_job behind[3];
+  wk_top_job after[3];
+  longint unsigned refused_from[$];
   longint unsigned start;
   addr_t rec;
   bit seen;
+  bit watching;
+  bit refused;
   if (!probe_ok()) return;
   bus_setup(1, 0, 0, 1);
   block_enable();
@@ -419,27 +424,108 @@ task test_abort_record_read();
           "%s: TIMEOUT record written while its header is still held", timed[i].name()));
   end
 
-  // Queue 1: the next record request waits for a free ID, and a reset acts while it waits
+  // Queue 1: the next record request is refused while both IDs are retired, and a reset
+  // withdraws it without waiting for the held responses
   victim = harq_job(1, pkt[3], 2, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e));
   post(victim);
-  wait_state(5, 0, 5_000, "record request held", seen);
+  wait_state(5, 0, 5_000, "record request refused", seen);
   start = cycle;
   if (seen) begin
     abort_qreset(1);
     expect_window(WinRecPending, 1, 8 * AbortWdog, "record request window");
   end
   abort_reset_done(1, start, "record request window");
-  check(cycle > hold[0].release_cycle, "record request reset done only after the held response");
+  check(cycle < hold[0].release_cycle, $sformatf(
+        "record request reset done at %0d, the first held header returns at %0d",
+        cycle,
+        hold[0].release_cycle
+        ));
   check_record_kept(pkt[3], "record request window");
 
-  // The next job of each process, and another queue beside them
-  post(harq_job(1, pkt[3], 1, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e)));
-  for (int i = 0; i < 2; i++) post(harq_job(2 + i, pkt[1+i], 1, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e)));
+  // Combining jobs behind the retired IDs end in turn with TIMEOUT, each in its own window,
+  // while a decode that reads no record runs beside them
+  behind[0] = harq_job(1, pkt[3], 1, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e));
+  for (int i = 0; i < 2; i++) behind[1+i] = harq_job(2 + i, pkt[1+i], 1, e, 4, 1'b1, 1'b1, 1'b0,
+                                                       snr_pass(k, e));
+  foreach (behind[i]) expect_record_fault(behind[i], StatusTimeout, PhaseRecordRead, 1'b0);
+  watching = 1'b1;
+  fork
+    begin
+      bit was_refused = 1'b0;
+      while (watching) begin
+        @(negedge vif.clk);
+        refused = probe.rd_state == 3'(ReadReqCode) && !probe.rec_req_ready;
+        if (refused && !was_refused) refused_from.push_back(cycle);
+        was_refused = refused;
+      end
+    end
+  join_none
+  foreach (behind[i]) post(behind[i]);
   post(decode_job(0, 256, 512, 2, 4, 1'b1, ChanAwgn, snr_for(256, 512, 2.0), 2));
-  wait_done(200_000);
+  wait_done(20 * AbortWdog);
+  watching = 1'b0;
+  check_behind(behind, refused_from, hold[0].release_cycle);
+  foreach (behind[i]) check_record_kept(behind[i].packet, behind[i].name());
+
+  // Once the held headers are in, the client takes requests again
   wait_released();
   for (int i = 0; i < 2; i++) check_bound(timed[i], hold[i].fire_cycle + AbortWdog);
+  after[0] = harq_job(1, pkt[3], 1, e, 4, 1'b1, 1'b1, 1'b0, snr_pass(k, e));
+  for (int i = 0; i < 2; i++) after[1+i] = harq_job(2 + i, pkt[1+i], 1, e, 4, 1'b1, 1'b1, 1'b0,
+                                                      snr_pass(k, e));
+  foreach (after[i]) begin
+    check(after[i].status == StatusOk, $sformatf("%s decodes in the model", after[i].name()));
+    post(after[i]);
+  end
+  post(decode_job(0, 256, 512, 2, 4, 1'b1, ChanAwgn, snr_for(256, 512, 2.0), 3));
+  wait_done(200_000);
 endtask
+
+// Jobs behind a refused record request: one TIMEOUT per refusal, a window or more apart, each
+// within the fault bound of its own window's end, and every window over before the first held
+// header returns. Refusals and records are paired in time order.
+function void check_behind(wk_top_job behind[3], longint unsigned refused_from[$],
+                           longint unsigned returned);
+  longint unsigned written[$];
+  foreach (behind[i]) written.push_back(record_cycle(behind[i].queue, behind[i].index));
+  written.sort();
+  check(written[0] != 0, "every combining job behind the retired IDs has a record");
+  check(refused_from.size() == $size(behind), $sformatf(
+        "%0d refused record requests for %0d combining jobs", refused_from.size(), $size(behind)));
+  if (written[0] == 0 || refused_from.size() != $size(behind)) return;
+  foreach (written[i]) begin
+    longint unsigned window_end = refused_from[i] + AbortWdog;
+    note($sformatf("TIMEOUT %0d: window from %0d, record written at %0d", i, refused_from[i],
+                   written[i]));
+    check(written[i] >= window_end && written[i] <= window_end + FaultBound, $sformatf(
+          "TIMEOUT %0d: refused from %0d, window ends at %0d, record written at %0d",
+          i,
+          refused_from[i],
+          window_end,
+          written[i]
+          ));
+    check(window_end < returned, $sformatf(
+          "TIMEOUT %0d: window ends at %0d, after the first held header returned at %0d",
+          i,
+          window_end,
+          returned
+          ));
+    if (i > 0) begin
+      check(written[i] >= written[i-1] + AbortWdog, $sformatf(
+            "TIMEOUT %0d written at %0d, less than a window after the one before at %0d",
+            i,
+            written[i],
+            written[i-1]
+            ));
+      check(refused_from[i] >= refused_from[i-1] + AbortWdog, $sformatf(
+            "refusal %0d from %0d, inside the window of the one before from %0d",
+            i,
+            refused_from[i],
+            refused_from[i-1]
+            ));
+    end
+  end
+endfunction
 
 // Rate recovery's wait for the CRC-32 verdict and the record read's last CRC cycles, each
 // hit by a reset timed from a traced twin load with the same sizes
