@@ -332,8 +332,9 @@ model as in the other runs, with jobs of both codes in every run.
      read of a K=8192 encode and then the LLR read of a K=8192 decode at rate
      1/3, all until released, so their retired bursts fill the budget outside
      the reserved one. Four descriptors that validation refuses and a K=256
-     decode follow on other queues, and after the release a round of jobs on
-     every client.
+     decode follow on other queues. The first response is released 12,000
+     cycles after the K=256 decode is posted, the second once that decode has
+     its record, and then a round of jobs runs on every client.
    - hr_wdog_off: WDOG_LIMIT at 0. A decoded output is held on the client's
      current ID (``hold_id``) with a decode behind it and encodes on two
      other queues, and released after 5,000 more cycles. Then the decoded
@@ -367,7 +368,13 @@ model as in the other runs, with jobs of both codes in every run.
    and that jobs after A's release finish while B is held. The reserve runs
    check that the held bursts reach exactly 7 writes or 15 reads, that every
    refused descriptor has its record within 4,000 cycles of being posted,
-   and that the K=256 decode ends with TIMEOUT on the filled client.
+   and that the K=256 decode, whose burst finds the budget full, has no
+   record before the first release. Its burst reaches the port only after
+   that release, and it completes with OK and the model's output within
+   4,000 cycles of it, while the second response is still held. The bound
+   is the fault rule's figure for what a survived fault adds to a job,
+   because the wait ends with the first response and the job then has only
+   its own transfers and its decode left.
    hr_wdog_off checks that the encodes finish and the held job waits while
    the response is held, that the held job and the one behind finish
    exactly after the release, and the refused descriptors' records. The
@@ -387,8 +394,11 @@ Queue reset and global reset
    the queue's descriptor read is held) and cover_reset (resets with records
    waiting on a full ring, with one job loaded and one staged behind a long
    decode, and while a load waits on a held LLR response), the abort runs
-   (abort_record_read: a reset while the record address is computed and
-   while the record request waits for an ID, headers held past the watchdog;
+   (abort_record_read: a reset while the record address is computed, two
+   headers held past the watchdog so that both record-read IDs are retired,
+   a reset while the next record request is refused, three combining jobs
+   that then end with TIMEOUT in phase 2 one after the other, and combining
+   jobs after the headers return;
    abort_rr_verdict: resets while the record read finishes its CRC-32 and
    while rate recovery waits for the verdict; abort_writeback: a reset
    meeting the read-out handshake and the payload request, and withdrawing a
@@ -406,7 +416,14 @@ Queue reset and global reset
    probe, times the abort from it and fails when the abort lands outside
    its window. It then checks the faulted job's record, the HARQ record in
    memory, the next job of the queue and process and the other queues
-   against the model.
+   against the model. abort_record_read also checks that the refused
+   request's reset completes before the held headers return, that each
+   combining job behind them ends with TIMEOUT no earlier than WDOG_LIMIT
+   cycles after its request was first refused (seen through the probe) and
+   within 4,000 cycles of that window's end, that these records are at
+   least WDOG_LIMIT cycles apart with every window over before the first
+   header returns, and that the combining jobs posted after the return
+   complete with OK.
 :Cover points: ``cp_qreset_job_in_flight``, ``cp_qreset_aborts_load``,
    ``cp_qreset_aborts_decode``, ``cp_cause_reset_done``,
    ``cp_global_reset_busy``, and one point per abort window:

@@ -16,12 +16,10 @@ instead an 8-state double-binary tail-biting code for the job, encode or
 decode (RSC 15 with redundancy 13 and 11 over couples, circulation states,
 a couple interleaver with its own table bank, no tail bits).
 
-This is release 1.0 (CAPS reads 0x10800408) with the double-binary code
-added on top. Release 1.0 holds every unit of the block with its tests,
-proofs and layouts as listed below. The double-binary code runs through every
-unit and is tested, covered and mutated as listed below, but its layouts
-are not done yet. What is missing, fails or is weak is in
-`doc/known_issues.rst`.
+This is release 1.1 (CAPS reads 0x11800408). It adds the double-binary code
+to release 1.0 and confines a response that memory holds to the job it
+belongs to. Every unit is built and tested as listed below, and what is
+missing, fails or is weak is in `doc/known_issues.rst`.
 
 ```
             AXI4-Lite                                          irq[3:0]
@@ -58,7 +56,7 @@ AXI4 <->|  wk_dma: 256-bit master, per-client IDs/FIFOs  | |encode|load |decode
 
 The encoder reads the job's table entry for its interleaved pass.
 
-## What release 1.0 contains
+## What the block contains
 
 - Decode jobs end to end through the real units, from a descriptor in ring
   memory to output bytes and a completion record, checked bit for bit against
@@ -88,6 +86,16 @@ The encoder reads the job's table entry for its interleaved pass.
   descriptor fetch, and configuration changes in flight
   (`make test-top`, 68 runs on fixed seeds with HARQ and encode jobs mixed
   into the random traffic).
+- Held AXI responses: each client uses one of its two AXI IDs at a time and
+  moves to the other when a request is aborted, one write burst is kept for
+  completion records and one read burst for descriptor fetches, a job's
+  watchdog does not count while it waits behind another live job's request,
+  and a completion write held for WDOG_LIMIT cycles puts its queue in ERROR.
+  Tested at the top with a held response on each of the eight clients, two
+  held on one client, held completion writes, the kept bursts, WDOG_LIMIT
+  at 0 and responses reordered across IDs in random traffic of both codes
+  (`make test-top`, the hr_* runs), and in the DMA, register and
+  soft-buffer benches (`make test-dma`, `make test-regs`, `make test-sb`).
 - Formal proofs of the FIFO, the completion slots and the fetch arbiter
   (unbounded), and of the DMA reads and writes and the scheduler's buffer
   ownership and process interlock (bounded), each property also as an
