@@ -180,12 +180,19 @@ Weaknesses
        the read-out's stop (units description, Rate recovery). A read-out no
        longer starts while the record write client refuses its request.
        Found by reading the units, not by a test.
-   * - shared write bursts behind two held IDs of one client
-     - An ID may hold 4 of the 7 shared write bursts, so the two retired IDs
-       of one write client can hold all 7. A record write that was taken
-       then has no burst on AXI, so the write-back's window does not count,
-       and its read-out stalls rate recovery until one of the held responses
-       arrives. Found by reading the DMA's burst limits, not by a test.
+   * - jobs behind held bursts that fill the shared budget
+     - Bursts of retired IDs count against the outstanding budget until
+       memory answers them. One held response leaves room for every other
+       client, but several held at once can fill the 15 shared reads or the 7
+       shared writes (two retired IDs of one write client can hold all 7). A
+       job whose burst is then held back waits without a window until the
+       first of those responses arrives, so its delay is bounded by how long
+       memory holds them and not by WDOG_LIMIT. A write-back held back that
+       way also stalls rate recovery, and so every load, for as long. The
+       job then completes exactly (``make test-top``, hr_reserve_write and
+       hr_reserve_read). Counting that wait in the watchdog was tried and
+       taken back, because it ended jobs of other clients whose own
+       transfers were never late (db_watchdog).
    * - elaboration time of the SISO package
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
