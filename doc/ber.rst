@@ -92,9 +92,13 @@ Results
 -------
 
 All runs below used eight iterations, LLR scale 4 and the default table as it
-stands, with two workers at K=1024 and four at K=6144. They were made on the
-reference model of commit 9db57cd, which release 1.0 carries unchanged, and
-were not repeated for the release.
+stands, with two workers at K=1024 and four at K=6144. They were first made
+on the reference model of release 1.0. For release 1.1, whose model gained
+the double-binary decoder in the same sources, all four were run again
+uninterrupted from the default start of 0.5 dB with three workers (``make
+ber``, ``make ber E=1366``, ``make ber K=6144`` and ``make ber K=6144
+E=8192``), and every crossing came out the same to the last digit, because
+each point decodes the same blocks.
 
 ======  ======  =====  ==========  ==========  ========  ============================================
 K       E       rate   fixed (dB)  float (dB)  gap (dB)  command

@@ -235,7 +235,8 @@ specification, AXI IDs and held responses).
      - breaks ordering
      - As HR-1.
      - ``make test-top``: hr_random_reorder runs, with the completion order
-       of every queue checked
+       of every queue checked, and hr_completion and hr_completion_reset for
+       the completion IDs
    * - HR-3
      - X (queue 0, PID 7, COMBINE) fetches first and its read is held. Y
        (queue 1, PID 7) fetches on the other ID, finds no live older job of
@@ -254,8 +255,8 @@ specification, AXI IDs and held responses).
      - One of the 8 write bursts is kept for completion records and one of
        the 16 read bursts for descriptor fetches, and a completion write held
        for WDOG_LIMIT cycles puts its queue in ERROR and retires its ID.
-     - ``make test-top``: hr_reserve_write, hr_reserve_read, hr_completion,
-       hr_completion_reset, hr_two_held; ``make test-dma``, retired IDs
+     - ``make test-top``: hr_reserve_write, hr_reserve_read, hr_wdog_off,
+       hr_completion, hr_completion_reset, hr_two_held; ``make test-dma``, retired IDs
        holding all 15 shared reads and 7 shared writes; ``make formal``, the
        DMA tasks with a property for each kept burst; ``make test-regs``,
        held completion writes

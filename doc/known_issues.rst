@@ -78,11 +78,6 @@ Missed or unmeasured targets
        ``make synth`` was rerun on the double-binary RTL and meets the clock,
        and ``make gate-top`` passes on it with a double-binary decode and
        encode in its test (syn/README.rst).
-   * - binary error-rate points on the current model
-     - The model's decoder sources gained the double-binary decoder. Every
-       binary test of the model, the SISO array, the decoder core and the top
-       level passes unchanged against it, but the four binary error-rate
-       points were not rerun on the new sources.
 
 Weaknesses
 ----------
