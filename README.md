@@ -84,7 +84,8 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 68 runs on fixed seeds with HARQ and encode jobs mixed
+  (`make test-top`, 118 runs on fixed seeds, 101 of the full build and 17
+  of the two-decoder build, with HARQ and encode jobs and both codes mixed
   into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
   moves to the other when a request is aborted, one write burst is kept for
@@ -106,8 +107,10 @@ The encoder reads the job's table entry for its interleaved pass.
 
 What fails, is missed or is weak is listed in `doc/known_issues.rst`: among
 others the 4,000-cycle fault figures, which hold for the full build and not
-for the two-decoder layout build, and the rate-5/6 burst of redundancy
-version 3 alone, which does not decode.
+for the two-decoder layout build, the rate-5/6 burst of redundancy version 3
+alone, which does not decode, mutant M41, whose equivalence proof is only
+partial, and jobs held back while several held responses fill the shared
+outstanding budget, which wait for memory to answer.
 
 ## Double-binary tail-biting code
 
@@ -117,7 +120,7 @@ version 3 alone, which does not decode.
   generator and its second table bank (`make test-il`), the encoder
   (`make test-enc`), descriptor validation with field code 9 for a K that is
   a multiple of 448 (`make test-sched`), rate recovery and HARQ records that
-  carry their code (`make test-sched`, `make test-sb`), and 28 top-level runs
+  carry their code (`make test-sched`, `make test-sb`), and 29 top-level runs
   with both codes mixed on all four queues, HARQ incremental redundancy,
   records of the other code refused, table bank commits while jobs of the
   other bank run, errors, watchdog expiry and resets (`make test-top`).
@@ -130,35 +133,31 @@ version 3 alone, which does not decode.
 
 ## Measured results
 
-Every figure below names the make target that measured it. The throughput,
-half-iteration, synthesis, coverage and mutant figures were measured on the
-RTL as it stands, with the double-binary code. The layout rows and the
-gate-level run were measured on the release 1.0 RTL and have not been
-repeated with the double-binary code (known issues). The binary error-rate
-gaps come from the reference model of commit 9db57cd, and the double-binary
-gaps from the current model, whose decoder sources have changed since.
+Every figure below names the make target that measured it, and every one
+was measured on the release 1.1 RTL and reference model. The layouts ran
+beside other jobs, and their times are in `syn/README.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.128 | `make perf` |
-| the same with COMBINE and a write-back on every job | 1.0 | 1.129 | `make perf` |
-| the same with an encode job on another queue beside each decode | 1.0 | 1.129 | `make perf` |
+| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.129 | `make perf` |
+| the same with COMBINE and a write-back on every job | 1.0 | 1.128 | `make perf` |
+| the same with an encode job on another queue beside each decode | 1.0 | 1.128 | `make perf` |
 | decoded bits per clock, K=512, same conditions | 0.45 | 0.589 | `make perf` |
-| double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.089 and 0.482 | `make perf` |
+| double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.090 and 0.482 | `make perf` |
 | encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
 | the same for double-binary encodes | none | 3.808 and 2.550 | `make perf` |
 | clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
 | clocks per double-binary half-iteration, K=6144 | K/16 + 56 = 440 | 438 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +411 ps | `make synth` |
-| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,273 / +1,578 ps, +54 / +11 ps | `make pnr PNR_UNIT=siso2` |
-| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +745 / +1,333 ps, +19 / +14 ps | `make pnr PNR_UNIT=dma` |
-| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +348 / +851 ps, +50 / +11 ps, 0 | `make pnr PNR_UNIT=fec2` |
-| routed SISO array, DMA and whole block at two decoders proved equal to their RTL | proof | proved, all three (26 s, 27 s and 201 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
-| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (19 of 19 checks), 0 of 22,306 cycles | `make gate-top` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +351 ps | `make synth` |
+| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,241 / +1,593 ps, +66 / +12 ps | `make pnr PNR_UNIT=siso2` |
+| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
+| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +357 / +859 ps, +36 / +8 ps, 0 | `make pnr PNR_UNIT=fec2` |
+| routed SISO array, DMA and whole block at two decoders proved equal to their RTL | proof | proved, all three (29 s, 37 s and 254 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
+| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 41 of 41 checks), 0 of 26,744 cycles | `make gate-top` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
-| line and branch coverage of rtl/ | 90% | 99.5% and 98.7%, 122 of 122 cover points | `make coverage` |
+| line and branch coverage of rtl/ | 90% | 99.5% and 98.4%, 122 of 122 cover points | `make coverage` |
 | mutants killed | every row, at most 2 waived | 42 of 50 killed, 2 waived as equivalent, 5 proved equivalent (M42, M43, M44, M47, M51) and 1 unproved, its proof partial (M41, known issues) | `make mutants`, `make mutants-equiv` |
 | `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 1,522 s | `make ci` (through `.ci/run`) |
 
