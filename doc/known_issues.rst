@@ -69,15 +69,6 @@ Missed or unmeasured targets
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
        outside CI). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
-   * - layouts and release figures with the double-binary code
-     - The layouts (``make pnr``) and their equivalence proofs were last
-       run on the release 1.0 RTL. The double-binary
-       code adds a third extrinsic array per copy (4 macros at full size, 16
-       at two decoders), a second table bank (8 more register-file tiles)
-       and larger SISO reversal buffers, and none of this has been laid out.
-       ``make synth`` was rerun on the double-binary RTL and meets the clock,
-       and ``make gate-top`` passes on it with a double-binary decode and
-       encode in its test (syn/README.rst).
 
 Weaknesses
 ----------
@@ -135,9 +126,10 @@ Weaknesses
      - The fast-corner timing of every layout skips one group of A-to-Y arcs
        of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
        and the linked slow library lacks, so paths through those arcs are
-       not timed at BC. The power grid misses 11 (DMA) and 19 (whole block
-       at two decoders) M4 to M5 vias along one stripe, and no IR-drop
-       analysis was run (syn/README.rst).
+       not timed at BC. The power grid drops 117 vias between M2 and M5
+       along one stripe of the SISO array and 459 along four stripes of the
+       whole block at two decoders, and no IR-drop analysis was run
+       (syn/README.rst).
    * - equivalence time of the SISO array
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
