@@ -7,16 +7,21 @@ MUTANT_PROOF_TIMEOUT ?= 3600
 .PHONY: mutants-equiv
 
 # The scheduler (M41) is compared at the sizes of its formal proofs (four contexts), from the
-# package copy that make formal writes. Every row runs even when an earlier one fails.
-mutants-equiv: $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv
-	mkdir -p $(BUILD)/mutants/equiv
-	rm -f $(BUILD)/mutants/equiv/summary.txt
-	status=0; \
+# package copy that make formal writes. Each row is a target of its own, so the proofs run side
+# by side under the job server, and a row always leaves its result line for the summary.
+MUTANT_EQUIV_BUILD = $(BUILD)/mutants/equiv
+
+mutants-equiv-%: $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv
+	mkdir -p $(MUTANT_EQUIV_BUILD)
+	pkg=; \
+	case " $(MUTANT_PROOFS_FORMAL_PKG) " in *" $* "*) pkg=$(abspath $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv);; esac; \
+	BUILD=$(CURDIR)/$(BUILD) TIMEOUT=$(MUTANT_PROOF_TIMEOUT) PKG=$$pkg \
+	  dv/mutants/equiv/prove.sh $* > $(MUTANT_EQUIV_BUILD)/$*.txt 2>&1 || true
+	cat $(MUTANT_EQUIV_BUILD)/$*.txt
+
+mutants-equiv: $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
 	for row in $(MUTANT_PROOFS); do \
-	  pkg=; \
-	  case " $(MUTANT_PROOFS_FORMAL_PKG) " in *" $$row "*) pkg=$(abspath $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv);; esac; \
-	  BUILD=$(CURDIR)/$(BUILD) TIMEOUT=$(MUTANT_PROOF_TIMEOUT) \
-	    PKG=$$pkg dv/mutants/equiv/prove.sh $$row \
-	    | tee -a $(BUILD)/mutants/equiv/summary.txt || status=1; \
-	done; \
-	exit $$status
+	  grep "^$$row: " $(MUTANT_EQUIV_BUILD)/$$row.txt || echo "$$row: NOT proved, no result line"; \
+	done > $(MUTANT_EQUIV_BUILD)/summary.txt
+	cat $(MUTANT_EQUIV_BUILD)/summary.txt
+	test $$(grep -c ": proved equivalent" $(MUTANT_EQUIV_BUILD)/summary.txt) -eq $(words $(MUTANT_PROOFS))

@@ -109,7 +109,8 @@ if [[ -f $here/miter.sby ]]; then
 
   start=$(date +%s)
   rc=0
-  ( cd "$work" && timeout "$limit" sby -f miter.sby > sby.log 2>&1 ) || rc=$?
+  # The tasks of a miter run side by side
+  ( cd "$work" && timeout "$limit" sby -f -j "${PROOF_JOBS:-3}" miter.sby > sby.log 2>&1 ) || rc=$?
   seconds=$(($(date +%s) - start))
   tasks=$(grep -c "DONE (PASS, rc=0)" "$work/sby.log")
   expected=$(sed -n '/^\[tasks\]/,/^\[/p' "$here/miter.sby" | grep -cE '^[A-Za-z0-9_]+$')
