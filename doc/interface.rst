@@ -537,7 +537,17 @@ cycles of its ending, and delays no job on another client, with two
 exceptions. The descriptor fetch serves all queues (Rings). Rate recovery
 both loads jobs and reads buffers out for write-back, so a read-out that
 stalls behind held record writes delays the next load by at most the
-write-back's window.
+write-back's window. Every other job completes with its own status and
+output, and the 4,000-cycle rule above holds for the held job, counted from
+the last cycle of its window.
+
+A write-back that is stopped ends once the record client has retired its ID,
+so the write-back of the next failed decode, of another process, goes out on
+the other ID. The stopped job keeps the interlock of its own process until
+every record write it issued has its response (HARQ records), and the next
+job of that process waits there, which is a wait for the interlock. The
+block tells only whether some ID of the record client is retired, so after
+two stopped write-backs both processes wait until neither ID is.
 
 The bursts of retired IDs still count against the outstanding budget until
 their responses arrive, because memory may return them at any time. One ID
@@ -547,9 +557,7 @@ the 7 shared writes. A job whose burst is then held back waits, without
 counting, until the first of those responses arrives, and completes with its
 own status and output. Its delay is bounded by how long memory holds the
 responses and not by WDOG_LIMIT, so memory must return every response in
-the end, as AXI requires (known issues). Every other job
-completes with its own status and output, and the 4,000-cycle rule above
-holds for the held job, counted from the last cycle of its window.
+the end, as AXI requires (known issues).
 
 A completion write has no job left to time out, so the completion writer
 keeps a window of its own. It counts the cycles in a row in which the
