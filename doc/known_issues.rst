@@ -145,8 +145,10 @@ Weaknesses
        interlock and without a window, for the other process's late
        responses. The scheduler and soft-buffer benches show the aborted
        write-back ending with its responses held and the next one running
-       (``make test-sched``, ``make test-sb``). No top-level run holds a
-       record write response yet.
+       (``make test-sched``, ``make test-sb``), and the top-level run
+       hr_record_write shows the next write-back, of another process, going
+       out on the spare ID while the held response stands (``make
+       test-top``). No run stops two write-backs in turn.
    * - jobs behind a request that both AXI IDs refuse
      - Rate recovery, the record read, the output drain and the write-back
        now withdraw a request that the client has not taken when its job is
@@ -155,9 +157,10 @@ Weaknesses
        withdrawn. For the record read, the top-level run abort_record_read
        shows each job behind ending in turn with TIMEOUT, WDOG_LIMIT cycles
        apart, and the client serving again once the held responses are in.
-       For the LLR read, the output drain and the write-back, no run yet
-       holds two responses on one client, so the same outcome rests on
-       reading the units and on the assertions.
+       For the output drain, hr_two_held holds two decoded outputs and ends
+       the job behind them with TIMEOUT. For the LLR read and the write-back,
+       no run holds two responses on one client, so the same outcome rests
+       on reading the units and on the assertions.
    * - a held record write and the next load
      - Rate recovery reads the buffer out for a write-back and loads jobs,
        one at a time. A read-out that stalls behind held record writes of its
