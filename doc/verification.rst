@@ -755,11 +755,10 @@ function's counts show they run.
 Results
 ~~~~~~~
 
-One ``make coverage`` inside a ``make ci`` of a clean clone on eight cores
-(1,522 s for the whole ``make ci``), with the double-binary code and its
-cover points, ran all 112 coverage runs (97 top-level, 12 unit and three DMA
-seeds), with 111 passing and db_loopback_rv12 reported as KNOWN, and reached
-every cover point.
+One ``make coverage`` inside the ``make ci`` of a clean clone of the release
+1.1 RTL on eight cores ran all 133 coverage runs (118 top-level, 12 unit and
+three DMA seeds), with 132 passing and db_loopback_rv12 reported as KNOWN,
+and reached every cover point.
 
 .. list-table::
    :header-rows: 1
@@ -772,8 +771,8 @@ every cover point.
      - 100.0% (5/5)
      - 100.0% (20/20)
    * - ``rtl/dma``
-     - 100.0% (74/74)
-     - 100.0% (116/116)
+     - 100.0% (76/76)
+     - 100.0% (114/114)
    * - ``rtl/enc``
      - 98.3% (117/119)
      - 99.5% (185/186)
@@ -790,32 +789,26 @@ every cover point.
      - 100.0% (1/1)
      - no branches
    * - ``rtl/regs``
-     - 100.0% (139/139)
-     - 99.3% (149/150)
+     - 100.0% (142/142)
+     - 99.4% (153/154)
    * - ``rtl/rr``
-     - 100.0% (128/128)
-     - 97.3% (218/224)
+     - 100.0% (129/129)
+     - 96.9% (217/224)
    * - ``rtl/sb``
-     - 98.2% (55/56)
-     - 98.4% (122/124)
+     - 98.2% (56/57)
+     - 96.0% (121/126)
    * - ``rtl/sched``
-     - 100.0% (96/96)
-     - 96.6% (170/176)
+     - 100.0% (101/101)
+     - 96.7% (178/184)
    * - ``rtl/siso``
-     - 100.0% (68/68)
-     - 100.0% (126/126)
+     - 100.0% (67/67)
+     - 100.0% (124/124)
    * - total
-     - 99.5% (932/937)
-     - 98.7% (1447/1466)
+     - 99.5% (943/948)
+     - 98.4% (1453/1476)
 
-Nineteen exclusions remove 63 points, and all 122 cover points are hit.
-
-These figures come from the RTL before the byte queues and combining stages of
-rate recovery moved into ``wk_rr_combine``, and the full coverage run has not
-been repeated since. After the move, only the two coverage runs of the rate
-recovery testbench (``rr_n8``, ``rr_n2``) were rerun, and their report, with
-the ``rtl/rr`` exclusions alone, counts the same 128 line and 224 branch points
-in ``rtl/rr`` and matches every one of those exclusions.
+Nineteen exclusions remove 63 points, and all 122 cover points are hit. The
+held-response runs added no cover point of their own.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
