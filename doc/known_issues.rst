@@ -60,6 +60,14 @@ Missed or unmeasured targets
 
    * - target
      - state
+   * - ``make ci`` within half an hour
+     - The clean-clone ``make ci`` of release 1.1 on eight cores ran past
+       the half-hour aim (time in the README). Every stage but the mutant
+       proofs ends within about 17 minutes. The proof of mutant M44 at eight
+       decoders (``make mutants-equiv-M44``, k-induction to depth 14 with
+       one solver) is the long pole: its base case alone took about half an
+       hour, so each proof now has 5,400 s before it counts as a time-out.
+       A faster engine for that miter has not been tried.
    * - 4,000-cycle fault rule in the two-decoder build
      - The cycle figures of the interface specification hold for the full
        build. In the two-decoder build every circular-buffer walk runs at
