@@ -62,8 +62,7 @@ Missed or unmeasured targets
      - state
    * - ``make ci`` within half an hour
      - The clean-clone ``make ci`` of release 1.1 on eight cores ran past
-       the half-hour aim (time in the README). Every stage but the mutant
-       proofs ends within about 17 minutes. The proof of mutant M44 at eight
+       the half-hour aim (time in the README). The proof of mutant M44 at eight
        decoders (``make mutants-equiv-M44``, k-induction to depth 14 with
        one solver) is the long pole: its base case alone took about half an
        hour, so each proof now has 5,400 s before it counts as a time-out.
