@@ -718,3 +718,74 @@ Ncb = 1728 and R = 18. Redundancy version 3 starts at k0 = 1296, so a burst of
 E = 692 covers positions 1296 to 1727 and then 0 to 259. Its first position,
 1296 = K + 2*360, carries v_p1[360]. That is row 0 of column BR5(20) = 5, so
 the bit is p1[5] = W1[2] = 0.
+
+Log-MAP mode
+============
+
+A decode job with the descriptor's LOG_MAP bit set runs its decoders in
+log-MAP mode, for either code. Every max of the decoder becomes max*, and
+nothing else of this page changes: the inputs, the a-priori scaling of 3/4,
+the extrinsic and decision formulas, the windows, boundaries, stopping rule
+and reported count are those of max-log mode, except the double-binary
+a-priori clip below. Max-log jobs are exactly as defined above.
+
+Correction
+----------
+
+Metrics are in channel LLR units, which log-MAP mode takes to be 4 units per
+nat (interface specification, Descriptor). For a gap d >= 0 between two
+metrics the correction is T(d) = round(4 ln(1 + e^(-d/4))):
+
+=========  ====
+d          T(d)
+=========  ====
+0          3
+1 to 3     2
+4 to 8     1
+9 and up   0
+=========  ====
+
+and max*(x, y) = max(x, y) + T(|x - y|). In max-log mode T is 0 everywhere,
+so every formula below gives the max-log decoder.
+
+Add-compare-select
+  A state of a radix-4 step (alpha or beta, either code) has four candidates
+  c0 to c3, formed as in max-log mode from the corrected metrics of the
+  previous step. The new metric is cmax + T(cmax - c2nd), where cmax is the
+  largest candidate and c2nd the largest of the other three (so a tie for the
+  largest gives T(0) = 3). The other two candidates do not count. All sums
+  and the gap are taken modulo 1024 under the span bound, so the gap is the
+  exact difference.
+
+Tail beta
+  Each radix-2 step of the binary tail takes beta[t](s) = max* over u of
+  (gamma[t](u, c) + beta[t+1](next(s, u))).
+
+Boundaries
+  Every metric that leaves a recursion, to the boundary storage, the ring,
+  the tail beta or the output stage, is the corrected metric defined above.
+
+Output stage
+  The path sums are formed from an and bn as in max-log mode, with 12-bit
+  exact integers. For each group g (the inputs (u1, u2) of a binary step
+  pair, or the couple value xy of the double-binary code) let P(s) be the
+  sum of the path of group g that starts in state s (the double-binary state,
+  not the hardware slot). The group value is the fixed tree
+
+      M(g) = max*( max*( max*(P(0), P(1)), max*(P(2), P(3)) ),
+                   max*( max*(P(4), P(5)), max*(P(6), P(7)) ) )
+
+  in that order, since max* is not associative. The binary code then takes
+
+      LLR[t]   = max*(M(0,0), M(0,1)) - max*(M(1,0), M(1,1))
+      LLR[t+1] = max*(M(0,0), M(1,0)) - max*(M(0,1), M(1,1))
+
+  and the double-binary code Lambda(xy) = M(xy) - M(00), with A decided 1
+  when max*(M(10), M(11)) > max*(M(00), M(01)) and B decided 1 when
+  max*(M(01), M(11)) > max*(M(00), M(10)). Extrinsics, saturation and
+  decisions follow max-log mode from these values.
+
+A-priori values
+  The binary a-priori value is scale(e) as in max-log mode. The
+  double-binary symbol a-priori value is clip(scale(e), R_L) with
+  R_L = 46 in log-MAP mode (R = 58 stays for max-log jobs).

@@ -90,9 +90,11 @@ Global registers
 offset   name           access  reset       fields
 =======  =============  ======  ==========  ==================================================
 0x000    ID             RO      0x57464543  block identifier ("WFEC")
-0x004    CAPS           RO      see text    [7:0] number of decoders, [15:8] number of
-                                            queues (4), [23:16] K_MAX/64 (128), [27:24]
-                                            minor version (1), [31:28] major version (1)
+0x004    CAPS           RO      see text    [7:0] number of decoders, [11:8] number of
+                                            queues (4), [12] LOG_MAP: decode jobs take
+                                            the log-MAP option, [15:13] zero, [23:16]
+                                            K_MAX/64 (128), [27:24] minor version (2),
+                                            [31:28] major version (1)
 0x008    CTRL           RW      0           [0] ENABLE: descriptors are fetched only while set
 0x00C    STATUS         RO      0x1         [0] IDLE: no job and no unwritten record
                                             anywhere in the block, [1] TBL_BUSY: a table
@@ -118,8 +120,10 @@ offset   name           access  reset       fields
                                             for their B response
 =======  =============  ======  ==========  ==================================================
 
-The version field names release 1.1, so CAPS reads 0x11800408 in the full
-build and 0x11800402 in the two-decoder build. IDLE does not wait for
+The version field names release 1.2, so CAPS reads 0x12801408 in the full
+build and 0x12801402 in the two-decoder build. Up to release 1.1 the queue
+count took [15:8], whose upper four bits were zero; from release 1.2 software
+reads the count from [11:8] and LOG_MAP from [12]. IDLE does not wait for
 WR_DRAIN.
 
 The interleaver table resets to the default table. A commit copies the staged
@@ -254,6 +258,7 @@ word   bits     field        meaning
 0      10       NDI          new-data flag of the packet, kept in the record
 0      11       EARLY_TERM   decode: early termination on
 0      12       CODE         0 binary code, 1 double-binary tail-biting code
+0      13       LOG_MAP      decode: 0 max-log-MAP, 1 log-MAP correction
 0      20:16    MAX_ITER     decode: iteration limit, 1 to 16
 0      27:24    RV           redundancy version, 0 to 3
 1      13:0     K            block size in bits, 256 to 8192, multiple of 64
@@ -269,7 +274,8 @@ word   bits     field        meaning
 
 All other bits, including words 8 to 15, are reserved and must be zero. An
 encode job ignores NDI, EARLY_TERM, MAX_ITER, PID and SEQ, which may hold any
-value, while its COMBINE and HARQ must be clear (field code 6). A decode job
+value, while its COMBINE and HARQ must be clear (field code 6) and so must its
+LOG_MAP (field code 10). A decode job
 reads E signed LLR bytes from IN_ADDR and writes (K-24)/8 payload
 bytes to OUT_ADDR. An encode job reads (K-24)/8 payload bytes from IN_ADDR and
 writes ceil(E/8) bytes of rate-matched bits to OUT_ADDR.
@@ -293,7 +299,21 @@ code  field        fails when
 8     ADDRESS      an input or output buffer runs past 2^48 - 1
 9     CIRCULATION  double-binary job whose K is a multiple of 448, which has no
                    circulation state
+10    LOG_MAP      LOG_MAP set on an encode job
 ====  ===========  ===================================================================
+
+LOG_MAP selects the max operation of one decode job's decoders (code
+definition, Log-MAP mode), for either code. It changes no format, no clock
+count and no rule of this page: a log-MAP job differs from a max-log job only
+in its payload bytes, HALF_ITERS, CRC_REM and CRC_PASS, and so in whether a
+HARQ record is written back, never in what the block does with them. Jobs
+of both modes may be queued and decoded back to back on the same decoders in
+any order. The correction table of log-MAP mode assumes burst LLRs
+at 4 units per nat (LLR byte = round(4 ln P(0)/P(1)) before the saturation to
+[-31, 31] on entry). At another scale the table no longer matches the true
+correction (at 2 units per nat it overshoots it at every gap, so log-MAP then
+decodes worse than max-log), and bursts at another scale should be decoded in
+max-log mode.
 
 The CODE bit applies to encode and decode jobs alike. A double-binary job
 takes its table entry from the double-binary bank, and its circular buffer,

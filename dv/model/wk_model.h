@@ -52,6 +52,7 @@ typedef struct {
   int max_iter;      /* 1 to 16 */
   int early_term;
   int code;          /* WK_CODE_BINARY or WK_CODE_DB */
+  int log_map;       /* 0 max-log-MAP, 1 log-MAP correction (code definition, Log-MAP mode) */
 } wk_dec_cfg;
 
 typedef struct {
@@ -129,6 +130,8 @@ enum { WK_CODE_BINARY = 0, WK_CODE_DB = 1 };
 #define WK_NCB_DB(k) (3 * (k))
 #define WK_NCB_CODE(code, k) ((code) == WK_CODE_DB ? WK_NCB_DB(k) : WK_NCB(k))
 #define WK_DB_APR_CLIP 58
+/* Symbol a-priori clip of log-MAP mode */
+#define WK_DB_APR_CLIP_LOGMAP 46
 
 /* Double-binary bank: default entry, check over N = k/2 couples (returns 1 for a bijection in
    range, which is always contention-free), couple interleaver and swap of encoder 2's input */

@@ -6,6 +6,7 @@ interface wk_siso_ctl_if;
   logic hi_start;
   logic hi_interleaved;
   code_e code;
+  logic log_map;
   logic [3:0] hi_iter;
   logic [SegLenWidth-1:0] seg_len;
   logic hi_done;
@@ -14,6 +15,7 @@ interface wk_siso_ctl_if;
 
   modport ctrl(
       output code,
+      output log_map,
       output job_start,
       output hi_start,
       output hi_interleaved,
@@ -26,6 +28,7 @@ interface wk_siso_ctl_if;
 
   modport siso(
       input code,
+      input log_map,
       input job_start,
       input hi_start,
       input hi_interleaved,

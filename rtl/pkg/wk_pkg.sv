@@ -29,6 +29,10 @@ package wk_pkg;
   localparam int DbSubWindowSteps = 32;
   localparam int DbNoCirculationK = 448;
 
+  // Log-MAP mode: clip of the double-binary symbol a-priori values, from the span proof of
+  // the code definition (Log-MAP mode). The correction table assumes 4 LLR units per nat.
+  localparam int DbAprClipLogMap = 46;
+
   // Fault handling limits
   localparam int FaultBoundCycles = 4000;
   localparam int ConflictBudget = 64000;
@@ -147,7 +151,8 @@ package wk_pkg;
     FieldHarq = 8'h06,
     FieldReserved = 8'h07,
     FieldAddress = 8'h08,
-    FieldCirculation = 8'h09
+    FieldCirculation = 8'h09,
+    FieldLogMap = 8'h0A
   } field_e;
 
   // Code of a job, from the descriptor's CODE bit
@@ -211,7 +216,8 @@ package wk_pkg;
     logic [3:0] rv;
     logic [2:0] w0_rsvd_mid;
     logic [4:0] max_iter;
-    logic [2:0] w0_rsvd_lo;
+    logic [1:0] w0_rsvd_lo;
+    logic log_map;
     logic code;
     logic early_term;
     logic ndi;
@@ -242,6 +248,7 @@ package wk_pkg;
     logic [15:0] tag;
     opcode_e opcode;
     code_e code;
+    logic log_map;
     logic combine;
     logic harq;
     logic ndi;
