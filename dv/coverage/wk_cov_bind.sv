@@ -141,5 +141,7 @@ bind wk_fec wk_cov_points #(
                    u_softbuf.u_read.hdr_flags == (u_softbuf.u_read.job_flags ^ 2'b10) &&
                    u_softbuf.u_read.hdr_k == 16'(u_softbuf.u_read.job_k) &&
                    u_softbuf.u_read.hdr_seq == u_softbuf.u_read.job_seq),
-    .commit_bank(u_il_agen.u_table.commit_db)
+    .commit_bank(u_il_agen.u_table.commit_db),
+    .siso_job_start(siso_ctl.job_start),
+    .siso_log_map(siso_ctl.log_map)
 );

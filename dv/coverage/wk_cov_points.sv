@@ -133,7 +133,11 @@ module wk_cov_points
     input logic                                                walk_interleaved,
     input logic                                                walk_odd,
     input logic                                                hdr_code_only,
-    input logic                                                commit_bank
+    input logic                                                commit_bank,
+
+    // Log-MAP mode of the decoder's job, from its start
+    input logic siso_job_start,
+    input logic siso_log_map
 );
   localparam int FetchPtrWidth = 4;
   localparam int FetchDepth = 1 << FetchPtrWidth;
@@ -709,4 +713,63 @@ module wk_cov_points
   cp_db_stop_dec2 :
   cover property (@(posedge clk) disable iff (!rst_n)
       pass_start && dec_code == CodeDoubleBinary && odd_stop);
+
+  // Log-MAP mode. A symbol a-priori value of a log-MAP job is clipped to DbAprClipLogMap when
+  // |e| >= (4 * DbAprClipLogMap + 4) / 3.
+  localparam int LmClipMagnitude = (4 * DbAprClipLogMap + 4) / 3;
+
+  function automatic logic beyond_lm_clip(logic [ExtWidth-1:0] stored);
+    logic [ExtWidth-1:0] magnitude;
+    magnitude = stored[ExtWidth-1] ? ~stored + 1'b1 : stored;
+    return magnitude >= ExtWidth'(LmClipMagnitude);
+  endfunction
+
+  logic lm_apr_clipped;
+
+  always_comb begin
+    lm_apr_clipped = 1'b0;
+    for (int lane = 0; lane < NumSiso; lane++) begin
+      if (beyond_lm_clip(apr[lane][0]) || beyond_lm_clip(apr[lane][1])
+          || beyond_lm_clip(apr11[lane])) begin
+        lm_apr_clipped = 1'b1;
+      end
+    end
+  end
+
+  // Mode of the previous job on the decoders
+  logic last_mode_valid;
+  logic last_log_map;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_mode_valid <= 1'b0;
+      last_log_map <= 1'b0;
+    end else if (siso_job_start) begin
+      last_mode_valid <= 1'b1;
+      last_log_map <= siso_log_map;
+    end
+  end
+
+  cp_lm_binary_half :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_hi_start && siso_log_map && siso_code == CodeBinary);
+  cp_lm_db_half :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_hi_start && siso_log_map && siso_code == CodeDoubleBinary);
+  cp_lm_to_max_log :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_job_start && last_mode_valid && last_log_map && !siso_log_map);
+  cp_lm_from_max_log :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      siso_job_start && last_mode_valid && !last_log_map && siso_log_map);
+  cp_lm_db_apr_clip :
+  cover property (@(posedge clk) disable iff (!rst_n) apr_read && siso_log_map && lm_apr_clipped);
+  cp_lm_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pass_start && siso_log_map && (odd_stop || even_stop));
+  cp_lm_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_abort_valid && dec_busy && siso_log_map);
+  cp_field_log_map :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDescInvalid && cpl_record.detail == FieldLogMap);
 endmodule
