@@ -143,6 +143,71 @@ module tb_model_smoke;
     check(bad == 0, $sformatf("double-binary K=%0d combined buffer", k));
   endtask
 
+  // Both modes of both codes through the mode imports: max-log equals the code imports, and
+  // log-MAP decodes a burst at 4 units per nat
+  task automatic run_mode(input int code, input int k, input longint unsigned seed);
+    int p, q0, q1, q2, q3, e, half_iters, crc_pass, crc_rem, conflict, rc;
+    int ref_rc, ref_half, ref_pass, ref_rem, ref_conflict, limit, stop, agree;
+    byte unsigned ref_decoded[PayloadMax];
+    chandle dec;
+    bit same;
+
+    e = code == int'(CodeDoubleBinary) ? 3 * k : 3 * k + 12;
+    for (int n = 0; n < (k - 24) / 8; n++) payload[n] = 8'($urandom);
+    if (code == int'(CodeDoubleBinary))
+      void'(wk_dpi_db_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+    else void'(wk_dpi_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+    wk_dpi_encode_burst_code(code, k, p, q0, q1, q2, q3, 0, e, payload, bits);
+    wk_dpi_awgn(seed, -2.0, 4.0, e, bits, llr);
+    wk_dpi_derate_code(code, k, 0, e, llr, no_store, 0, cb);
+
+    rc = wk_dpi_decode_mode(code, 0, k, 8, p, q0, q1, q2, q3, 8, 1, cb, decoded, half_iters,
+                            crc_pass, crc_rem, conflict);
+    ref_rc = wk_dpi_decode_code(
+        code,
+        k,
+        8,
+        p,
+        q0,
+        q1,
+        q2,
+        q3,
+        8,
+        1,
+        cb,
+        ref_decoded,
+        ref_half,
+        ref_pass,
+        ref_rem,
+        ref_conflict
+    );
+    same = 1'b1;
+    for (int n = 0; n < (k - 24) / 8; n++) if (decoded[n] != ref_decoded[n]) same = 1'b0;
+    check(rc == 0 && ref_rc == 0 && same && half_iters == ref_half && crc_rem == ref_rem, $sformatf(
+          "code %0d K=%0d max-log mode equals the code import", code, k));
+
+    rc = wk_dpi_decode_mode(code, 1, k, 8, p, q0, q1, q2, q3, 8, 1, cb, decoded, half_iters,
+                            crc_pass, crc_rem, conflict);
+    same = 1'b1;
+    for (int n = 0; n < (k - 24) / 8; n++) if (decoded[n] != payload[n]) same = 1'b0;
+    check(rc == 0 && crc_pass == 1 && same, $sformatf(
+          "code %0d K=%0d log-MAP: rc %0d crc %0d payload %0d", code, k, rc, crc_pass, same));
+    $display("tb_model_smoke: code %0d K=%0d log-MAP decoded in %0d half-iterations", code, k,
+             half_iters);
+
+    dec = wk_dpi_dec_open_mode(code, 1, k, 8, p, q0, q1, q2, q3, 8, 1, cb);
+    check(dec != null, "log-MAP decoder handle");
+    limit = wk_dpi_dec_limit(dec, conflict);
+    stop  = 0;
+    for (int h = 0; h < 2 * limit && !stop; h++) begin
+      wk_dpi_dec_run_half(dec, h);
+      stop = wk_dpi_dec_stop_check(dec, h, crc_pass, agree);
+      if (stop || h == 2 * limit - 1) check(h + 1 == half_iters, "log-MAP half-iteration count");
+    end
+    check(wk_dpi_dec_max_span(dec) < 512, "log-MAP span");
+    wk_dpi_dec_close(dec);
+  endtask
+
   initial begin
     repeat (2) @(posedge clk);
     run_case(1024, 3 * 1024 + 12, 0, 8, 64'd1);
@@ -191,6 +256,10 @@ module tb_model_smoke;
     run_db(256, 0, (6 * 256 + 4) / 5);
     run_db(576, 3, (6 * 576 + 4) / 5);
     run_db(8192, 1, 3 * 8192);
+    @(posedge clk);
+
+    run_mode(int'(CodeBinary), 1024, 64'd11);
+    run_mode(int'(CodeDoubleBinary), 1024, 64'd12);
     @(posedge clk);
 
     text = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};

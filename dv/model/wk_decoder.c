@@ -1,4 +1,4 @@
-/* Fixed-point radix-4 max-log-MAP turbo decoder, bit-exact to the code definition */
+/* Fixed-point radix-4 turbo decoder, max-log-MAP or log-MAP, bit-exact to the code definition */
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -10,6 +10,7 @@
 #define NUM_STATES 8
 #define MAX_HALVES 32
 #define SPAN_LIMIT 512
+#define OUT_RANGE 2048
 
 enum { COPY_A = 0, COPY_B = 1 };
 
@@ -47,6 +48,10 @@ typedef struct {
 
   int where_h;
   int where_t;
+
+  int log_map;
+  FILE *trace;
+  int trace_h, trace_first, trace_last;
 
   /* Double-binary code: N couples, L' couples per window, the value of 11 per step */
   int code;
@@ -96,13 +101,35 @@ static int scale_apr(int e) {
   return e < 0 ? -magnitude : magnitude;
 }
 
+int wk_logmap_correction(int gap) {
+  if (gap < 0) gap = -gap;
+  if (gap == 0) return 3;
+  if (gap <= 3) return 2;
+  if (gap <= 8) return 1;
+  return 0;
+}
+
+int wk_max_star(int x, int y) { return (x > y ? x : y) + wk_logmap_correction(x - y); }
+
+static int correction(const wk_dec *d, int gap) { return d->log_map ? wk_logmap_correction(gap) : 0; }
+
+static int tracing(const wk_dec *d) {
+  return d->trace && d->where_h == d->trace_h && d->where_t >= d->trace_first &&
+         d->where_t <= d->trace_last;
+}
+
 /* Metrics are kept as exact integers. The 10-bit value is their residue, and
    every compare checks that the exact candidates span less than 512, which is
-   when the modulo compare picks the same survivor. */
+   when the modulo compares rank the candidates as the exact values do. In
+   log-MAP mode the winner takes the correction of its gap to the runner-up. */
 static int32_t select_max(wk_dec *d, const int32_t *cand, int n) {
   int32_t hi = cand[0], lo = cand[0];
+  int top = 0;
   for (int m = 1; m < n; m++) {
-    if (cand[m] > hi) hi = cand[m];
+    if (cand[m] > hi) {
+      hi = cand[m];
+      top = m;
+    }
     if (cand[m] < lo) lo = cand[m];
   }
   int span = (int)(hi - lo);
@@ -113,7 +140,47 @@ static int32_t select_max(wk_dec *d, const int32_t *cand, int n) {
   for (int m = 1; m < n; m++)
     if (!mod_ge(best, mod1024(cand[m]))) best = mod1024(cand[m]);
   if (best != mod1024(hi)) fail(d, "modulo compare disagrees with the exact maximum");
-  return hi;
+  if (!d->log_map) return hi;
+
+  /* Runner-up, exact and by modulo compares */
+  int32_t second = top ? cand[0] : cand[1];
+  for (int m = 0; m < n; m++)
+    if (m != top && cand[m] > second) second = cand[m];
+  int runner = -1;
+  for (int m = 0; m < n; m++)
+    if (m != top && (runner < 0 || !mod_ge(runner, mod1024(cand[m])))) runner = mod1024(cand[m]);
+  if (runner != mod1024(second)) fail(d, "modulo compare disagrees with the exact runner-up");
+
+  int gap = mod1024(mod1024(hi) - runner);
+  int32_t metric = hi + correction(d, gap);
+  if (tracing(d)) {
+    fprintf(d->trace, "  candidates");
+    for (int m = 0; m < n; m++) fprintf(d->trace, " %4d", (int)cand[m]);
+    fprintf(d->trace, "   max %4d  runner-up %4d  gap %3d  T %d  metric %4d (10-bit %3d)\n",
+            (int)hi, (int)second, gap, correction(d, gap), (int)metric, mod1024(metric));
+  }
+  return metric;
+}
+
+/* max* of two exact output-stage values */
+static int star(const wk_dec *d, int x, int y) { return (x > y ? x : y) + correction(d, x - y); }
+
+/* Group value over the eight start states: the fixed tree of the code definition */
+static int group_tree(wk_dec *d, const int *sum, const char *label) {
+  int level1[4], level2[2];
+  for (int s = 0; s < NUM_STATES; s++)
+    if (sum[s] < -OUT_RANGE || sum[s] >= OUT_RANGE) fail(d, "path sum %d outside 12 bits", sum[s]);
+  for (int n = 0; n < 4; n++) level1[n] = star(d, sum[2 * n], sum[2 * n + 1]);
+  for (int n = 0; n < 2; n++) level2[n] = star(d, level1[2 * n], level1[2 * n + 1]);
+  int value = star(d, level2[0], level2[1]);
+  if (value < -OUT_RANGE || value >= OUT_RANGE) fail(d, "group value %d outside 12 bits", value);
+  if (tracing(d)) {
+    fprintf(d->trace, "  M(%s): P(0..7)", label);
+    for (int s = 0; s < NUM_STATES; s++) fprintf(d->trace, " %5d", sum[s]);
+    fprintf(d->trace, "   pairs %d %d %d %d   halves %d %d   M %d\n", level1[0], level1[1],
+            level1[2], level1[3], level2[0], level2[1], value);
+  }
+  return value;
 }
 
 static int branch_metric(int a, int p, int u, int c) { return (u == 0 ? a : 0) + (c == 0 ? p : 0); }
@@ -127,6 +194,7 @@ static void alpha_step(wk_dec *d, const int32_t *alpha, int a0, int p0, int a1, 
     cand[p->to][count[p->to]++] =
         alpha[p->from] + branch_metric(a0, p0, p->u1, p->c1) + branch_metric(a1, p1, p->u2, p->c2);
   }
+  if (tracing(d)) fprintf(d->trace, "alpha[%d] from alpha[%d]\n", d->where_t + 2, d->where_t);
   for (int s = 0; s < NUM_STATES; s++) next[s] = select_max(d, cand[s], 4);
 }
 
@@ -139,6 +207,7 @@ static void beta_step(wk_dec *d, const int32_t *beta, int a0, int p0, int a1, in
     cand[p->from][count[p->from]++] =
         branch_metric(a0, p0, p->u1, p->c1) + branch_metric(a1, p1, p->u2, p->c2) + beta[p->to];
   }
+  if (tracing(d)) fprintf(d->trace, "beta[%d] from beta[%d]\n", d->where_t, d->where_t + 2);
   for (int s = 0; s < NUM_STATES; s++) prev[s] = select_max(d, cand[s], 4);
 }
 
@@ -200,16 +269,19 @@ static void build_db_branches(void) {
   db_ready = 1;
 }
 
-/* A-priori value of a stored symbol extrinsic: 3/4 scaling, then the clip R */
-static int db_apr(int e) { return sat(scale_apr(e), WK_DB_APR_CLIP); }
+/* A-priori value of a stored symbol extrinsic: 3/4 scaling, then the clip of the mode */
+static int db_apr(const wk_dec *d, int e) {
+  return sat(scale_apr(e), d->log_map ? WK_DB_APR_CLIP_LOGMAP : WK_DB_APR_CLIP);
+}
 
 /* Branch metric of every transition of one step. g[xy] is G(xy). */
-static void db_gammas(int la, int lb, int ly, int lw, const int *apr, int *gamma) {
+static void db_gammas(const wk_dec *d, int la, int lb, int ly, int lw, const int *apr,
+                      int *gamma) {
   int g[4];
   g[0] = la + lb;
-  g[1] = la + db_apr(apr[DB_E01]);
-  g[2] = lb + db_apr(apr[DB_E10]);
-  g[3] = db_apr(apr[DB_E11]);
+  g[1] = la + db_apr(d, apr[DB_E01]);
+  g[2] = lb + db_apr(d, apr[DB_E10]);
+  g[3] = db_apr(d, apr[DB_E11]);
   for (int n = 0; n < 32; n++) {
     const wk_db_branch *b = &db_branches[n];
     gamma[n] = g[b->xy] + (b->y ? 0 : ly) + (b->w ? 0 : lw);
@@ -223,6 +295,7 @@ static void db_alpha_step(wk_dec *d, const int32_t *alpha, const int *gamma, int
     const wk_db_branch *b = &db_branches[n];
     cand[b->to][count[b->to]++] = alpha[b->from] + gamma[n];
   }
+  if (tracing(d)) fprintf(d->trace, "alpha[%d] from alpha[%d]\n", d->where_t + 1, d->where_t);
   for (int s = 0; s < NUM_STATES; s++) {
     if (count[s] != 4) fail(d, "double-binary state %d has %d predecessors", s, count[s]);
     next[s] = select_max(d, cand[s], 4);
@@ -236,6 +309,7 @@ static void db_beta_step(wk_dec *d, const int32_t *beta, const int *gamma, int32
     const wk_db_branch *b = &db_branches[n];
     cand[b->from][count[b->from]++] = gamma[n] + beta[b->to];
   }
+  if (tracing(d)) fprintf(d->trace, "beta[%d] from beta[%d]\n", d->where_t, d->where_t + 1);
   for (int s = 0; s < NUM_STATES; s++) prev[s] = select_max(d, cand[s], 4);
 }
 
@@ -265,23 +339,33 @@ static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *bet
     an[s] = normalize(d, alpha, s);
     bn[s] = normalize(d, beta, s);
   }
-  int m[4], have[4] = {0, 0, 0, 0};
+  /* Path sums by couple value and natural start state */
+  int sum[4][NUM_STATES];
   for (int n = 0; n < 32; n++) {
     const wk_db_branch *b = &db_branches[n];
-    int v = an[b->from] + gamma[n] + bn[b->to];
-    if (!have[b->xy] || v > m[b->xy]) m[b->xy] = v;
-    have[b->xy] = 1;
+    sum[b->xy][b->from] = an[b->from] + gamma[n] + bn[b->to];
   }
-  int le10 = m[2] - m[0] - db_apr(in->apr[DB_E10]) + in->la;
-  int le01 = m[1] - m[0] - db_apr(in->apr[DB_E01]) + in->lb;
-  int le11 = m[3] - m[0] - db_apr(in->apr[DB_E11]) + in->la + in->lb;
+  static const char *const labels[4] = {"00", "01", "10", "11"};
+  int m[4];
+  for (int xy = 0; xy < 4; xy++) m[xy] = group_tree(d, sum[xy], labels[xy]);
+
+  int le10 = m[2] - m[0] - db_apr(d, in->apr[DB_E10]) + in->la;
+  int le01 = m[1] - m[0] - db_apr(d, in->apr[DB_E01]) + in->lb;
+  int le11 = m[3] - m[0] - db_apr(d, in->apr[DB_E11]) + in->la + in->lb;
   d->out[WK_OUT_EXT][2 * j] = (int16_t)sat(le10, WK_EXT_MAX);
   d->out[WK_OUT_EXT][2 * j + 1] = (int16_t)sat(le01, WK_EXT_MAX);
   d->out11[j] = (int16_t)sat(le11, WK_EXT_MAX);
-  int a1 = m[2] > m[3] ? m[2] : m[3], a0 = m[0] > m[1] ? m[0] : m[1];
-  int b1 = m[1] > m[3] ? m[1] : m[3], b0 = m[0] > m[2] ? m[0] : m[2];
+  int a1 = star(d, m[2], m[3]), a0 = star(d, m[0], m[1]);
+  int b1 = star(d, m[1], m[3]), b0 = star(d, m[0], m[2]);
   d->out[WK_OUT_DEC][2 * j] = a1 > a0;
   d->out[WK_OUT_DEC][2 * j + 1] = b1 > b0;
+  if (tracing(d))
+    fprintf(d->trace,
+            "  Lambda(01) %d Lambda(10) %d Lambda(11) %d   La %d %d %d   Le(01) %d Le(10) %d "
+            "Le(11) %d   A: %d against %d, B: %d against %d, decisions %d %d\n",
+            m[1] - m[0], m[2] - m[0], m[3] - m[0], db_apr(d, in->apr[DB_E01]),
+            db_apr(d, in->apr[DB_E10]), db_apr(d, in->apr[DB_E11]), d->out[WK_OUT_EXT][2 * j + 1],
+            d->out[WK_OUT_EXT][2 * j], d->out11[j], a1, a0, b1, b0, a1 > a0, b1 > b0);
 }
 
 static void *db_open(const wk_dec_cfg *cfg, const int8_t *cb) {
@@ -294,6 +378,7 @@ static void *db_open(const wk_dec_cfg *cfg, const int8_t *cb) {
 
   wk_dec *d = (wk_dec *)calloc(1, sizeof(wk_dec));
   d->cfg = *cfg;
+  d->log_map = cfg->log_map != 0;
   d->code = WK_CODE_DB;
   d->k = k;
   d->n = n;
@@ -377,7 +462,7 @@ static void db_run_half(wk_dec *d, int h) {
       for (int m = len - 1; m >= 0; m--) {
         int j = start + m, gamma[32];
         db_step_in in = db_inputs(d, j);
-        db_gammas(in.la, in.lb, in.ly, in.lw, in.apr, gamma);
+        db_gammas(d, in.la, in.lb, in.ly, in.lw, in.apr, gamma);
         d->where_t = j;
         db_beta_step(d, &beta[(m + 1) * NUM_STATES], gamma, &beta[m * NUM_STATES]);
       }
@@ -389,7 +474,7 @@ static void db_run_half(wk_dec *d, int h) {
         int j = start + m, gamma[32];
         int32_t next[NUM_STATES];
         db_step_in in = db_inputs(d, j);
-        db_gammas(in.la, in.lb, in.ly, in.lw, in.apr, gamma);
+        db_gammas(d, in.la, in.lb, in.ly, in.lw, in.apr, gamma);
         d->where_t = j;
         db_output(d, j, alpha, &beta[(m + 1) * NUM_STATES], &in, gamma);
         db_alpha_step(d, alpha, gamma, next);
@@ -430,6 +515,7 @@ void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb) {
 
   wk_dec *d = (wk_dec *)calloc(1, sizeof(wk_dec));
   d->cfg = *cfg;
+  d->log_map = cfg->log_map != 0;
   d->k = k;
   d->nwin = cfg->nwin;
   d->seg = k / cfg->nwin;
@@ -498,23 +584,28 @@ static void pair_output(wk_dec *d, int t, const int32_t *alpha, const int32_t *b
     bn[s] = normalize(d, beta, s);
   }
 
-  int m[2][2];
-  int have[2][2] = {{0, 0}, {0, 0}};
+  /* Path sums by inputs (u1, u2) and start state */
+  int sum[2][2][NUM_STATES];
   for (int n = 0; n < 32; n++) {
     const wk_path *q = &paths[n];
-    int v = an[q->from] + branch_metric(a[0], p[0], q->u1, q->c1) + branch_metric(a[1], p[1], q->u2, q->c2) +
-            bn[q->to];
-    if (!have[q->u1][q->u2] || v > m[q->u1][q->u2]) m[q->u1][q->u2] = v;
-    have[q->u1][q->u2] = 1;
+    sum[q->u1][q->u2][q->from] = an[q->from] + branch_metric(a[0], p[0], q->u1, q->c1) +
+                                 branch_metric(a[1], p[1], q->u2, q->c2) + bn[q->to];
   }
+  static const char *const labels[2][2] = {{"0,0", "0,1"}, {"1,0", "1,1"}};
+  int m[2][2];
+  for (int u1 = 0; u1 < 2; u1++)
+    for (int u2 = 0; u2 < 2; u2++) m[u1][u2] = group_tree(d, sum[u1][u2], labels[u1][u2]);
 
   int llr[2];
-  llr[0] = (m[0][0] > m[0][1] ? m[0][0] : m[0][1]) - (m[1][0] > m[1][1] ? m[1][0] : m[1][1]);
-  llr[1] = (m[0][0] > m[1][0] ? m[0][0] : m[1][0]) - (m[0][1] > m[1][1] ? m[0][1] : m[1][1]);
+  llr[0] = star(d, m[0][0], m[0][1]) - star(d, m[1][0], m[1][1]);
+  llr[1] = star(d, m[0][0], m[1][0]) - star(d, m[0][1], m[1][1]);
   for (int j = 0; j < 2; j++) {
     d->out[WK_OUT_EXT][t + j] = (int16_t)sat(llr[j] - a[j], WK_EXT_MAX);
     d->out[WK_OUT_DEC][t + j] = llr[j] < 0;
   }
+  if (tracing(d))
+    fprintf(d->trace, "  LLR[%d] %d  LLR[%d] %d   A %d %d   Le %d %d\n", t, llr[0], t + 1, llr[1],
+            a[0], a[1], d->out[WK_OUT_EXT][t], d->out[WK_OUT_EXT][t + 1]);
 }
 
 void wk_dec_run_half(void *handle, int h) {
@@ -692,3 +783,11 @@ int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_
 }
 
 int wk_dec_max_span(void *handle) { return ((wk_dec *)handle)->max_span; }
+
+void wk_dec_trace(void *handle, FILE *out, int h, int first, int last) {
+  wk_dec *d = (wk_dec *)handle;
+  d->trace = out;
+  d->trace_h = h;
+  d->trace_first = first;
+  d->trace_last = last;
+}

@@ -145,6 +145,32 @@ void *wk_dpi_dec_open_code(int code, int k, int nwin, int p, int q0, int q1, int
 
 int wk_dpi_dec_max_span(void *dec) { return wk_dec_max_span(dec); }
 
+/* Decoder of either code in either mode: the *_code functions with log_map after the code
+   (0 max-log-MAP, 1 log-MAP). The step-level functions take a handle of either mode. */
+int wk_dpi_decode_mode(int code, int log_map, int k, int nwin, int p, int q0, int q1, int q2,
+                       int q3, int max_iter, int early_term, const svOpenArrayHandle cb,
+                       const svOpenArrayHandle payload, int *half_iters, int *crc_pass,
+                       int *crc_rem, int *conflict) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  cfg.code = code;
+  cfg.log_map = log_map;
+  wk_dec_res res;
+  int rc = wk_decode(&cfg, (const int8_t *)svGetArrayPtr(cb), bytes_of(payload), &res);
+  *half_iters = res.half_iters;
+  *crc_pass = res.crc_pass;
+  *crc_rem = (int)res.crc_rem;
+  *conflict = res.conflict;
+  return rc;
+}
+
+void *wk_dpi_dec_open_mode(int code, int log_map, int k, int nwin, int p, int q0, int q1, int q2,
+                           int q3, int max_iter, int early_term, const svOpenArrayHandle cb) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  cfg.code = code;
+  cfg.log_map = log_map;
+  return wk_dec_open(&cfg, (const int8_t *)svGetArrayPtr(cb));
+}
+
 uint32_t wk_dpi_crc32(const svOpenArrayHandle bytes, int nbytes, uint32_t crc) {
   return wk_crc32(bytes_of(bytes), nbytes, crc);
 }

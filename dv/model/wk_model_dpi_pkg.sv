@@ -190,6 +190,42 @@ package wk_model_dpi_pkg;
   );
   import "DPI-C" function int wk_dpi_dec_max_span(input chandle dec);
 
+  // Decoder of either code in either mode: the *_code imports with log_map after the code
+  // (0 max-log-MAP, 1 log-MAP). The step-level imports take a handle of either mode.
+  import "DPI-C" function int wk_dpi_decode_mode(
+    input int code,
+    input int log_map,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[],
+    output byte unsigned payload[],
+    output int half_iters,
+    output int crc_pass,
+    output int crc_rem,
+    output int conflict
+  );
+  import "DPI-C" function chandle wk_dpi_dec_open_mode(
+    input int code,
+    input int log_map,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[]
+  );
+
   // HARQ record checksum
   import "DPI-C" function int unsigned wk_dpi_crc32(
     input byte unsigned bytes[],

@@ -3,6 +3,7 @@
 #define WK_MODEL_INT_H
 
 #include <stdint.h>
+#include <stdio.h>
 
 #include "wk_model.h"
 
@@ -45,6 +46,12 @@ int wk_db_redundancy(int state, int ab);
    and Sc of encoder 1 then encoder 2. Returns 1 when both end in their Sc. */
 int wk_db_encode_streams(int k, const wk_entry *entry, const uint8_t *c, uint8_t *p1,
                          uint8_t *p2, int *s0, int *sc);
+
+/* Log-MAP mode: correction T of a metric gap and max*(x, y) = max(x, y) + T(|x - y|) */
+int wk_logmap_correction(int gap);
+int wk_max_star(int x, int y);
+/* Prints the compares and output trees of steps first to last of half-iteration h */
+void wk_dec_trace(void *dec, FILE *out, int h, int first, int last);
 
 #ifdef __cplusplus
 }
