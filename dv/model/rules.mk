@@ -88,6 +88,8 @@ model-table: $(MODEL_BUILD)/wk_tablegen
 	$(MODEL_BUILD)/wk_tablegen rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_table_default.inc \
 		| tee $(MODEL_BUILD)/tablegen.log
 
-# Prints the worked examples of the double-binary code, with the default table in the model
-model-examples: $(MODEL_BUILD)/wk_tablegen
+# Prints the worked examples of the double-binary code, with the default table in the model,
+# and those of log-MAP mode
+model-examples: $(MODEL_BUILD)/wk_tablegen $(MODEL_BUILD)/wk_test
 	$(MODEL_BUILD)/wk_tablegen --examples
+	$(MODEL_BUILD)/wk_test --examples

@@ -51,7 +51,8 @@ typedef struct {
 
   int log_map;
   FILE *trace;
-  int trace_h, trace_first, trace_last;
+  int trace_h, trace_first, trace_last, trace_state;
+  char trace_label[NUM_STATES][4][8];
 
   /* Double-binary code: N couples, L' couples per window, the value of 11 per step */
   int code;
@@ -111,11 +112,29 @@ int wk_logmap_correction(int gap) {
 
 int wk_max_star(int x, int y) { return (x > y ? x : y) + wk_logmap_correction(x - y); }
 
-static int correction(const wk_dec *d, int gap) { return d->log_map ? wk_logmap_correction(gap) : 0; }
+static int correction(const wk_dec *d, int gap) {
+  return d->log_map ? wk_logmap_correction(gap) : 0;
+}
 
 static int tracing(const wk_dec *d) {
   return d->trace && d->where_h == d->trace_h && d->where_t >= d->trace_first &&
          d->where_t <= d->trace_last;
+}
+
+static void trace_metrics(const wk_dec *d, const char *name, int t, const int32_t *metric) {
+  fprintf(d->trace, "%s[%d]:", name, t);
+  for (int s = 0; s < NUM_STATES; s++) fprintf(d->trace, " %d", (int)metric[s]);
+  fprintf(d->trace, "\n");
+}
+
+/* Candidate label: the state it comes from or goes to, and its two input bits */
+static void set_label(wk_dec *d, int state, int slot, int from, int bits, int to) {
+  char *label = d->trace_label[state][slot];
+  size_t size = sizeof d->trace_label[state][slot];
+  if (from >= 0)
+    snprintf(label, size, "%d.%d%d", from & 7, (bits >> 1) & 1, bits & 1);
+  else
+    snprintf(label, size, "%d%d.%d", (bits >> 1) & 1, bits & 1, to & 7);
 }
 
 /* Metrics are kept as exact integers. The 10-bit value is their residue, and
@@ -154,12 +173,22 @@ static int32_t select_max(wk_dec *d, const int32_t *cand, int n) {
   int gap = mod1024(mod1024(hi) - runner);
   int32_t metric = hi + correction(d, gap);
   if (tracing(d)) {
-    fprintf(d->trace, "  candidates");
-    for (int m = 0; m < n; m++) fprintf(d->trace, " %4d", (int)cand[m]);
+    int state = d->trace_state++ % NUM_STATES;
+    fprintf(d->trace, "  state %d:", state);
+    for (int m = 0; m < n; m++)
+      fprintf(d->trace, "  %s %4d", d->trace_label[state][m], (int)cand[m]);
     fprintf(d->trace, "   max %4d  runner-up %4d  gap %3d  T %d  metric %4d (10-bit %3d)\n",
             (int)hi, (int)second, gap, correction(d, gap), (int)metric, mod1024(metric));
   }
   return metric;
+}
+
+static void trace_normalized(const wk_dec *d, int t, const int *an, const int *bn) {
+  fprintf(d->trace, "output of step %d, an:", t);
+  for (int s = 0; s < NUM_STATES; s++) fprintf(d->trace, " %d", an[s]);
+  fprintf(d->trace, ", bn:");
+  for (int s = 0; s < NUM_STATES; s++) fprintf(d->trace, " %d", bn[s]);
+  fprintf(d->trace, "\n");
 }
 
 /* max* of two exact output-stage values */
@@ -191,10 +220,16 @@ static void alpha_step(wk_dec *d, const int32_t *alpha, int a0, int p0, int a1, 
   int count[NUM_STATES] = {0};
   for (int n = 0; n < 32; n++) {
     const wk_path *p = &paths[n];
-    cand[p->to][count[p->to]++] =
+    int slot = count[p->to]++;
+    cand[p->to][slot] =
         alpha[p->from] + branch_metric(a0, p0, p->u1, p->c1) + branch_metric(a1, p1, p->u2, p->c2);
+    if (tracing(d)) set_label(d, p->to, slot, p->from, 2 * p->u1 + p->u2, -1);
   }
-  if (tracing(d)) fprintf(d->trace, "alpha[%d] from alpha[%d]\n", d->where_t + 2, d->where_t);
+  if (tracing(d)) {
+    trace_metrics(d, "alpha", d->where_t, alpha);
+    fprintf(d->trace, "alpha[%d], A %d %d, P %d %d, candidates labelled s''.u1u2\n",
+            d->where_t + 2, a0, a1, p0, p1);
+  }
   for (int s = 0; s < NUM_STATES; s++) next[s] = select_max(d, cand[s], 4);
 }
 
@@ -204,10 +239,16 @@ static void beta_step(wk_dec *d, const int32_t *beta, int a0, int p0, int a1, in
   int count[NUM_STATES] = {0};
   for (int n = 0; n < 32; n++) {
     const wk_path *p = &paths[n];
-    cand[p->from][count[p->from]++] =
+    int slot = count[p->from]++;
+    cand[p->from][slot] =
         branch_metric(a0, p0, p->u1, p->c1) + branch_metric(a1, p1, p->u2, p->c2) + beta[p->to];
+    if (tracing(d)) set_label(d, p->from, slot, -1, 2 * p->u1 + p->u2, p->to);
   }
-  if (tracing(d)) fprintf(d->trace, "beta[%d] from beta[%d]\n", d->where_t, d->where_t + 2);
+  if (tracing(d)) {
+    trace_metrics(d, "beta", d->where_t + 2, beta);
+    fprintf(d->trace, "beta[%d], A %d %d, P %d %d, candidates labelled u1u2.s''\n",
+            d->where_t, a0, a1, p0, p1);
+  }
   for (int s = 0; s < NUM_STATES; s++) prev[s] = select_max(d, cand[s], 4);
 }
 
@@ -293,9 +334,14 @@ static void db_alpha_step(wk_dec *d, const int32_t *alpha, const int *gamma, int
   int count[NUM_STATES] = {0};
   for (int n = 0; n < 32; n++) {
     const wk_db_branch *b = &db_branches[n];
-    cand[b->to][count[b->to]++] = alpha[b->from] + gamma[n];
+    int slot = count[b->to]++;
+    cand[b->to][slot] = alpha[b->from] + gamma[n];
+    if (tracing(d)) set_label(d, b->to, slot, b->from, b->xy, -1);
   }
-  if (tracing(d)) fprintf(d->trace, "alpha[%d] from alpha[%d]\n", d->where_t + 1, d->where_t);
+  if (tracing(d)) {
+    trace_metrics(d, "alpha", d->where_t, alpha);
+    fprintf(d->trace, "alpha[%d], candidates labelled s'.xy\n", d->where_t + 1);
+  }
   for (int s = 0; s < NUM_STATES; s++) {
     if (count[s] != 4) fail(d, "double-binary state %d has %d predecessors", s, count[s]);
     next[s] = select_max(d, cand[s], 4);
@@ -307,9 +353,14 @@ static void db_beta_step(wk_dec *d, const int32_t *beta, const int *gamma, int32
   int count[NUM_STATES] = {0};
   for (int n = 0; n < 32; n++) {
     const wk_db_branch *b = &db_branches[n];
-    cand[b->from][count[b->from]++] = gamma[n] + beta[b->to];
+    int slot = count[b->from]++;
+    cand[b->from][slot] = gamma[n] + beta[b->to];
+    if (tracing(d)) set_label(d, b->from, slot, -1, b->xy, b->to);
   }
-  if (tracing(d)) fprintf(d->trace, "beta[%d] from beta[%d]\n", d->where_t, d->where_t + 1);
+  if (tracing(d)) {
+    trace_metrics(d, "beta", d->where_t + 1, beta);
+    fprintf(d->trace, "beta[%d], candidates labelled xy.s'\n", d->where_t);
+  }
   for (int s = 0; s < NUM_STATES; s++) prev[s] = select_max(d, cand[s], 4);
 }
 
@@ -339,6 +390,8 @@ static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *bet
     an[s] = normalize(d, alpha, s);
     bn[s] = normalize(d, beta, s);
   }
+  if (tracing(d)) trace_normalized(d, j, an, bn);
+
   /* Path sums by couple value and natural start state */
   int sum[4][NUM_STATES];
   for (int n = 0; n < 32; n++) {
@@ -361,9 +414,10 @@ static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *bet
   d->out[WK_OUT_DEC][2 * j + 1] = b1 > b0;
   if (tracing(d))
     fprintf(d->trace,
-            "  Lambda(01) %d Lambda(10) %d Lambda(11) %d   La %d %d %d   Le(01) %d Le(10) %d "
-            "Le(11) %d   A: %d against %d, B: %d against %d, decisions %d %d\n",
-            m[1] - m[0], m[2] - m[0], m[3] - m[0], db_apr(d, in->apr[DB_E01]),
+            "  LA %d LB %d LY %d LW %d   Lambda(01) %d Lambda(10) %d Lambda(11) %d   La %d %d %d   "
+            "Le(01) %d Le(10) %d Le(11) %d   A: %d against %d, B: %d against %d, decisions %d %d\n",
+            in->la, in->lb, in->ly, in->lw, m[1] - m[0], m[2] - m[0], m[3] - m[0],
+            db_apr(d, in->apr[DB_E01]),
             db_apr(d, in->apr[DB_E10]), db_apr(d, in->apr[DB_E11]), d->out[WK_OUT_EXT][2 * j + 1],
             d->out[WK_OUT_EXT][2 * j], d->out11[j], a1, a0, b1, b0, a1 > a0, b1 > b0);
 }
@@ -583,6 +637,8 @@ static void pair_output(wk_dec *d, int t, const int32_t *alpha, const int32_t *b
     an[s] = normalize(d, alpha, s);
     bn[s] = normalize(d, beta, s);
   }
+
+  if (tracing(d)) trace_normalized(d, t, an, bn);
 
   /* Path sums by inputs (u1, u2) and start state */
   int sum[2][2][NUM_STATES];

@@ -1,9 +1,13 @@
 /* Reference model self-tests */
+#define _POSIX_C_SOURCE 200809L
 #include <math.h>
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/types.h>
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "wk_model.h"
 #include "wk_model_int.h"
@@ -1266,7 +1270,621 @@ static void test_db_float(void) {
   }
 }
 
-int main(void) {
+/* Log-MAP mode */
+
+static double true_correction(int gap) { return 4.0 * log(1.0 + exp(-fabs((double)gap) / 4.0)); }
+
+/* The table against round(4 ln(1 + e^(-d/4))), and max* worked values */
+static void test_logmap_table(void) {
+  int bad = 0;
+  for (int gap = 0; gap <= 40; gap++) {
+    int want = (int)lround(true_correction(gap));
+    bad += wk_logmap_correction(gap) != want || wk_logmap_correction(-gap) != want;
+  }
+  check(!bad, "log-MAP table T(d) = round(4 ln(1 + e^(-d/4))) for d = 0 to 40 (%d wrong)", bad);
+  check(wk_logmap_correction(0) == 3 && wk_logmap_correction(1) == 2 &&
+            wk_logmap_correction(3) == 2 && wk_logmap_correction(4) == 1 &&
+            wk_logmap_correction(8) == 1 && wk_logmap_correction(9) == 0 &&
+            wk_logmap_correction(511) == 0,
+        "log-MAP table edges 0, 1, 3, 4, 8, 9 and 511");
+
+  static const int cases[][3] = {
+      {10, 10, 13}, {10, 7, 12}, {7, 10, 12}, {0, -4, 1},  {-20, -12, -11},
+      {5, -4, 5},   {-3, -3, 0}, {100, 95, 101}, {-128, 0, 0}, {471, 470, 473},
+  };
+  bad = 0;
+  for (size_t n = 0; n < sizeof cases / sizeof cases[0]; n++) {
+    int got = wk_max_star(cases[n][0], cases[n][1]);
+    if (got != cases[n][2]) {
+      printf("FAIL max*(%d, %d) = %d, expected %d\n", cases[n][0], cases[n][1], got, cases[n][2]);
+      bad++;
+    }
+  }
+  check(!bad, "max* worked values (%d wrong)", bad);
+
+  /* Every rounded value lies within half a unit of the exact max* at 4 units per nat */
+  double worst = 0.0;
+  for (int x = -40; x <= 40; x++) {
+    double exact = (x > 0 ? x : 0) + true_correction(x);
+    double error = fabs(wk_max_star(x, 0) - exact);
+    if (error > worst) worst = error;
+  }
+  check(worst <= 0.5, "max*(x, 0) within 0.5 of 4 ln(e^(x/4) + 1) for x = -40 to 40 (%.3f)",
+        worst);
+}
+
+/* Binary burst at the LLR scale of log-MAP mode, 4 units per nat (a scale of 0 sends it
+   noiseless at +-20) */
+static void send_scaled(int k, const wk_entry *entry, int e, double es_n0_db, double scale,
+                        uint64_t seed, int8_t *out) {
+  wk_encode(k, entry, payload, cbits);
+  wk_rate_match(k, 0, e, cbits, burst_bits);
+  if (scale > 0.0)
+    wk_awgn(seed, es_n0_db, scale, e, burst_bits, burst_llr, NULL);
+  else
+    for (int n = 0; n < e; n++) burst_llr[n] = burst_bits[n] ? -20 : 20;
+  wk_derate(k, 0, e, burst_llr, NULL, out);
+}
+
+/* Clean and noisy bursts of both codes in log-MAP mode */
+static void test_logmap_decode(void) {
+  static const int sizes[] = {256, 1024, 6144};
+  int max_span = 0;
+  for (int code = 0; code < 2; code++)
+    for (int s = 0; s < 3; s++)
+      for (int win = 0; win < 2; win++)
+        for (int kind = 0; kind < 3; kind++) {
+          int k = sizes[s], nwin = win ? 2 : 8;
+          /* noiseless rate 1/3, rate 1/3 at Es/N0 -3 dB, rate 3/4 at Es/N0 3 dB */
+          int third = code ? 3 * k : WK_NCB(k);
+          int e = kind == 2 ? (4 * k + 2) / 3 : third;
+          double es_n0 = kind == 2 ? 3.0 : -3.0, scale = kind ? 4.0 : 0.0;
+          uint64_t seed = (uint64_t)(k * 11 + win * 3 + kind + 31 * code + 400);
+          wk_dec_cfg cfg = code ? db_config(k, nwin, 8, 1) : config(k, nwin, 8, 1);
+          cfg.log_map = 1;
+          random_payload(seed, k);
+          if (code)
+            db_send(k, &cfg.entry, e, es_n0, scale, seed, cb);
+          else
+            send_scaled(k, &cfg.entry, e, es_n0, scale, seed, cb);
+          wk_dec_res res;
+          int rc = wk_decode(&cfg, cb, decoded, &res);
+          check(rc == 0 && res.crc_pass && payload_match(k) && res.max_span < 512,
+                "log-MAP %s K=%d E=%d %s nwin=%d: crc %d payload %d after %d half-iterations, "
+                "span %d",
+                code ? "double-binary" : "binary", k, e, kind ? "noisy" : "noiseless", nwin,
+                res.crc_pass, payload_match(k), res.half_iters, res.max_span);
+          if (kind == 0)
+            check(res.half_iters == 3, "log-MAP %s K=%d nwin=%d noiseless stops at h=2 (%d)",
+                  code ? "double-binary" : "binary", k, nwin, res.half_iters);
+          if (res.max_span > max_span) max_span = res.max_span;
+        }
+  printf("log-MAP decode: largest candidate span %d\n", max_span);
+
+  /* Blocks decoded near the threshold by each mode, on the same noise. Printed, not checked:
+     the error-rate runs compare the modes. */
+  for (int code = 0; code < 2; code++) {
+    int k = 1024, e = code ? 3 * k : WK_NCB(k), ok[2] = {0, 0}, blocks = 40;
+    double es_n0 = code ? -4.0 : -4.5;
+    for (int b = 0; b < blocks; b++) {
+      uint64_t seed = 7000 + (uint64_t)b;
+      random_payload(seed, k);
+      for (int mode = 0; mode < 2; mode++) {
+        wk_dec_cfg cfg = code ? db_config(k, 8, 8, 1) : config(k, 8, 8, 1);
+        cfg.log_map = mode;
+        if (code)
+          db_send(k, &cfg.entry, e, es_n0, 4.0, seed, cb);
+        else
+          send_scaled(k, &cfg.entry, e, es_n0, 4.0, seed, cb);
+        wk_dec_res res;
+        wk_decode(&cfg, cb, decoded, &res);
+        ok[mode] += res.crc_pass && payload_match(k);
+      }
+    }
+    printf("log-MAP decode: %s K=%d rate 1/3 at Es/N0 %.1f dB, 4 units per nat: max-log %d and "
+           "log-MAP %d of %d blocks\n",
+           code ? "double-binary" : "binary", k, es_n0, ok[0], ok[1], blocks);
+  }
+}
+
+/* Independent decoder of iteration 0 (h = 0 and 1), written from the code definition apart
+   from the model's decoder, with the correction table as a parameter. It reads the step
+   inputs of a model decoder and must give the model's outputs: with the log-MAP table those
+   of a log-MAP decoder, and with a table of zeros those of a max-log decoder. */
+typedef int (*ref_table)(int gap);
+
+static int zero_table(int gap) {
+  (void)gap;
+  return 0;
+}
+
+static int ref_star(ref_table table, int x, int y) { return (x > y ? x : y) + table(x - y); }
+
+/* Largest candidate plus the table value of its gap to the largest of the others */
+static int ref_acs(ref_table table, const int *cand) {
+  int order[4] = {cand[0], cand[1], cand[2], cand[3]};
+  for (int i = 1; i < 4; i++)
+    for (int j = i; j > 0 && order[j] > order[j - 1]; j--) {
+      int swap = order[j];
+      order[j] = order[j - 1];
+      order[j - 1] = swap;
+    }
+  return order[0] + table(order[0] - order[1]);
+}
+
+static int ref_tree(ref_table table, const int *sum) {
+  return ref_star(table, ref_star(table, ref_star(table, sum[0], sum[1]),
+                                  ref_star(table, sum[2], sum[3])),
+                  ref_star(table, ref_star(table, sum[4], sum[5]),
+                           ref_star(table, sum[6], sum[7])));
+}
+
+static int ref_sat(int x, int limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
+
+static int ref_scale(int e) {
+  int magnitude = (3 * abs(e) + 2) / 4;
+  return e < 0 ? -magnitude : magnitude;
+}
+
+/* Binary trellis step from the code definition: returns the next state, parity in *c */
+static int ref_binary_step(int state, int u, int *c) {
+  int a1 = (state >> 2) & 1, a2 = (state >> 1) & 1, a3 = state & 1;
+  int a = u ^ a1 ^ a3;
+  *c = a ^ a2 ^ a3;
+  return 4 * a + 2 * a1 + a2;
+}
+
+static int ref_gamma(int a, int p, int u, int c) { return (u ? 0 : a) + (c ? 0 : p); }
+
+/* Tail beta of component code 0 or 1: three radix-2 steps back from state 0 */
+static void ref_tail_beta(int k, const int8_t *buffer, int code, ref_table table, int *tail) {
+  for (int s = 0; s < 8; s++) tail[s] = s ? -128 : 0;
+  for (int j = 2; j >= 0; j--) {
+    int a = wk_stream_llr(k, buffer, 3, 6 * code + 2 * j);
+    int p = wk_stream_llr(k, buffer, 3, 6 * code + 2 * j + 1);
+    int prev[8];
+    for (int s = 0; s < 8; s++) {
+      int c0, c1;
+      int n0 = ref_binary_step(s, 0, &c0), n1 = ref_binary_step(s, 1, &c1);
+      prev[s] = ref_star(table, ref_gamma(a, p, 0, c0) + tail[n0],
+                         ref_gamma(a, p, 1, c1) + tail[n1]);
+    }
+    memcpy(tail, prev, sizeof prev);
+  }
+}
+
+/* Mismatching outputs of half-iteration h (0 or 1) of a binary decoder */
+static int ref_binary_half(void *dec, const wk_dec_cfg *cfg, const int8_t *buffer, int h,
+                           ref_table table) {
+  static int alpha[WK_K_MAX + 1][8], beta[WK_K_MAX + 1][8];
+  static int a_in[WK_K_MAX], p_in[WK_K_MAX];
+  int k = cfg->k, seg = k / cfg->nwin, bad = 0;
+  for (int t = 0; t < k; t++) {
+    a_in[t] = wk_dec_in(dec, WK_IN_SYS, t) + ref_scale(wk_dec_in(dec, WK_IN_APR, t));
+    p_in[t] = wk_dec_in(dec, WK_IN_PAR, t);
+  }
+
+  int tail[8];
+  ref_tail_beta(k, buffer, h, table, tail);
+  for (int s = 0; s < 8; s++) bad += wk_dec_tail_beta(dec, h, s) != (tail[s] & 1023);
+
+  for (int w = 0; w < cfg->nwin; w++) {
+    int first = w * seg;
+    for (int s = 0; s < 8; s++) alpha[first][s] = w == 0 && s ? -128 : 0;
+
+    /* Alpha across the segment */
+    for (int t = first; t < first + seg; t += 2) {
+      int cand[8][4], count[8] = {0};
+      for (int from = 0; from < 8; from++)
+        for (int u1 = 0; u1 < 2; u1++)
+          for (int u2 = 0; u2 < 2; u2++) {
+            int c1, c2, mid = ref_binary_step(from, u1, &c1);
+            int to = ref_binary_step(mid, u2, &c2);
+            cand[to][count[to]++] = alpha[t][from] + ref_gamma(a_in[t], p_in[t], u1, c1) +
+                                    ref_gamma(a_in[t + 1], p_in[t + 1], u2, c2);
+          }
+      for (int s = 0; s < 8; s++) alpha[t + 2][s] = ref_acs(table, cand[s]);
+    }
+
+    /* Each 32-step sub-window: beta from uniform metrics or the tail beta, then outputs */
+    for (int start = first; start < first + seg; start += 32) {
+      int end = start + 32 < first + seg ? start + 32 : first + seg;
+      for (int s = 0; s < 8; s++) beta[end][s] = end == k ? tail[s] : 0;
+      for (int t = end - 2; t >= start; t -= 2)
+        for (int s = 0; s < 8; s++) {
+          int cand[4], n = 0;
+          for (int u1 = 0; u1 < 2; u1++)
+            for (int u2 = 0; u2 < 2; u2++) {
+              int c1, c2, mid = ref_binary_step(s, u1, &c1);
+              int to = ref_binary_step(mid, u2, &c2);
+              cand[n++] = ref_gamma(a_in[t], p_in[t], u1, c1) +
+                          ref_gamma(a_in[t + 1], p_in[t + 1], u2, c2) + beta[t + 2][to];
+            }
+          beta[t][s] = ref_acs(table, cand);
+        }
+
+      for (int t = start; t < end; t += 2) {
+        int sum[2][2][8];
+        for (int from = 0; from < 8; from++)
+          for (int u1 = 0; u1 < 2; u1++)
+            for (int u2 = 0; u2 < 2; u2++) {
+              int c1, c2, mid = ref_binary_step(from, u1, &c1);
+              int to = ref_binary_step(mid, u2, &c2);
+              sum[u1][u2][from] = alpha[t][from] - alpha[t][0] +
+                                  ref_gamma(a_in[t], p_in[t], u1, c1) +
+                                  ref_gamma(a_in[t + 1], p_in[t + 1], u2, c2) + beta[t + 2][to] -
+                                  beta[t + 2][0];
+            }
+        int m00 = ref_tree(table, sum[0][0]), m01 = ref_tree(table, sum[0][1]);
+        int m10 = ref_tree(table, sum[1][0]), m11 = ref_tree(table, sum[1][1]);
+        int llr0 = ref_star(table, m00, m01) - ref_star(table, m10, m11);
+        int llr1 = ref_star(table, m00, m10) - ref_star(table, m01, m11);
+        bad += wk_dec_out(dec, WK_OUT_EXT, t) != ref_sat(llr0 - a_in[t], 127);
+        bad += wk_dec_out(dec, WK_OUT_EXT, t + 1) != ref_sat(llr1 - a_in[t + 1], 127);
+        bad += wk_dec_out(dec, WK_OUT_DEC, t) != (llr0 < 0);
+        bad += wk_dec_out(dec, WK_OUT_DEC, t + 1) != (llr1 < 0);
+      }
+    }
+  }
+  return bad;
+}
+
+/* Mismatching outputs of a double-binary decoder's half-iteration of iteration 0, whose
+   symbol a-priori values are clipped to clip */
+static int ref_db_half(void *dec, const wk_dec_cfg *cfg, ref_table table, int clip) {
+  static int alpha[WK_K_MAX / 2 + 1][8], beta[WK_K_MAX / 2 + 1][8];
+  static int gamma[WK_K_MAX / 2][8][4];
+  static int next[8][4];
+  int n = cfg->k / 2, seg = n / cfg->nwin, bad = 0;
+  for (int s = 0; s < 8; s++)
+    for (int xy = 0; xy < 4; xy++) {
+      int y, w;
+      next[s][xy] = db_step(s, xy >> 1, xy & 1, &y, &w);
+    }
+  for (int j = 0; j < n; j++) {
+    int la = wk_dec_in(dec, WK_IN_SYS, 2 * j), lb = wk_dec_in(dec, WK_IN_SYS, 2 * j + 1);
+    int ly = wk_dec_in(dec, WK_IN_PAR, 2 * j), lw = wk_dec_in(dec, WK_IN_PAR, 2 * j + 1);
+    int apr10 = ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR, 2 * j)), clip);
+    int apr01 = ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR, 2 * j + 1)), clip);
+    int apr11 = ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR11, j)), clip);
+    int g[4] = {la + lb, la + apr01, lb + apr10, apr11};
+    for (int s = 0; s < 8; s++)
+      for (int xy = 0; xy < 4; xy++) {
+        int y, w;
+        db_step(s, xy >> 1, xy & 1, &y, &w);
+        gamma[j][s][xy] = g[xy] + (y ? 0 : ly) + (w ? 0 : lw);
+      }
+  }
+
+  for (int win = 0; win < cfg->nwin; win++) {
+    int first = win * seg;
+    for (int s = 0; s < 8; s++) alpha[first][s] = 0;
+    for (int j = first; j < first + seg; j++) {
+      int cand[8][4], count[8] = {0};
+      for (int s = 0; s < 8; s++)
+        for (int xy = 0; xy < 4; xy++) {
+          int to = next[s][xy];
+          cand[to][count[to]++] = alpha[j][s] + gamma[j][s][xy];
+        }
+      for (int s = 0; s < 8; s++) alpha[j + 1][s] = ref_acs(table, cand[s]);
+    }
+
+    for (int start = first; start < first + seg; start += 32) {
+      int end = start + 32 < first + seg ? start + 32 : first + seg;
+      for (int s = 0; s < 8; s++) beta[end][s] = 0;
+      for (int j = end - 1; j >= start; j--)
+        for (int s = 0; s < 8; s++) {
+          int cand[4];
+          for (int xy = 0; xy < 4; xy++) cand[xy] = gamma[j][s][xy] + beta[j + 1][next[s][xy]];
+          beta[j][s] = ref_acs(table, cand);
+        }
+
+      for (int j = start; j < end; j++) {
+        int sum[4][8], m[4];
+        for (int s = 0; s < 8; s++)
+          for (int xy = 0; xy < 4; xy++)
+            sum[xy][s] = alpha[j][s] - alpha[j][0] + gamma[j][s][xy] +
+                         beta[j + 1][next[s][xy]] - beta[j + 1][0];
+        for (int xy = 0; xy < 4; xy++) m[xy] = ref_tree(table, sum[xy]);
+        int la = wk_dec_in(dec, WK_IN_SYS, 2 * j), lb = wk_dec_in(dec, WK_IN_SYS, 2 * j + 1);
+        int apr10 = ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR, 2 * j)), clip);
+        int apr01 = ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR, 2 * j + 1)), clip);
+        int apr11 = ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR11, j)), clip);
+        bad += wk_dec_out(dec, WK_OUT_EXT, 2 * j) != ref_sat(m[2] - m[0] - apr10 + la, 127);
+        bad += wk_dec_out(dec, WK_OUT_EXT, 2 * j + 1) != ref_sat(m[1] - m[0] - apr01 + lb, 127);
+        bad += wk_dec_out(dec, WK_OUT_EXT11, j) != ref_sat(m[3] - m[0] - apr11 + la + lb, 127);
+        int a_one = ref_star(table, m[2], m[3]) > ref_star(table, m[0], m[1]);
+        int b_one = ref_star(table, m[1], m[3]) > ref_star(table, m[0], m[2]);
+        bad += wk_dec_out(dec, WK_OUT_DEC, 2 * j) != a_one;
+        bad += wk_dec_out(dec, WK_OUT_DEC, 2 * j + 1) != b_one;
+      }
+    }
+  }
+  return bad;
+}
+
+static void test_logmap_reference(void) {
+  static const struct {
+    int code, k, nwin;
+    double es_n0;
+  } cases[] = {{0, 256, 8, -3.0}, {0, 1024, 2, -3.0}, {0, 512, 8, 0.0},
+               {1, 256, 8, -3.0}, {1, 1024, 2, -3.0}, {1, 576, 8, 0.0}};
+  for (size_t c = 0; c < sizeof cases / sizeof cases[0]; c++) {
+    int code = cases[c].code, k = cases[c].k, nwin = cases[c].nwin;
+    int bad[2] = {0, 0}, differ = 0;
+    uint64_t seed = 8100 + (uint64_t)c;
+    wk_dec_cfg cfg = code ? db_config(k, nwin, 1, 0) : config(k, nwin, 1, 0);
+    random_payload(seed, k);
+    if (code)
+      db_send(k, &cfg.entry, 3 * k, cases[c].es_n0, 4.0, seed, cb);
+    else
+      send_scaled(k, &cfg.entry, WK_NCB(k), cases[c].es_n0, 4.0, seed, cb);
+
+    void *dec[2];
+    for (int mode = 0; mode < 2; mode++) {
+      wk_dec_cfg mode_cfg = cfg;
+      mode_cfg.log_map = mode;
+      dec[mode] = wk_dec_open(&mode_cfg, cb);
+    }
+    for (int h = 0; h < 2; h++) {
+      for (int mode = 0; mode < 2; mode++) {
+        ref_table table = mode ? wk_logmap_correction : zero_table;
+        wk_dec_run_half(dec[mode], h);
+        bad[mode] += code ? ref_db_half(dec[mode], &cfg, table,
+                                        mode ? WK_DB_APR_CLIP_LOGMAP : WK_DB_APR_CLIP)
+                          : ref_binary_half(dec[mode], &cfg, cb, h, table);
+      }
+      for (int t = 0; t < k; t++)
+        differ += wk_dec_out(dec[0], WK_OUT_EXT, t) != wk_dec_out(dec[1], WK_OUT_EXT, t);
+    }
+    wk_dec_close(dec[0]);
+    wk_dec_close(dec[1]);
+    const char *name = code ? "double-binary" : "binary";
+    check(!bad[0], "%s K=%d nwin=%d h=0 and 1: reference with a zero table equals max-log mode "
+          "(%d mismatches)", name, k, nwin, bad[0]);
+    check(!bad[1], "%s K=%d nwin=%d h=0 and 1: reference with the table equals log-MAP mode "
+          "(%d mismatches)", name, k, nwin, bad[1]);
+    check(differ > 0, "%s K=%d nwin=%d: the modes differ in %d of %d extrinsics", name, k, nwin,
+          differ, 2 * k);
+  }
+
+  /* Tail betas with tail LLRs drawn over their whole range, since a noisy burst seldom
+     brings the gaps of the tail steps near the table */
+  int bad[2] = {0, 0}, differ = 0;
+  wk_rng rng;
+  wk_rng_seed(&rng, 8200);
+  for (int trial = 0; trial < 2000; trial++) {
+    int k = 256;
+    wk_dec_cfg cfg = config(k, 8, 1, 0);
+    memset(cb, 0, (size_t)WK_NCB(k));
+    for (int m = 0; m < 12; m++) cb[3 * k + m] = (int8_t)((int)(wk_rng_next(&rng) % 63) - 31);
+    int tail[2][2][8];
+    for (int mode = 0; mode < 2; mode++) {
+      cfg.log_map = mode;
+      void *dec = wk_dec_open(&cfg, cb);
+      for (int code = 0; code < 2; code++) {
+        ref_tail_beta(k, cb, code, mode ? wk_logmap_correction : zero_table, tail[mode][code]);
+        for (int s = 0; s < 8; s++)
+          bad[mode] += wk_dec_tail_beta(dec, code, s) != (tail[mode][code][s] & 1023);
+      }
+      wk_dec_close(dec);
+    }
+    differ += memcmp(tail[0], tail[1], sizeof tail[0]) != 0;
+  }
+  check(!bad[0] && !bad[1] && differ > 0,
+        "tail betas of 2000 random tails: reference against max-log %d and log-MAP %d "
+        "mismatches, the modes differ in %d tails",
+        bad[0], bad[1], differ);
+}
+
+/* Saturated inputs and strong channels keep every compare of log-MAP mode under 512 */
+static void test_logmap_saturation(void) {
+  for (int code = 0; code < 2; code++) {
+    int max_span = 0;
+    for (int trial = 0; trial < 6; trial++) {
+      int k = trial < 3 ? 1024 : 256, ncb = code ? 3 * k : WK_NCB(k);
+      wk_rng rng;
+      wk_rng_seed(&rng, (uint64_t)trial + 2900 + 100 * (uint64_t)code);
+      /* Half the trials mix in zeros, the rest are all at the limit */
+      for (int p = 0; p < ncb; p++) {
+        uint64_t r = wk_rng_next(&rng);
+        int value = (r & 1) ? WK_LLR_MAX : -WK_LLR_MAX;
+        cb[p] = (int8_t)(trial % 2 == 0 && (r & 6) == 0 ? 0 : value);
+      }
+      wk_dec_cfg cfg = code ? db_config(k, trial & 1 ? 2 : 8, 16, 0)
+                            : config(k, trial & 1 ? 2 : 8, 16, 0);
+      cfg.log_map = 1;
+      wk_dec_res res;
+      int rc = wk_decode(&cfg, cb, decoded, &res);
+      check(rc == 0 && res.max_span < 512, "log-MAP %s saturated inputs trial %d: span %d",
+            code ? "double-binary" : "binary", trial, res.max_span);
+      if (res.max_span > max_span) max_span = res.max_span;
+    }
+
+    /* Correct codeword at full scale, so that the extrinsics reach their limit */
+    for (int win = 0; win < 2; win++) {
+      int k = 1024, ncb = code ? 3 * k : WK_NCB(k);
+      wk_dec_cfg cfg = code ? db_config(k, win ? 2 : 8, 16, 0) : config(k, win ? 2 : 8, 16, 0);
+      cfg.log_map = 1;
+      random_payload(18 + (uint64_t)win, k);
+      wk_encode_code(code, k, &cfg.entry, payload, cbits);
+      for (int p = 0; p < ncb; p++) burst_llr[p] = cbits[p] ? -127 : 127;
+      wk_derate_code(code, k, 0, ncb, burst_llr, NULL, cb);
+      wk_dec_res res;
+      wk_decode(&cfg, cb, decoded, &res);
+      void *dec = wk_dec_open(&cfg, cb);
+      int saturated = 0;
+      for (int h = 0; h < 4; h++) wk_dec_run_half(dec, h);
+      for (int t = 0; t < k; t++) saturated += abs(wk_dec_out(dec, WK_OUT_EXT, t)) == 127;
+      wk_dec_close(dec);
+      check(res.crc_pass && payload_match(k) && res.max_span < 512 && saturated > 0,
+            "log-MAP %s saturated codeword nwin=%d: span %d, %d saturated extrinsics",
+            code ? "double-binary" : "binary", cfg.nwin, res.max_span, saturated);
+      if (res.max_span > max_span) max_span = res.max_span;
+    }
+    if (code)
+      printf("log-MAP db saturation: largest candidate span %d of 511 (R_L=%d)\n", max_span,
+             WK_DB_APR_CLIP_LOGMAP);
+    else
+      printf("log-MAP saturation: largest candidate span %d of 511\n", max_span);
+  }
+}
+
+/* Every output of one decode, folded into one number (FNV-1a) */
+static uint64_t fold(uint64_t hash, int value) {
+  for (int b = 0; b < 4; b++)
+    hash = (hash ^ (uint64_t)((value >> (8 * b)) & 0xFF)) * 0x100000001B3ull;
+  return hash;
+}
+
+static uint64_t decode_digest(int code, int log_map) {
+  int k = 1024, ncb = code ? 3 * k : WK_NCB(k);
+  wk_dec_cfg cfg = code ? db_config(k, 8, 4, 0) : config(k, 8, 4, 0);
+  cfg.log_map = log_map;
+  random_payload(4400 + (uint64_t)code, k);
+  if (code)
+    db_send(k, &cfg.entry, ncb, -3.5, 4.0, 4400, cb);
+  else
+    send_scaled(k, &cfg.entry, ncb, -3.5, 4.0, 4400, cb);
+
+  uint64_t hash = 0xCBF29CE484222325ull;
+  void *dec = wk_dec_open(&cfg, cb);
+  for (int h = 0; h < 8; h++) {
+    wk_dec_run_half(dec, h);
+    for (int t = 0; t < k; t++) {
+      hash = fold(hash, wk_dec_out(dec, WK_OUT_EXT, t));
+      hash = fold(hash, wk_dec_out(dec, WK_OUT_DEC, t));
+    }
+    if (code)
+      for (int j = 0; j < k / 2; j++) hash = fold(hash, wk_dec_out(dec, WK_OUT_EXT11, j));
+  }
+  for (int s = 0; s < 8; s++) hash = fold(hash, wk_dec_tail_beta(dec, s & 1, s));
+  hash = fold(hash, wk_dec_max_span(dec));
+  wk_dec_close(dec);
+
+  wk_dec_res res;
+  wk_decode(&cfg, cb, decoded, &res);
+  hash = fold(hash, res.half_iters);
+  hash = fold(hash, (int)res.crc_rem);
+  hash = fold(hash, res.max_span);
+  for (int n = 0; n < (k - 24) / 8; n++) hash = fold(hash, decoded[n]);
+  return hash;
+}
+
+/* Decoders of both modes one after another and side by side in this process give what a
+   decoder gives in a fresh process, so no state carries over from one mode to the other */
+static void test_logmap_back_to_back(void) {
+  uint64_t fresh[2][2];
+  for (int code = 0; code < 2; code++)
+    for (int mode = 0; mode < 2; mode++) {
+      int pipe_ends[2];
+      if (pipe(pipe_ends) != 0) {
+        check(0, "pipe for a fresh decode");
+        return;
+      }
+      fflush(stdout);
+      pid_t child = fork();
+      if (child < 0) {
+        check(0, "fork for a fresh decode");
+        return;
+      }
+      if (child == 0) {
+        uint64_t hash = decode_digest(code, mode);
+        ssize_t written = write(pipe_ends[1], &hash, sizeof hash);
+        _exit(written == (ssize_t)sizeof hash ? 0 : 1);
+      }
+      close(pipe_ends[1]);
+      ssize_t got = read(pipe_ends[0], &fresh[code][mode], sizeof fresh[code][mode]);
+      close(pipe_ends[0]);
+      int status = 0;
+      waitpid(child, &status, 0);
+      check(got == (ssize_t)sizeof fresh[code][mode] && WIFEXITED(status) &&
+                WEXITSTATUS(status) == 0,
+            "fresh decode of code %d mode %d in its own process", code, mode);
+    }
+
+  /* Alternate codes and modes in both orders */
+  static const int order[8][2] = {{0, 1}, {0, 0}, {1, 1}, {0, 1}, {1, 0}, {1, 1}, {0, 0}, {1, 0}};
+  int bad = 0;
+  for (int n = 0; n < 8; n++) {
+    int code = order[n][0], mode = order[n][1];
+    bad += decode_digest(code, mode) != fresh[code][mode];
+  }
+  check(!bad, "decodes of both modes back to back equal fresh ones (%d of 8 differ)", bad);
+  check(fresh[0][0] != fresh[0][1] && fresh[1][0] != fresh[1][1],
+        "the modes give different outputs on the same burst");
+
+  /* Two open handles of different modes run half by half in turn */
+  for (int code = 0; code < 2; code++) {
+    int k = 1024, ncb = code ? 3 * k : WK_NCB(k), differ = 0;
+    wk_dec_cfg cfg = code ? db_config(k, 2, 4, 0) : config(k, 2, 4, 0);
+    random_payload(4500 + (uint64_t)code, k);
+    if (code)
+      db_send(k, &cfg.entry, ncb, -3.5, 4.0, 4500, cb);
+    else
+      send_scaled(k, &cfg.entry, ncb, -3.5, 4.0, 4500, cb);
+    void *together[2], *alone[2];
+    for (int mode = 0; mode < 2; mode++) {
+      wk_dec_cfg mode_cfg = cfg;
+      mode_cfg.log_map = mode;
+      together[mode] = wk_dec_open(&mode_cfg, cb);
+    }
+    for (int h = 0; h < 8; h++)
+      for (int mode = 0; mode < 2; mode++) wk_dec_run_half(together[mode], h);
+    for (int mode = 0; mode < 2; mode++) {
+      wk_dec_cfg mode_cfg = cfg;
+      mode_cfg.log_map = mode;
+      alone[mode] = wk_dec_open(&mode_cfg, cb);
+      for (int h = 0; h < 8; h++) wk_dec_run_half(alone[mode], h);
+      for (int t = 0; t < k; t++)
+        for (int f = 0; f < 2; f++)
+          differ += wk_dec_out(together[mode], f, t) != wk_dec_out(alone[mode], f, t);
+      wk_dec_close(alone[mode]);
+      wk_dec_close(together[mode]);
+    }
+    check(!differ, "%s handles of both modes run in turn equal handles run alone (%d differ)",
+          code ? "double-binary" : "binary", differ);
+  }
+}
+
+/* Worked examples of log-MAP mode (make model-examples): a noisy burst of each code at 4
+   units per nat, traced at the first step of window 1 in half-iteration 0, where the
+   metrics start uniform */
+enum { EXAMPLE_NOISE_SEED = 2 };
+
+static void print_example(int code) {
+  int k = 256, ncb = code ? 3 * k : WK_NCB(k), step = code ? 16 : 32;
+  double es_n0 = -1.0;
+  wk_dec_cfg cfg = code ? db_config(k, 8, 1, 0) : config(k, 8, 1, 0);
+  cfg.log_map = 1;
+  for (int n = 0; n < (k - 24) / 8; n++) payload[n] = (uint8_t)n;
+  if (code)
+    db_send(k, &cfg.entry, ncb, es_n0, 4.0, EXAMPLE_NOISE_SEED, cb);
+  else
+    send_scaled(k, &cfg.entry, ncb, es_n0, 4.0, EXAMPLE_NOISE_SEED, cb);
+  printf("%s code, K=%d, entry P=%d Q=(%d, %d, %d, %d), payload bytes 0x00, 0x01, ..., "
+         "E=%d at Es/N0 %.1f dB, 4 units per nat, noise seed %d, log-MAP mode, 8 windows\n",
+         code ? "Double-binary" : "Binary", k, cfg.entry.p, cfg.entry.q[0], cfg.entry.q[1],
+         cfg.entry.q[2], cfg.entry.q[3], ncb, es_n0, EXAMPLE_NOISE_SEED);
+  printf("Half-iteration 0, %s %d:\n", code ? "couple" : "step", step);
+  void *dec = wk_dec_open(&cfg, cb);
+  wk_dec_trace(dec, stdout, 0, step, step);
+  wk_dec_run_half(dec, 0);
+  wk_dec_close(dec);
+  printf("\n");
+}
+
+static void print_examples(void) {
+  print_example(WK_CODE_BINARY);
+  print_example(WK_CODE_DB);
+}
+
+int main(int argc, char **argv) {
+  if (argc > 1 && strcmp(argv[1], "--examples") == 0) {
+    print_examples();
+    return 0;
+  }
+
   test_basics();
   test_positions();
   test_grid();
@@ -1294,6 +1912,13 @@ int main(void) {
   test_db_step_api();
   test_db_saturation();
   test_db_float();
+
+  /* Log-MAP mode */
+  test_logmap_table();
+  test_logmap_decode();
+  test_logmap_reference();
+  test_logmap_saturation();
+  test_logmap_back_to_back();
 
   if (known) printf("%d known failures, listed in the known issues\n", known);
   printf("%d passed, %d failed\n", passed, failed);
