@@ -745,7 +745,7 @@ d          T(d)
 9 and up   0
 =========  ====
 
-and max*(x, y) = max(x, y) + T(|x - y|). In max-log mode T is 0 everywhere,
+and ``max*(x, y) = max(x, y) + T(|x - y|)``. In max-log mode T is 0 everywhere,
 so every formula below gives the max-log decoder.
 
 Add-compare-select
@@ -789,3 +789,148 @@ A-priori values
   The binary a-priori value is scale(e) as in max-log mode. The
   double-binary symbol a-priori value is clip(scale(e), R_L) with
   R_L = 46 in log-MAP mode (R = 58 stays for max-log jobs).
+
+Checks in the model
+-------------------
+
+The reference model keeps every metric as an exact integer and stops a decode
+with an error when the 10-bit arithmetic would differ from it. In both modes
+the four candidates of every compare must span less than 512 and the modulo
+compares must pick the exact winner. In log-MAP mode they must also pick the
+exact runner-up, and every path sum and group value of the output stage must
+fit in 12 signed bits. The largest candidate span of every decode is reported,
+and the model test prints it for the saturated-input runs of both modes
+(``make test-model``).
+
+Worked examples in log-MAP mode
+-------------------------------
+
+The numbers below are printed by the reference model (``make
+model-examples``), which traces one step of half-iteration 0 of a log-MAP
+decode of each code. Both blocks have K=256 and the payload bytes 0x00, 0x01,
+..., 0x1C, sent whole (E = Ncb) over the model's channel at Es/N0 = -1 dB with
+4 units per nat and noise seed 2, and decoded on eight windows. The traced step
+is the first one of window 1. Alpha starts uniform there in iteration 0, so
+every alpha candidate is a sum of branch metrics and can be checked from the
+step inputs alone. The metrics are the model's exact integers, and their 10-bit
+values are the same numbers modulo 1024 (a candidate of -6 is held as 1018).
+
+Binary code, step pair 32
+  The default entry for K=256 is P=5, Q=(2, 66, 182, 126). The step inputs
+  are A[32] = -9, A[33] = 5, P[32] = -11 and P[33] = 28, with no a-priori
+  value in h=0. A candidate labelled s''.u1u2 is the path from state s'' with
+  inputs u1 and u2. For example, path 1.10 leaves state 1 with u1 = 1 and
+  parity 1, which adds nothing, and reaches state 0, where u2 = 0 gives
+  parity 0 and adds A[33] + P[33] = 33.
+
+  =====  ===================================  ===  =========  ===  =  =========
+  state  candidates                           max  runner-up  gap  T  alpha[34]
+  =====  ===================================  ===  =========  ===  =  =========
+  0      0.00 13, 1.10 33, 2.01 -9, 3.11 -11  33   13         20   0  33
+  1      4.10 -6, 5.00 -4, 6.11 28, 7.01 8    28   8          20   0  28
+  2      0.11 28, 1.01 8, 2.10 -6, 3.00 -4    28   8          20   0  28
+  3      4.01 -9, 5.11 -11, 6.00 13, 7.10 33  33   13         20   0  33
+  4      0.01 -20, 1.11 0, 2.00 24, 3.10 22   24   22         2    2  26
+  5      4.11 17, 5.01 19, 6.10 5, 7.00 -15   19   17         2    2  21
+  6      0.10 5, 1.00 -15, 2.11 17, 3.01 19   19   17         2    2  21
+  7      4.00 24, 5.10 22, 6.01 -20, 7.11 0   24   22         2    2  26
+  =====  ===================================  ===  =========  ===  =  =========
+
+  States 4 to 7 have a runner-up 2 below the winner, so they gain T(2) = 2.
+  The backward step of the same pair starts from beta[34] = (411, 414, 414,
+  411, 437, 428, 430, 417), and a candidate labelled u1u2.s'' ends in state
+  s'':
+
+  =====  ======================================  ===  =========  ===  =  ========
+  state  candidates                              max  runner-up  gap  T  beta[32]
+  =====  ======================================  ===  =========  ===  =  ========
+  0      00.0 424, 01.4 417, 10.6 435, 11.2 442  442  435        7    1  443
+  1      00.6 415, 01.2 422, 10.0 444, 11.4 437  444  437        7    1  445
+  2      00.4 461, 01.0 402, 10.2 408, 11.6 447  461  447        14   0  461
+  3      00.2 410, 01.6 449, 10.4 459, 11.0 400  459  449        10   0  459
+  4      00.7 441, 01.3 402, 10.1 408, 11.5 445  445  441        4    1  446
+  5      00.1 410, 01.5 447, 10.7 439, 11.3 400  447  439        8    1  448
+  6      00.3 424, 01.7 397, 10.5 433, 11.1 442  442  433        9    0  442
+  7      00.5 413, 01.1 422, 10.3 444, 11.7 417  444  422        22   0  444
+  =====  ======================================  ===  =========  ===  =  ========
+
+  For the output of the pair, alpha[32] gives an(s) = 0 for every state and
+  beta[34] gives bn = (0, 3, 3, 0, 26, 17, 19, 6). The table lists the path
+  sums P(s) of each group (u1, u2) by start state s, the four max* of the
+  first level of the tree, the two of the second and the group value M:
+
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  group  P(0)  P(1)  P(2)  P(3)  P(4)  P(5)  P(6)  P(7)  pairs           halves  M
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  0,0    13    4     50    -1    30    -1    13    2     13, 50, 30, 13  50, 30  50
+  0,1    6     11    -9    38    -9    36    -14   11    12, 38, 36, 11  38, 36  40
+  1,0    24    33    -3    48    -3    28    22    33    33, 48, 28, 33  48, 34  48
+  1,1    31    26    36    -11   34    -11   31    6     32, 36, 34, 31  37, 36  39
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+
+  In group (1,1), for example, max*(31, 26) = 31 + T(5) = 32 and
+  max*(37, 36) = 37 + T(1) = 39. The pair then gives
+  LLR[32] = max*(50, 40) - max*(48, 39) = 50 - 48 = 2 and
+  LLR[33] = max*(50, 48) - max*(40, 39) = 52 - 42 = 10, so the extrinsics
+  are Le[32] = 2 - (-9) = 11 and Le[33] = 10 - 5 = 5, and both decisions are
+  0.
+
+Double-binary code, couple 16
+  Entry 3 of the double-binary bank is P=15, Q=(2, 18, 82, 34). The inputs of
+  couple 16 are LA = -9, LB = 5, LY = -11 and LW = 3, with no a-priori values
+  in h=0. A candidate labelled s'.xy is the transition from state s' with
+  couple value xy (x the value of A). For example, 1.10 goes from state 1 to
+  state 0 with Y = W = 1 and adds G(10) = LB = 5.
+
+  =====  ===================================  ===  =========  ===  =  =========
+  state  candidates                           max  runner-up  gap  T  alpha[17]
+  =====  ===================================  ===  =========  ===  =  =========
+  0      0.00 -12, 1.10 5, 6.01 -6, 7.11 -11  5    -6         11   0  5
+  1      2.00 -1, 3.10 -6, 4.01 -17, 5.11 0   0    -1         1    2  2
+  2      2.11 3, 3.01 -20, 4.10 -3, 5.00 -4   3    -3         6    1  4
+  3      0.11 -8, 1.01 -9, 6.10 8, 7.00 -15   8    -8         16   0  8
+  4      0.10 5, 1.00 -12, 6.11 -11, 7.01 -6  5    -6         11   0  5
+  5      2.10 -6, 3.00 -1, 4.11 0, 5.01 -17   0    -1         1    2  2
+  6      2.01 -20, 3.11 3, 4.00 -4, 5.10 -3   3    -3         6    1  4
+  7      0.01 -9, 1.11 -8, 6.00 -15, 7.10 8   8    -8         16   0  8
+  =====  ===================================  ===  =========  ===  =  =========
+
+  The backward step starts from beta[17] = (401, 391, 409, 413, 396, 397,
+  445, 417), and a candidate labelled xy.s' ends in state s':
+
+  =====  ======================================  ===  =========  ===  =  ========
+  state  candidates                              max  runner-up  gap  T  beta[16]
+  =====  ======================================  ===  =========  ===  =  ========
+  0      00.0 389, 01.7 408, 10.4 401, 11.3 405  408  405        3    2  410
+  1      00.4 384, 01.3 404, 10.0 406, 11.7 409  409  406        3    2  411
+  2      00.1 390, 01.6 425, 10.5 391, 11.2 412  425  412        13   0  425
+  3      00.5 396, 01.2 389, 10.1 385, 11.6 448  448  396        52   0  448
+  4      00.6 441, 01.1 374, 10.2 406, 11.5 397  441  406        35   0  441
+  5      00.2 405, 01.5 380, 10.6 442, 11.1 391  442  405        37   0  442
+  6      00.7 402, 01.0 395, 10.3 421, 11.4 385  421  402        19   0  421
+  7      00.3 398, 01.4 390, 10.7 425, 11.0 390  425  398        27   0  425
+  =====  ======================================  ===  =========  ===  =  ========
+
+  The output stage takes an(s) = 0 and bn = (0, -10, 8, 12, -5, -4, 44, 16).
+  Here P(s) is indexed by the double-binary start state, not by the hardware
+  slot:
+
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  group  P(0)  P(1)  P(2)  P(3)  P(4)  P(5)  P(6)  P(7)  pairs           halves  M
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  00     -12   -17   -11   -5    40    4     1     -3    -11, -4, 40, 2  -3, 40  40
+  01     7     3     24    -12   -27   -21   -6    -11   8, 24, -20, -5  24, -5  24
+  10     0     5     -10   -16   5     41    20    24    6, -9, 41, 25   6, 41   41
+  11     4     8     11    47    -4    -10   -16   -11   9, 47, -3, -10  47, -2  47
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+
+  The symbol values are Lambda(01) = 24 - 40 = -16, Lambda(10) = 41 - 40 = 1
+  and Lambda(11) = 47 - 40 = 7, so Le(01) = -16 + LB = -11,
+  Le(10) = 1 + LA = -8 and Le(11) = 7 + LA + LB = 3. A is decided 1 because
+  max*(41, 47) = 48 exceeds max*(40, 24) = 40, and B is decided 1 because
+  max*(24, 47) = 47 exceeds max*(40, 41) = 43.
+
+The model test also runs iteration 0 of both codes through a second decoder,
+written from this page apart from the model's decoder, once with the table and
+once with a table of zeros. Its outputs must equal those of the model's
+log-MAP and max-log decoders on the same bursts (``make test-model``).
