@@ -795,10 +795,10 @@ Checks in the model
 
 The reference model keeps every metric as an exact integer and stops a decode
 with an error when the 10-bit arithmetic would differ from it. In both modes
-the four candidates of every compare must span less than 512 and the modulo
-compares must pick the exact winner. In log-MAP mode they must also pick the
-exact runner-up, and every path sum and group value of the output stage must
-fit in 12 signed bits. The largest candidate span of every decode is reported,
+the candidates of every compare must span less than 512, the modulo compares
+must pick the exact winner, and every path sum and group value of the output
+stage must fit in 12 signed bits. In log-MAP mode the modulo compares must
+also pick the exact runner-up. The largest candidate span of every decode is reported,
 and the model test prints it for the saturated-input runs of both modes
 (``make test-model``).
 
