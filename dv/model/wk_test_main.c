@@ -1313,8 +1313,8 @@ static void test_logmap_table(void) {
         worst);
 }
 
-/* Binary burst at the LLR scale of log-MAP mode, 4 units per nat (a scale of 0 sends it
-   noiseless at +-20) */
+/* Binary burst from rv 0 at an LLR scale in units per nat; a scale of 0 sends it noiseless
+   at +-20 */
 static void send_scaled(int k, const wk_entry *entry, int e, double es_n0_db, double scale,
                         uint64_t seed, int8_t *out) {
   wk_encode(k, entry, payload, cbits);
