@@ -27,8 +27,11 @@ module wk_regs_global
 
     wk_tbl_if.regs tbl
 );
-  localparam int Version = 'h11;  // release 1.1, major and minor version in one nibble each
-  localparam logic [31:0] Caps = {8'(Version), 8'(KMax / 64), 8'(NumQueues), 8'(NumSiso)};
+  localparam int Version = 'h12;  // release 1.2, major and minor version in one nibble each
+  localparam logic CapsLogMap = 1'b1;
+  localparam logic [31:0] Caps = {
+    8'(Version), 8'(KMax / 64), 3'b000, CapsLogMap, 4'(NumQueues), 8'(NumSiso)
+  };
   localparam int SbLowBits = 5;
   localparam int TblBankBit = 7;
 

@@ -26,11 +26,12 @@
 
 #define WK_ID_VALUE 0x57464543u
 
-/* CAPS */
+/* CAPS. Up to release 1.1 the queue count took bits 15:8, whose upper four bits were zero. */
 #define WK_CAPS_DECODERS_SHIFT 0
 #define WK_CAPS_DECODERS_MASK 0x000000FFu
 #define WK_CAPS_QUEUES_SHIFT 8
-#define WK_CAPS_QUEUES_MASK 0x0000FF00u
+#define WK_CAPS_QUEUES_MASK 0x00000F00u
+#define WK_CAPS_LOG_MAP (1u << 12) /* decode jobs take the log-MAP option */
 #define WK_CAPS_KMAX64_SHIFT 16
 #define WK_CAPS_KMAX64_MASK 0x00FF0000u
 #define WK_CAPS_VERSION_SHIFT 24
@@ -40,8 +41,9 @@
 #define WK_CAPS_MAJOR_SHIFT 28
 #define WK_CAPS_MAJOR_MASK 0xF0000000u
 #define WK_CAPS_VERSION_1_1 0x11u
-#define WK_CAPS_FULL 0x11800408u
-#define WK_CAPS_TWO_DECODERS 0x11800402u
+#define WK_CAPS_VERSION_1_2 0x12u
+#define WK_CAPS_FULL 0x12801408u
+#define WK_CAPS_TWO_DECODERS 0x12801402u
 
 /* CTRL and STATUS */
 #define WK_CTRL_ENABLE (1u << 0)
@@ -155,6 +157,7 @@ typedef struct {
 #define WK_DESC_NDI (1u << 10)
 #define WK_DESC_EARLY_TERM (1u << 11)
 #define WK_DESC_CODE (1u << 12) /* 0 binary code, 1 double-binary tail-biting code */
+#define WK_DESC_LOG_MAP (1u << 13) /* decode: 0 max-log-MAP, 1 log-MAP correction */
 #define WK_DESC_MAX_ITER_SHIFT 16
 #define WK_DESC_MAX_ITER_MASK 0x001F0000u
 #define WK_DESC_RV_SHIFT 24
@@ -246,6 +249,7 @@ typedef struct {
 #define WK_FIELD_RESERVED 7u
 #define WK_FIELD_ADDRESS 8u
 #define WK_FIELD_CIRCULATION 9u
+#define WK_FIELD_LOG_MAP 10u
 
 /* DETAIL of DMA errors and TIMEOUT: phases */
 #define WK_PHASE_DESC_READ 1u
