@@ -61,25 +61,26 @@ bind wk_sched_wdog wk_sched_wdog_checker u_checker (
 );
 
 bind wk_sched_fetch wk_sched_fetch_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .waiting    (waiting),
-    .wdog       (wdog),
-    .wdog_expire(wdog_expire),
-    .requesting (state == FRequest),
-    .resetting  (drop || qreset_req[qid]),
-    .req_valid  (desc_rd.req_valid),
-    .req_ready  (desc_rd.req_ready),
-    .req_busy   (desc_rd.busy),
-    .lk_valid   (tbl.lk_valid),
-    .lk_bank    (tbl.lk_bank),
-    .desc_code  (desc.code),
-    .read_error (read_error),
-    .timed_out  (timed_out),
-    .fin_valid  (fin_valid),
-    .fin_drop   (fin_drop),
-    .fin_record (fin_record),
-    .fin_job    (fin_job)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .waiting     (waiting),
+    .wdog        (wdog),
+    .wdog_expire (wdog_expire),
+    .requesting  (state == FRequest),
+    .resetting   (drop || qreset_req[qid]),
+    .req_valid   (desc_rd.req_valid),
+    .req_ready   (desc_rd.req_ready),
+    .req_busy    (desc_rd.busy),
+    .lk_valid    (tbl.lk_valid),
+    .lk_bank     (tbl.lk_bank),
+    .desc_code   (desc.code),
+    .desc_log_map(desc.log_map),
+    .read_error  (read_error),
+    .timed_out   (timed_out),
+    .fin_valid   (fin_valid),
+    .fin_drop    (fin_drop),
+    .fin_record  (fin_record),
+    .fin_job     (fin_job)
 );
 
 bind wk_sched wk_sched_own_sva u_own_sva (

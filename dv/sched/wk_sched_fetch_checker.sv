@@ -1,5 +1,6 @@
 // Descriptor fetch invariants: watchdog window, the lookup after a clean read in the bank of
-// the descriptor's code, and no staged double-binary job without a circulation state
+// the descriptor's code, no staged double-binary job without a circulation state and no
+// staged encode job in log-MAP mode
 module wk_sched_fetch_checker
   import wk_pkg::*;
 (
@@ -16,6 +17,7 @@ module wk_sched_fetch_checker
     input logic                 lk_valid,
     input logic                 lk_bank,
     input logic                 desc_code,
+    input logic                 desc_log_map,
     input logic                 read_error,
     input logic                 timed_out,
     input logic                 fin_valid,
@@ -57,6 +59,15 @@ module wk_sched_fetch_checker
 
   a_stage_code :
   assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> fin_job.code == desc_code);
+
+  // A staged job keeps its descriptor's mode, and only a decode job is staged in log-MAP mode
+  a_stage_log_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_valid |-> fin_job.log_map == desc_log_map);
+
+  a_stage_encode_max_log :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid && !fin_drop && !fin_record &&
+      fin_job.opcode == OpEncode |-> !fin_job.log_map);
 
   a_fin_kind :
   assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> !(fin_drop && fin_record) ||

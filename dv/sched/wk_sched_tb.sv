@@ -163,13 +163,15 @@ module wk_sched_tb;
     if (in_addr + in_len - 1 > 64'hFFFF_FFFF_FFFF || out_addr + out_len - 1 > 64'hFFFF_FFFF_FFFF)
       return 8;
     if (d.code && k % 448 == 0) return 9;
+    if (!decode && d.log_map) return 10;
     return 0;
   endfunction
 
   // Entries with OK clear, per bank: 0 binary, 1 double-binary
   bit table_bad[2][TableEntries];
-  // Code of each posted job, by TAG, for the checks at the unit starts
+  // Code and mode of each posted job, by TAG, for the checks at the unit starts
   bit tag_code[int];
+  bit tag_log_map[int];
 
   // Post one descriptor and derive its expected record
   task automatic post(input int qid, input desc_t d, input plan_t p);
@@ -184,6 +186,7 @@ module wk_sched_tb;
     plan[int'(d.tag)] = p;
     code = field_code(d, qctl.cfg.sb_stride);
     tag_code[int'(d.tag)] = d.code;
+    tag_log_map[int'(d.tag)] = d.log_map;
     x.tag = d.tag;
     x.flags = '0;
     x.detail = '0;
@@ -471,6 +474,7 @@ module wk_sched_tb;
         dec_order.push_back(tag);
         check(dec.job.code == code_e'(tag_code[tag]), $sformatf("code of the decode of tag %0d",
               tag));
+        check(dec.job.log_map == tag_log_map[tag], $sformatf("mode of the decode of tag %0d", tag));
         dec_active <= 1'b1;
         dec_job <= dec.job;
         dec_buf <= dec.buf_sel;
@@ -639,6 +643,8 @@ module wk_sched_tb;
       wb_job <= wb.job;
       check(wb.job.code == code_e'(tag_code[tag]), $sformatf("code of the write-back of tag %0d",
             tag));
+      check(wb.job.log_map == tag_log_map[tag], $sformatf(
+            "mode of the write-back of tag %0d", tag));
       wb_buf <= wb.buf_sel;
       wb_left <= plan[tag].wb_cycles;
     end else if (wb_active) begin
@@ -718,6 +724,7 @@ module wk_sched_tb;
               "code of the encode of tag %0d", enc.job.tag));
         enc_started[int'(enc.job.tag)] = cycle;
         check(enc.job.opcode == OpEncode, $sformatf("encode start of tag %0d", enc.job.tag));
+        check(!enc.job.log_map, $sformatf("encode of tag %0d in max-log mode", enc.job.tag));
       end
       foreach (enc_left[n])
       if (enc_left[n] > 0 && !plan[int'(enc_jobs[n].tag)].enc_stall) enc_left[n]--;
@@ -906,24 +913,24 @@ module wk_sched_tb;
     d.combine = 1'b1;
     post(2, d, p);
     d = make_db(2117, 896, 2000, 0, 1'b0);
-    d.w0_rsvd_lo = 3'b001;
+    d.w0_rsvd_lo = 2'b01;
     post(3, d, p);
     d = make_db(2118, 896, 2000, 0, 1'b0);
     d.out_addr_hi = 16'hFFFF;
     d.out_addr_lo = 32'hFFFF_FFA0;
     post(0, d, p);
-    // Reserved bits beside CODE are still refused, with either code
+    // Reserved bits beside CODE and LOG_MAP are still refused, with either code
     d = make_db(2120, 1024, 2000, 0, 1'b0);
-    d.w0_rsvd_lo = 3'b001;
+    d.w0_rsvd_lo = 2'b01;
     post(1, d, p);
     d = make_db(2121, 1024, 2000, 0, 1'b0);
-    d.w0_rsvd_lo = 3'b100;
+    d.w0_rsvd_lo = 2'b10;
     post(2, d, p);
     d = make_db(2122, 1024, 2000, 0, 1'b1);
     d.w0_rsvd_mid = 3'b010;
     post(3, d, p);
     d = make_decode(2123, 1024, 2000, 0);
-    d.w0_rsvd_lo = 3'b010;
+    d.w0_rsvd_lo = 2'b01;
     post(0, d, p);
     // The entry comes from the bank of the code: binary K = 2048 and double-binary K = 1536
     // have OK clear, the other code's entries of the same K do not
@@ -987,6 +994,122 @@ module wk_sched_tb;
     wait_all();
     check_all_done("double-binary flow");
     check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the double-binary flow");
+  endtask
+
+  // Post a descriptor whose field code is given here, so the order of the codes is stated
+  // and not only derived by field_code
+  task automatic post_code(input int qid, input desc_t d, input plan_t p, input int code);
+    check(field_code(d, qctl.cfg.sb_stride) == code, $sformatf(
+          "tag %0d is written for field code %0d", d.tag, code));
+    post(qid, d, p);
+  endtask
+
+  // Decode jobs of both codes in log-MAP mode pass validation and reach the load, the decoder
+  // and the write-back with their mode, beside max-log jobs. Encode jobs with LOG_MAP set are
+  // refused with field code 10, after every lower code that also fails.
+  task automatic log_map_validation();
+    desc_t d;
+    plan_t p;
+    p = good(100);
+
+    // Decode jobs
+    d = make_decode(3500, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    post_code(0, d, p, 0);
+    d = make_db(3501, 1024, 2000, 1, 1'b0);
+    d.log_map = 1'b1;
+    post_code(1, d, p, 0);
+    post_code(2, make_decode(3502, 1024, 2000, 2), p, 0);
+    post_code(3, make_db(3503, 1024, 2000, 3, 1'b0), p, 0);
+    d = make_db(3504, 6144, 18432, 0, 1'b0);
+    d.log_map = 1'b1;
+    d.early_term = 1'b0;
+    d.pid = 8'd140;
+    d.combine = 1'b1;
+    d.harq = 1'b1;
+    post_code(0, d, crc_failed(300), 0);
+    d = make_decode(3505, 6144, 18444, 1);
+    d.log_map = 1'b1;
+    d.pid = 8'd140;
+    d.harq = 1'b1;
+    post_code(1, d, good(200), 0);
+    d = make_decode(3506, 2048, 4000, 0);
+    d.log_map = 1'b1;
+    d.max_iter = 5'd16;
+    post_code(2, d, p, 0);
+
+    // Decode jobs in log-MAP mode that fail other fields
+    d = make_decode(3510, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.w0_rsvd_lo = 2'b01;
+    post_code(3, d, p, 7);
+    d = make_db(3511, 896, 2000, 0, 1'b0);
+    d.log_map = 1'b1;
+    post_code(0, d, p, 9);
+    d = make_decode(3512, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.max_iter = 5'd17;
+    post_code(1, d, p, 5);
+
+    // Encode jobs: code 10 alone, with either code and with the fields that an encode ignores
+    d = make_encode(3520, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    post_code(2, d, p, 10);
+    d = make_db(3521, 1024, 2000, 2, 1'b1);
+    d.log_map = 1'b1;
+    post_code(3, d, p, 10);
+    d = make_encode(3522, 2048, 4000, 1);
+    d.log_map = 1'b1;
+    d.max_iter = 5'd0;
+    d.early_term = 1'b1;
+    d.ndi = 1'b1;
+    post_code(0, d, p, 10);
+
+    // Encode jobs: every lower failing code wins over 10
+    d = make_encode(3530, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.opcode = 8'd3;
+    post_code(1, d, p, 1);
+    d = make_encode(3531, 8256, 2000, 0);
+    d.log_map = 1'b1;
+    post_code(2, d, p, 2);
+    d = make_encode(3532, 1024, 1000, 0);
+    d.log_map = 1'b1;
+    post_code(3, d, p, 3);
+    d = make_encode(3533, 1024, 2000, 5);
+    d.log_map = 1'b1;
+    post_code(0, d, p, 4);
+    d = make_encode(3534, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.combine = 1'b1;
+    post_code(1, d, p, 6);
+    d = make_encode(3535, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.harq = 1'b1;
+    post_code(2, d, p, 6);
+    d = make_encode(3536, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.w0_rsvd_lo = 2'b10;
+    post_code(3, d, p, 7);
+    d = make_encode(3537, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.reserved[7] = 32'h8000_0000;
+    post_code(0, d, p, 7);
+    d = make_encode(3538, 1024, 2000, 0);
+    d.log_map = 1'b1;
+    d.out_addr_hi = 16'hFFFF;
+    d.out_addr_lo = 32'hFFFF_FFA0;
+    post_code(1, d, p, 8);
+    d = make_db(3539, 896, 2000, 0, 1'b1);
+    d.log_map = 1'b1;
+    post_code(2, d, p, 9);
+
+    // The same encode job without LOG_MAP passes
+    post_code(3, make_encode(3540, 1024, 2000, 0), p, 0);
+    post_code(0, make_db(3541, 1024, 2000, 2, 1'b1), p, 0);
+    wait_all();
+    check_all_done("log-MAP validation");
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the log-MAP jobs");
   endtask
 
   initial begin
@@ -1480,6 +1603,9 @@ module wk_sched_tb;
     db_validation();
     db_every_k();
     db_flow();
+
+    // Log-MAP mode: the LOG_MAP bit, its field code and the mode handed to the units
+    log_map_validation();
 
     $display("longest stall-to-record latency %0d cycles with a 100-cycle window",
              max_fault_latency);

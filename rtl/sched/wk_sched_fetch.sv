@@ -75,7 +75,7 @@ module wk_sched_fetch
   logic [KWidth+1:0] ncb;
   logic [SumWidth-1:0] in_end;
   logic [SumWidth-1:0] out_end;
-  logic [9:1] bad;
+  logic [10:1] bad;
   field_e field;
   il_entry_t entry;
   logic entry_cf;
@@ -256,13 +256,14 @@ module wk_sched_fetch
       bad[FieldAddress] <= (in_end[AddrWidth] && in_end[AddrWidth-1:0] != '0) ||
           (out_end[AddrWidth] && out_end[AddrWidth-1:0] != '0);
       bad[FieldCirculation] <= desc.code && no_circulation;
+      bad[FieldLogMap] <= !is_decode && desc.log_map;
     end
   end
 
   // First failing field in code order
   always_comb begin
     field = FieldNone;
-    for (int code = 9; code >= 1; code--) begin
+    for (int code = 10; code >= 1; code--) begin
       if (bad[code]) field = field_e'(code);
     end
   end
@@ -313,6 +314,7 @@ module wk_sched_fetch
     fin_job.tag <= (read_error || timed_out) ? 16'd0 : desc.tag;
     fin_job.opcode <= opcode_e'(desc.opcode);
     fin_job.code <= code_e'(desc.code);
+    fin_job.log_map <= desc.log_map;
     fin_job.combine <= desc.combine;
     fin_job.harq <= desc.harq;
     fin_job.ndi <= desc.ndi;
