@@ -12,6 +12,7 @@ module wk_iter_ctrl_checker
     input logic                      start_ready,
     input logic  [              4:0] start_max_iter,
     input code_e                     start_code,
+    input logic                      start_log_map,
     input logic                      start_entry_cf,
     input logic                      released,
     input logic                      result_valid,
@@ -35,6 +36,7 @@ module wk_iter_ctrl_checker
     input logic  mctl_pl_data_valid,
     input code_e sctl_code,
     input code_e mctl_code,
+    input logic  sctl_log_map,
     input logic  mctl_serialize,
     input logic  mctl_conflict,
 
@@ -186,6 +188,12 @@ module wk_iter_ctrl_checker
   assert property (mctl_hi_start && (mctl_code == CodeDoubleBinary) |-> !mctl_serialize);
   a_db_no_conflict :
   assert property (running && (mctl_code == CodeDoubleBinary) |-> !mctl_conflict);
+
+  // The SISO array gets the accepted job's mode with its code, and keeps it for the job
+  a_log_map_job :
+  assert property (start_valid && start_ready |=> sctl_log_map == $past(start_log_map));
+  a_log_map_held :
+  assert property (running && $past(running) |-> $stable(sctl_log_map));
 
   // The last write is counted only after hi_done, so no stop check is decided while running
   a_no_stop_in_run :

@@ -334,6 +334,7 @@ module wk_iter_ctrl
       mctl.seg_len <= SegLenWidth'(dec.job.k >> LaneShift);
       mctl.entry <= dec.job.entry;
       sctl.code <= dec.job.code;
+      sctl.log_map <= dec.job.log_map;
       sctl.seg_len <= SegLenWidth'(dec.job.k >> LaneShift);
     end
     if (prepare) begin
