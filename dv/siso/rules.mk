@@ -17,9 +17,12 @@ $(BUILD)/siso/n%/Vtb_siso_array: $(SISO_TB_DEPS)
 		--Mdir $(BUILD)/siso/n$* -o Vtb_siso_array -LDFLAGS -lm \
 		$(SISO_TB_SRC) $(MODEL_SRC)
 
-# Both builds run even when the first fails
+# Both builds run even when the first fails, each with its run time
 test-siso: $(BUILD)/siso/n8/Vtb_siso_array $(BUILD)/siso/n2/Vtb_siso_array
 	status=0; \
-	$(BUILD)/siso/n8/Vtb_siso_array +verilator+error+limit+10000 || status=1; \
-	$(BUILD)/siso/n2/Vtb_siso_array +verilator+error+limit+10000 || status=1; \
+	for n in 8 2; do \
+		SECONDS=0; \
+		$(BUILD)/siso/n$$n/Vtb_siso_array +verilator+error+limit+10000 || status=1; \
+		echo "test-siso NumSiso=$$n: $$SECONDS s"; \
+	done; \
 	exit $$status

@@ -61,6 +61,7 @@ module tb_siso_array;
   int stall_percent = 0;
   int current_k = 0;
   code_e current_code = CodeBinary;
+  bit current_log_map = 1'b0;
   int current_seed = 0;
   int current_h = 0;
   bit checking = 1'b0;
@@ -71,6 +72,7 @@ module tb_siso_array;
   int unsigned saturated_ext = 0;
   int unsigned saturated_apr = 0;
   int unsigned clipped_apr = 0;
+  int last_worst = 0;
 
   // Memory side: read data SisoRdLatency non-stalled cycles after the request
   read_t read_pipe[SisoRdLatency];
@@ -203,11 +205,11 @@ module tb_siso_array;
     end
   end
 
-  // A stored value whose scaled a-priori value the double-binary clip limits
+  // A stored value whose scaled a-priori value the double-binary clip of the mode limits
   function automatic bit apr_clipped(int stored);
     int magnitude;
     magnitude = stored < 0 ? -stored : stored;
-    return (3 * magnitude + 2) / 4 > DbAprClip;
+    return (3 * magnitude + 2) / 4 > (current_log_map ? DbAprClipLogMap : DbAprClip);
   endfunction
 
   // Watchdog
@@ -240,6 +242,7 @@ module tb_siso_array;
     end
     smem.tail_llr <= tail;
     ctl.code <= current_code;
+    ctl.log_map <= current_log_map;
     ctl.job_start <= 1'b1;
     @(posedge clk);
     ctl.job_start <= 1'b0;
@@ -373,7 +376,10 @@ module tb_siso_array;
         end
       end
     endcase
-    if (db) begin
+    if (current_log_map) begin
+      dec = wk_dpi_dec_open_mode(int'(current_code), 1, c.k, NumSiso, p, q[0], q[1], q[2], q[3],
+                                 MaxIterations, 0, cb);
+    end else if (db) begin
       dec = wk_dpi_dec_open_code(int'(current_code), c.k, NumSiso, p, q[0], q[1], q[2], q[3],
                                  MaxIterations, 0, cb);
     end else begin
@@ -381,7 +387,10 @@ module tb_siso_array;
     end
   endtask
 
-  task automatic run_case(case_t c, code_e code, bit with_abort);
+  // A job with abort_half at zero or more is aborted inside that half-iteration and ends
+  // there, so that the next job starts on what the abort left behind
+  task automatic run_case(case_t c, code_e code, bit with_abort, bit log_map = 1'b0,
+                          int abort_half = -1);
     int errors;
     int cycles;
     int active_cycles;
@@ -393,6 +402,7 @@ module tb_siso_array;
     string abort_note;
     string budget_name;
     string code_note;
+    string mode_note;
     string timing;
     string counts;
     string spans;
@@ -406,9 +416,12 @@ module tb_siso_array;
     endcase
 
     abort_note = with_abort ? " after abort" : "";
+    if (abort_half >= 0) abort_note = {abort_note, $sformatf(", aborted in h=%0d", abort_half)};
     code_note = (code == CodeDoubleBinary) ? "double-binary " : "";
+    mode_note = log_map ? "log-MAP " : "";
     current_k = c.k;
     current_code = code;
+    current_log_map = log_map;
     current_seed = c.seed;
     seg_len = c.k / NumSiso;
     if (code == CodeDoubleBinary) begin
@@ -445,6 +458,11 @@ module tb_siso_array;
         case_errors += errors;
         wait_cycles(3);
       end
+      if (h == abort_half) begin
+        run_half(h, seg_len / 3 + 5, cycles, active_cycles, errors);
+        case_errors += errors;
+        break;
+      end
       run_half(h, 0, cycles, active_cycles, errors);
       case_errors += errors;
       if (active_cycles > worst) worst = active_cycles;
@@ -457,9 +475,9 @@ module tb_siso_array;
     wait_cycles(4);
 
     // The span checker follows the same compares as the model, which adds the tail steps of
-    // the binary code
+    // the binary code. An aborted half-iteration stops before the model's last compares.
     model_span = wk_dpi_dec_max_span(dec);
-    if (code == CodeDoubleBinary ? u_dut.u_chk.max_span != model_span
+    if ((code == CodeDoubleBinary && abort_half < 0) ? u_dut.u_chk.max_span != model_span
         : u_dut.u_chk.max_span > model_span) begin
       $display("ERROR K=%0d: largest compare span %0d, the model's %0d", c.k, u_dut.u_chk.max_span,
                model_span);
@@ -470,10 +488,16 @@ module tb_siso_array;
 
     case_errors += mismatches + (u_dut.u_chk.failures - failures_before);
     if (code == CodeDoubleBinary && clipped_apr == 0 && c.channel == ChanStrong
-        && c.iterations > 1) begin
+        && c.iterations > 1 && abort_half < 0) begin
       $display("ERROR K=%0d: no a-priori value reached the clip", c.k);
       case_errors++;
     end
+    if (log_map && saturated_ext == 0 && c.channel == ChanStrong && c.iterations > 1
+        && abort_half < 0) begin
+      $display("ERROR K=%0d: no extrinsic reached saturation", c.k);
+      case_errors++;
+    end
+    last_worst = worst;
     timing = $sformatf(
         "%0d cycles per half-iteration (fill %0d, budget %s = %0d)",
         worst,
@@ -489,19 +513,45 @@ module tb_siso_array;
     );
     spans = $sformatf("largest compare span %0d (model %0d)", u_dut.u_chk.max_span, model_span);
     $display(
-        "%s %sK=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s, %s, %0d errors",
-        case_errors == 0 ? "PASS" : "FAIL", code_note, c.k, NumSiso, channel_name, c.seed,
-        c.stall_percent, c.iterations, abort_note, timing, counts, spans, case_errors);
+        "%s %s%sK=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s, %s, %0d errors",
+        case_errors == 0 ? "PASS" : "FAIL", mode_note, code_note, c.k, NumSiso, channel_name,
+        c.seed, c.stall_percent, c.iterations, abort_note, timing, counts, spans, case_errors);
     if (case_errors == 0) passed++;
     else failed++;
   endtask
 
+  // The same job in max-log, log-MAP and max-log mode on the same decoders without a reset.
+  // The mode changes no clock count, so all three take the same cycles per half-iteration.
+  task automatic run_mode_change(case_t c, code_e code);
+    int worst[3];
+    string verdict;
+    for (int n = 0; n < 3; n++) begin
+      run_case(c, code, 1'b0, n == 1);
+      worst[n] = last_worst;
+    end
+    verdict = (worst[1] == worst[0] && worst[2] == worst[0]) ? "PASS" : "FAIL";
+    $display("%s mode change %sK=%0d NumSiso=%0d seed=%0d: %0d, %0d and %0d cycles per %s",
+             verdict, code == CodeDoubleBinary ? "double-binary " : "", c.k, NumSiso, c.seed,
+             worst[0], worst[1], worst[2], "half-iteration in max-log, log-MAP and max-log mode");
+    if (verdict == "PASS") passed++;
+    else failed++;
+  endtask
+
+  // A log-MAP job aborted inside half-iteration abort_half, then a max-log job of the same code
+  task automatic run_abort_then_max_log(case_t aborted, case_t next, code_e code, int abort_half);
+    run_case(aborted, code, 1'b0, 1'b1, abort_half);
+    run_case(next, code, 1'b0, 1'b0);
+  endtask
+
   case_t cases[$];
   case_t db_cases[$];
+  case_t lm_cases[$];
+  case_t lm_db_cases[$];
 
   initial begin
     ctl.job_start = 1'b0;
     ctl.code = CodeBinary;
+    ctl.log_map = 1'b0;
     ctl.hi_start = 1'b0;
     ctl.hi_interleaved = 1'b0;
     ctl.hi_iter = '0;
@@ -596,6 +646,69 @@ module tb_siso_array;
                          stall_percent: 0});
     end
 
+    // Log-MAP runs of both codes. The strong channel saturates the LLRs and, over six
+    // iterations, the extrinsics, and it drives the double-binary a-priori values into the
+    // clip of the mode. K=576 has a last sub-window of 4 couples or 2 pairs per decoder.
+    if (NumSiso == 8) begin
+      lm_cases.push_back('{k: 256, channel: ChanStrong, seed: 201, iterations: 6,
+                         stall_percent: 15});
+      lm_cases.push_back('{k: 576, channel: ChanRandom, seed: 202, iterations: 4,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 576, channel: ChanStrong, seed: 203, iterations: 6,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 1024, channel: ChanAwgn, seed: 204, iterations: 5,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 1024, channel: ChanStrong, seed: 205, iterations: 6,
+                         stall_percent: 0});
+      lm_cases.push_back('{k: 6144, channel: ChanStrong, seed: 206, iterations: 4,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 6144, channel: ChanAwgn, seed: 207, iterations: 4,
+                         stall_percent: 0});
+      lm_cases.push_back('{k: 8192, channel: ChanStrong, seed: 208, iterations: 6,
+                         stall_percent: 5});
+      lm_cases.push_back('{k: 8192, channel: ChanRandom, seed: 209, iterations: 4,
+                         stall_percent: 0});
+      lm_db_cases.push_back('{k: 256, channel: ChanStrong, seed: 211, iterations: 6,
+                            stall_percent: 15});
+      lm_db_cases.push_back('{k: 576, channel: ChanRandom, seed: 212, iterations: 4,
+                            stall_percent: 15});
+      lm_db_cases.push_back('{k: 576, channel: ChanStrong, seed: 213, iterations: 6,
+                            stall_percent: 10});
+      lm_db_cases.push_back('{k: 1024, channel: ChanAwgn, seed: 214, iterations: 5,
+                            stall_percent: 10});
+      lm_db_cases.push_back('{k: 1024, channel: ChanStrong, seed: 215, iterations: 6,
+                            stall_percent: 0});
+      lm_db_cases.push_back('{k: 6144, channel: ChanStrong, seed: 216, iterations: 4,
+                            stall_percent: 0});
+      lm_db_cases.push_back('{k: 6144, channel: ChanRandom, seed: 217, iterations: 4,
+                            stall_percent: 10});
+      lm_db_cases.push_back('{k: 8192, channel: ChanStrong, seed: 218, iterations: 4,
+                            stall_percent: 5});
+      lm_db_cases.push_back('{k: 8192, channel: ChanAwgn, seed: 219, iterations: 4,
+                            stall_percent: 0});
+    end else begin
+      lm_cases.push_back('{k: 256, channel: ChanStrong, seed: 231, iterations: 6,
+                         stall_percent: 15});
+      lm_cases.push_back('{k: 576, channel: ChanRandom, seed: 232, iterations: 4,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 1024, channel: ChanAwgn, seed: 233, iterations: 4,
+                         stall_percent: 15});
+      lm_cases.push_back('{k: 6144, channel: ChanStrong, seed: 234, iterations: 4,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 8192, channel: ChanRandom, seed: 235, iterations: 3,
+                         stall_percent: 0});
+      lm_db_cases.push_back('{k: 256, channel: ChanRandom, seed: 241, iterations: 4,
+                            stall_percent: 15});
+      lm_db_cases.push_back('{k: 576, channel: ChanStrong, seed: 242, iterations: 6,
+                            stall_percent: 10});
+      lm_db_cases.push_back('{k: 1024, channel: ChanAwgn, seed: 243, iterations: 4,
+                            stall_percent: 15});
+      lm_db_cases.push_back('{k: 6144, channel: ChanStrong, seed: 244, iterations: 4,
+                            stall_percent: 10});
+      lm_db_cases.push_back('{k: 8192, channel: ChanRandom, seed: 245, iterations: 3,
+                            stall_percent: 0});
+    end
+
     process::self().srandom(1);
     rst_n = 1'b0;
     wait_cycles(5);
@@ -608,6 +721,26 @@ module tb_siso_array;
     // A binary job after double-binary ones, which left their own boundary metrics behind
     run_case('{k: 1088, channel: ChanStrong, seed: 70, iterations: 4, stall_percent: 10},
              CodeBinary, 1'b0);
+
+    // Log-MAP jobs, each code's second one with an abort inside its first half-iteration
+    foreach (lm_cases[n]) run_case(lm_cases[n], CodeBinary, n == 1, 1'b1);
+    foreach (lm_db_cases[n]) run_case(lm_db_cases[n], CodeDoubleBinary, n == 1, 1'b1);
+
+    // Mode changes between jobs, and a max-log job after a log-MAP job aborted in mid-job
+    run_mode_change(
+        '{k: 1024, channel: ChanStrong, seed: 250, iterations: 4, stall_percent: 0},
+        CodeBinary);
+    run_mode_change(
+        '{k: 1024, channel: ChanStrong, seed: 251, iterations: 4, stall_percent: 0},
+        CodeDoubleBinary);
+    run_abort_then_max_log(
+        '{k: 1024, channel: ChanAwgn, seed: 252, iterations: 6, stall_percent: 10},
+        '{k: 1024, channel: ChanAwgn, seed: 253, iterations: 4, stall_percent: 10}, CodeBinary,
+        3);
+    run_abort_then_max_log(
+        '{k: 576, channel: ChanStrong, seed: 254, iterations: 6, stall_percent: 10},
+        '{k: 576, channel: ChanStrong, seed: 255, iterations: 4, stall_percent: 10},
+        CodeDoubleBinary, 4);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_siso_array: %0d cases failed", failed);
