@@ -1,4 +1,4 @@
-// One radix-4 max-log-MAP decoder (window) of the array.
+// One radix-4 decoder (window) of the array, max-log-MAP or log-MAP per job.
 // Step pairs, or couples of the double-binary code, arrive in descending order
 // inside a sub-window and run the backward recursion at once, while their inputs
 // and the beta after each go into a two-half reversal buffer. One sub-window
@@ -12,6 +12,7 @@ module wk_siso
     input logic clk,
     input logic adv,
     input logic double_binary,
+    input logic log_map,
 
     // Step pair or couple as read
     input logic rd_data_valid,
@@ -45,10 +46,15 @@ module wk_siso
   localparam int RevWidth = $bits(rev_entry_t);
   localparam int ScaleWidth = ExtWidth + 2;
   localparam int ClipMagnitude = (4 * DbAprClip + 4) / 3;
+  localparam int ClipMagnitudeLogMap = (4 * DbAprClipLogMap + 4) / 3;
 
   // G(11) - G(00) of a couple reaches DbAprClip + 2 * LlrMax and must fit a step value
   if (DbAprClip + 2 * LlrMax >= 2 ** (StepWidth - 1)) begin : g_clip_range
     $error("DbAprClip %0d leaves G(11) - G(00) outside the step width", DbAprClip);
+  end
+
+  if (DbAprClipLogMap + 2 * LlrMax >= 2 ** (StepWidth - 1)) begin : g_clip_range_log_map
+    $error("DbAprClipLogMap %0d leaves G(11) - G(00) outside the step width", DbAprClipLogMap);
   end
 
   // A-priori scaling, La = sign(e) * floor((3|e| + 2) / 4)
@@ -62,16 +68,23 @@ module wk_siso
     return stored[ExtWidth-1] ? ~scaled + 1'b1 : scaled;
   endfunction
 
-  // Symbol a-priori value, clip(scale(e), DbAprClip). The clip is decided on |e|, beside the
-  // scaling adder.
-  function automatic logic [StepWidth-1:0] clip_apr(logic [ExtWidth-1:0] stored);
-    logic [  ExtWidth-1:0] magnitude;
+  // Symbol a-priori value, clip(scale(e), DbAprClip), or DbAprClipLogMap in log-MAP mode.
+  // The clip is decided on |e|, beside the scaling adder.
+  function automatic logic [StepWidth-1:0] clip_apr(logic [ExtWidth-1:0] stored,
+                                                    logic log_map_clip);
+    logic [ExtWidth-1:0] magnitude;
     logic [ScaleWidth-1:0] rounded;
-    logic [ StepWidth-1:0] scaled;
+    logic [StepWidth-1:0] scaled;
+    logic clipped;
     magnitude = stored[ExtWidth-1] ? ~stored + 1'b1 : stored;
     rounded = ScaleWidth'(magnitude) + ScaleWidth'({magnitude, 1'b0}) + ScaleWidth'(2'd2);
-    scaled = (magnitude >= ExtWidth'(ClipMagnitude)) ? StepWidth'(DbAprClip) :
-        StepWidth'(rounded >> 2);
+    clipped = log_map_clip ? (magnitude >= ExtWidth'(ClipMagnitudeLogMap)) :
+        (magnitude >= ExtWidth'(ClipMagnitude));
+    if (clipped) begin
+      scaled = log_map_clip ? StepWidth'(DbAprClipLogMap) : StepWidth'(DbAprClip);
+    end else begin
+      scaled = StepWidth'(rounded >> 2);
+    end
     return stored[ExtWidth-1] ? ~scaled + 1'b1 : scaled;
   endfunction
 
@@ -106,9 +119,9 @@ module wk_siso
   always_comb begin
     if (double_binary) begin
       sym_in[0] = extend_llr(sys_q[0]) + extend_llr(sys_q[1]);
-      sym_in[1] = extend_llr(sys_q[0]) + clip_apr(apr_q[1]);
-      sym_in[2] = extend_llr(sys_q[1]) + clip_apr(apr_q[0]);
-      sym_in[3] = clip_apr(apr11_q);
+      sym_in[1] = extend_llr(sys_q[0]) + clip_apr(apr_q[1], log_map);
+      sym_in[2] = extend_llr(sys_q[1]) + clip_apr(apr_q[0], log_map);
+      sym_in[3] = clip_apr(apr11_q, log_map);
     end else begin
       for (int e = 0; e < 2; e++) begin
         sym_in[e] = extend_llr(sys_q[e]) + scale_apr(apr_q[e]);
@@ -148,35 +161,53 @@ module wk_siso
     end
   end
 
-  // Backward recursion
+  // Backward recursion. The first step takes the start metrics whole.
   metric_vec_t beta_q;
   metric_vec_t beta_in;
   metric_vec_t beta_next;
+  metric_vec_t beta_sum;
+  metric_vec_t beta_full;
+  corr_vec_t   beta_corr_q;
+  corr_vec_t   beta_corr_in;
+  corr_vec_t   beta_corr_next;
 
   assign beta_in = bwd_first ? beta_start : beta_q;
+  assign beta_corr_in = bwd_first ? '0 : beta_corr_q;
 
   wk_siso_acs4 #(
       .Forward(1'b0)
   ) u_bwd_acs (
+      .log_map   (log_map),
       .metric_in (beta_in),
+      .corr_in   (beta_corr_in),
       .branch    (bwd_trans_q),
-      .metric_out(beta_next)
+      .metric_out(beta_next),
+      .corr_out  (beta_corr_next)
   );
 
   always_ff @(posedge clk) begin
     if (adv && bwd_valid) begin
       beta_q <= beta_next;
+      beta_corr_q <= beta_corr_next;
     end
   end
 
-  assign beta_end = beta_q;
+  // Corrected beta, outside the loop
+  always_comb begin
+    for (int state = 0; state < NumStates; state++) begin
+      beta_sum[state] = beta_q[state] + metric_t'(beta_corr_q[state]);
+    end
+  end
+
+  assign beta_full = bwd_first ? beta_start : beta_sum;
+  assign beta_end  = beta_sum;
 
   // Reversal buffer, one half per sub-window parity in the top address bit. The
   // backward pass writes one half while the forward pass reads the other.
   rev_entry_t rev_wdata;
   rev_entry_t rev_rdata;
 
-  assign rev_wdata.beta = beta_in;
+  assign rev_wdata.beta = beta_full;
   assign rev_wdata.sym  = sym_q3;
   assign rev_wdata.par  = par_q3;
   assign rev_wdata.oth  = oth_q3;
@@ -221,31 +252,51 @@ module wk_siso
   metric_vec_t alpha_q;
   metric_vec_t alpha_in;
   metric_vec_t alpha_next;
+  metric_vec_t alpha_sum;
+  metric_vec_t alpha_full;
+  corr_vec_t   alpha_corr_q;
+  corr_vec_t   alpha_corr_in;
+  corr_vec_t   alpha_corr_next;
 
   assign alpha_in = fwd_first ? alpha_start : alpha_q;
+  assign alpha_corr_in = fwd_first ? '0 : alpha_corr_q;
 
   wk_siso_acs4 #(
       .Forward(1'b1)
   ) u_fwd_acs (
+      .log_map   (log_map),
       .metric_in (alpha_in),
+      .corr_in   (alpha_corr_in),
       .branch    (fwd_trans_q),
-      .metric_out(alpha_next)
+      .metric_out(alpha_next),
+      .corr_out  (alpha_corr_next)
   );
 
   always_ff @(posedge clk) begin
     if (adv && fwd_valid) begin
       alpha_q <= alpha_next;
+      alpha_corr_q <= alpha_corr_next;
     end
   end
 
-  assign alpha_end = alpha_next;
+  // Corrected alpha. The segment-end alpha is this sum in the cycle after the last step,
+  // which keeps the adder out of the loop's cycle.
+  always_comb begin
+    for (int state = 0; state < NumStates; state++) begin
+      alpha_sum[state] = alpha_q[state] + metric_t'(alpha_corr_q[state]);
+    end
+  end
+
+  assign alpha_full = fwd_first ? alpha_start : alpha_sum;
+  assign alpha_end  = alpha_sum;
 
   // Output unit
   wk_siso_llr u_llr (
       .clk          (clk),
       .adv          (adv),
       .double_binary(double_binary),
-      .alpha        (alpha_in),
+      .log_map      (log_map),
+      .alpha        (alpha_full),
       .beta         (fwd_beta_q),
       .branch       (fwd_trans_q),
       .sym          (fwd_sym_q),

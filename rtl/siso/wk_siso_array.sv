@@ -1,4 +1,4 @@
-// Array of NumSiso radix-4 max-log-MAP decoders running in lockstep.
+// Array of NumSiso radix-4 decoders running in lockstep, max-log-MAP or log-MAP by job.
 // One slot counter sequences a half-iteration: read slot k of sub-window
 // w = k/S fetches a step pair or couple in descending order for the backward
 // pass, and the forward pass of the same sub-window reads the reversal buffers
@@ -16,15 +16,16 @@
 //                   one per cycle with no gap
 //   write           wr_valid and wr_pair of pair or couple c in cycle
 //                   hi_start + 3 + c + S + BwdDelay + FwdDelay, ascending with
-//                   no gap, which is hi_start + 50 + c for a couple and
-//                   hi_start + 34 + c for a binary pair
-//   hi_done         the cycle after the last write, hi_start + P + 50 for the
-//                   double-binary code and hi_start + P + 34 for the binary code
+//                   no gap, which is hi_start + 52 + c for a couple and
+//                   hi_start + 36 + c for a binary pair
+//   hi_done         the cycle after the last write, hi_start + P + 52 for the
+//                   double-binary code and hi_start + P + 36 for the binary code
 //
 // For example the double-binary code at K=576 with eight decoders has P = 36 and
 // reads couples 31, 30, ..., 0, 35, 34, 33, 32 in slots 0 to 35. The counts above
 // assume ctl.busy low at hi_start. The first request waits for the tail metrics of
-// a binary job and for the end of the previous half-iteration.
+// a binary job and for the end of the previous half-iteration. Both modes take the
+// same cycles, and the mode is taken with the code of the job at job_start.
 module wk_siso_array
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -76,6 +77,17 @@ module wk_siso_array
   // Stall fans out to every register enable here. We keep it unregistered, because a local
   // copy would see it a cycle after the memories and the address generator do.
   assign adv = !smem.stall;
+
+  // Mode of the job
+  logic log_map_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_map_q <= 1'b0;
+    end else if (ctl.job_start) begin
+      log_map_q <= ctl.log_map;
+    end
+  end
 
   // Half-iteration set-up
   logic start_pending_q;
@@ -258,6 +270,7 @@ module wk_siso_array
       .rst_n    (rst_n),
       .adv      (adv),
       .start    (tail_start),
+      .log_map  (ctl.log_map),
       .abort    (ctl.abort),
       .tail_llr (smem.tail_llr),
       .busy     (tail_busy),
@@ -277,7 +290,8 @@ module wk_siso_array
   assign beta_rd = bwd_q[0].valid && bwd_q[0].first;
   assign beta_rd_window = bwd_q[0].last_window ? '0 : bwd_q[0].window + 1'b1;
   assign beta_take = bwd_q[1].valid && bwd_q[1].first;
-  assign alpha_wr = fwd_q[FwdAcsStage].valid && fwd_q[FwdAcsStage].last;
+  // The segment-end alpha is taken a cycle after the last forward step, with its correction
+  assign alpha_wr = fwd_q[FwdAcsStage+1].valid && fwd_q[FwdAcsStage+1].last;
 
   wk_siso_bound #(
       .NumSiso    (NumSiso),
@@ -324,6 +338,7 @@ module wk_siso_array
         .clk          (clk),
         .adv          (adv),
         .double_binary(db_q),
+        .log_map      (log_map_q),
         .rd_data_valid(smem.rd_data_valid),
         .rd_sys       (smem.rd_sys[lane]),
         .rd_par       (smem.rd_par[lane]),

@@ -1,9 +1,10 @@
 // Output unit of one decoder: LLRs, extrinsics and decisions of a step pair or couple.
 // Alpha and beta are normalized to state 0, every radix-4 path gets its exact
-// integer metric, and four groups are reduced by max trees: (u1, u2) for the
-// binary code and the couple value xy for the double-binary code. Every stage is
-// registered and the unit advances only with adv, so its latency is LlrStages
-// advancing cycles from the forward recursion for both codes.
+// integer metric, and four groups are reduced by fixed trees of pairwise max*:
+// (u1, u2) for the binary code and the couple value xy for the double-binary code.
+// The correction of max* is zero in max-log mode, so both modes share the trees and
+// the depth. Every stage is registered and the unit advances only with adv, so its
+// latency is LlrStages advancing cycles from the forward recursion.
 module wk_siso_llr
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -11,6 +12,7 @@ module wk_siso_llr
     input logic clk,
     input logic adv,
     input logic double_binary,
+    input logic log_map,
 
     input metric_vec_t alpha,
     input metric_vec_t beta,
@@ -30,8 +32,22 @@ module wk_siso_llr
   typedef logic signed [PathSumWidth-1:0] path_sum_t;
   typedef logic signed [LlrSumWidth-1:0] llr_t;
 
-  function automatic path_sum_t max_sum(path_sum_t x, path_sum_t y);
-    return (x >= y) ? x : y;
+  typedef logic signed [PathSumWidth:0] path_diff_t;
+
+  // Pairwise max* of exact sums. The trees add at most 4 * 3 to a sum, which the path sum
+  // width leaves room for.
+  function automatic path_sum_t max_star(path_sum_t x, path_sum_t y, logic correct);
+    path_diff_t diff;
+    logic x_wins;
+    corr_level_t level;
+    diff   = path_diff_t'(x) - path_diff_t'(y);
+    x_wins = !diff[PathSumWidth];
+    if (x_wins) begin
+      level = {diff == 0, diff <= path_diff_t'(CorrGapTwo), diff <= path_diff_t'(CorrGapOne)};
+    end else begin
+      level = {1'b0, diff >= path_diff_t'(-CorrGapTwo), diff >= path_diff_t'(-CorrGapOne)};
+    end
+    return (x_wins ? x : y) + (correct ? path_sum_t'(level_corr(level)) : '0);
   endfunction
 
   function automatic logic [ExtWidth-1:0] saturate(llr_t value);
@@ -67,13 +83,17 @@ module wk_siso_llr
     end
   end
 
-  // Stage 2: path metrics, one path per start state. Group 2*u1 + u2 of the binary code
-  // is path 2*u1 + u2, and group xy of the double-binary code the path with couple value xy.
+  // Stage 2: path metrics, one path per start state, in the leaf order of the trees. Group
+  // 2*u1 + u2 of the binary code is path 2*u1 + u2, and group xy of the double-binary code
+  // the path with couple value xy. Leaf s takes the path from state s, so the double-binary
+  // code takes it from the slot that holds state s.
   path_sum_t [NumGroups-1:0][GroupSize-1:0] path_sum_q;
   logic [2:0][StepWidth-1:0] prior_q2;
   logic [1:0] oth_q2;
 
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    path_sum_t [GroupSize-1:0] slot_sum;
+
     for (genvar start = 0; start < GroupSize; start++) begin : g_start
       localparam int End = path_end(start, group);
       localparam int DbPath = db_couple_path(group);
@@ -90,10 +110,16 @@ module wk_siso_llr
         assign beta_sel   = double_binary ? beta_norm_q[DbEnd] : beta_norm_q[End];
       end
 
+      assign slot_sum[start] = path_sum_t'(alpha_norm_q[start]) + path_sum_t'(signed'(branch_sel))
+          + path_sum_t'(beta_sel);
+    end
+
+    for (genvar leaf = 0; leaf < GroupSize; leaf++) begin : g_leaf
+      localparam int DbSlot = db_state_slot(leaf);
+
       always_ff @(posedge clk) begin
         if (adv) begin
-          path_sum_q[group][start] <= path_sum_t'(alpha_norm_q[start])
-              + path_sum_t'(signed'(branch_sel)) + path_sum_t'(beta_sel);
+          path_sum_q[group][leaf] <= double_binary ? slot_sum[DbSlot] : slot_sum[leaf];
         end
       end
     end
@@ -106,22 +132,17 @@ module wk_siso_llr
     end
   end
 
-  // Stage 3: eight paths to two per group
-  path_sum_t [NumGroups-1:0][1:0] half_max_q;
+  // Stage 3: leaves 2i and 2i+1
+  path_sum_t [NumGroups-1:0][3:0] quarter_q;
   logic [2:0][StepWidth-1:0] prior_q3;
   logic [1:0] oth_q3;
 
   always_ff @(posedge clk) begin
     if (adv) begin
       for (int group = 0; group < NumGroups; group++) begin
-        for (int half = 0; half < 2; half++) begin
-          half_max_q[group][half] <= max_sum(
-              max_sum(
-                  path_sum_q[group][4*half], path_sum_q[group][4*half+1]
-              ),
-              max_sum(
-                  path_sum_q[group][4*half+2], path_sum_q[group][4*half+3])
-          );
+        for (int pair = 0; pair < 4; pair++) begin
+          quarter_q[group][pair] <=
+              max_star(path_sum_q[group][2*pair], path_sum_q[group][2*pair+1], log_map);
         end
       end
       prior_q3 <= prior_q2;
@@ -129,49 +150,75 @@ module wk_siso_llr
     end
   end
 
-  // Stage 4: group maxima, then per bit the best path with the bit 0 or 1. With the
-  // groups in couple order these are also the A and B decisions of a couple.
-  path_sum_t [NumGroups-1:0] group_max;
-  path_sum_t [NumGroups-1:0] group_max_q;
-  path_sum_t [1:0] zero_max_q;
-  path_sum_t [1:0] one_max_q;
+  // Stage 4: leaves 0 to 3 and 4 to 7
+  path_sum_t [NumGroups-1:0][1:0] half_q;
   logic [2:0][StepWidth-1:0] prior_q4;
   logic [1:0] oth_q4;
 
-  always_comb begin
-    for (int group = 0; group < NumGroups; group++) begin
-      group_max[group] = max_sum(half_max_q[group][0], half_max_q[group][1]);
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      for (int group = 0; group < NumGroups; group++) begin
+        for (int half = 0; half < 2; half++) begin
+          half_q[group][half] <=
+              max_star(quarter_q[group][2*half], quarter_q[group][2*half+1], log_map);
+        end
+      end
+      prior_q4 <= prior_q3;
+      oth_q4   <= oth_q3;
     end
   end
+
+  // Stage 5: group values M(g)
+  path_sum_t [NumGroups-1:0] group_q;
+  logic [2:0][StepWidth-1:0] prior_q5;
+  logic [1:0] oth_q5;
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      zero_max_q[0] <= max_sum(group_max[0], group_max[1]);
-      one_max_q[0]  <= max_sum(group_max[2], group_max[3]);
-      zero_max_q[1] <= max_sum(group_max[0], group_max[2]);
-      one_max_q[1]  <= max_sum(group_max[1], group_max[3]);
-      group_max_q   <= group_max;
-      prior_q4      <= prior_q3;
-      oth_q4        <= oth_q3;
+      for (int group = 0; group < NumGroups; group++) begin
+        group_q[group] <= max_star(half_q[group][0], half_q[group][1], log_map);
+      end
+      prior_q5 <= prior_q4;
+      oth_q5   <= oth_q4;
     end
   end
 
-  // Stage 5: bit LLRs, which give the decisions of both codes, and the soft values of the
+  // Stage 6: per bit the groups with the bit 0 or 1. With the groups in couple order these
+  // are also the A and B decisions of a couple.
+  path_sum_t [NumGroups-1:0] group_q6;
+  path_sum_t [1:0] zero_max_q;
+  path_sum_t [1:0] one_max_q;
+  logic [2:0][StepWidth-1:0] prior_q6;
+  logic [1:0] oth_q6;
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      zero_max_q[0] <= max_star(group_q[0], group_q[1], log_map);
+      one_max_q[0]  <= max_star(group_q[2], group_q[3], log_map);
+      zero_max_q[1] <= max_star(group_q[0], group_q[2], log_map);
+      one_max_q[1]  <= max_star(group_q[1], group_q[3], log_map);
+      group_q6      <= group_q;
+      prior_q6      <= prior_q5;
+      oth_q6        <= oth_q5;
+    end
+  end
+
+  // Stage 7: bit LLRs, which give the decisions of both codes, and the soft values of the
   // extrinsics: the bit LLRs again, or Lambda(xy) = M(xy) - M(00) of the values 10, 01 and 11
   llr_t [1:0] llr_q;
   llr_t [1:0] bit_llr;
   llr_t [2:0] symbol_llr;
   llr_t [2:0] soft_q;
-  logic [2:0][StepWidth-1:0] prior_q5;
-  logic [1:0] oth_q5;
+  logic [2:0][StepWidth-1:0] prior_q7;
+  logic [1:0] oth_q7;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       bit_llr[e] = llr_t'(zero_max_q[e]) - llr_t'(one_max_q[e]);
     end
-    symbol_llr[0] = llr_t'(group_max_q[2]) - llr_t'(group_max_q[0]);
-    symbol_llr[1] = llr_t'(group_max_q[1]) - llr_t'(group_max_q[0]);
-    symbol_llr[2] = llr_t'(group_max_q[3]) - llr_t'(group_max_q[0]);
+    symbol_llr[0] = llr_t'(group_q6[2]) - llr_t'(group_q6[0]);
+    symbol_llr[1] = llr_t'(group_q6[1]) - llr_t'(group_q6[0]);
+    symbol_llr[2] = llr_t'(group_q6[3]) - llr_t'(group_q6[0]);
   end
 
   always_ff @(posedge clk) begin
@@ -180,18 +227,18 @@ module wk_siso_llr
         llr_q[e] <= bit_llr[e];
       end
       soft_q   <= double_binary ? symbol_llr : {llr_t'(0), bit_llr};
-      prior_q5 <= prior_q4;
-      oth_q5   <= oth_q4;
+      prior_q7 <= prior_q6;
+      oth_q7   <= oth_q6;
     end
   end
 
-  // Stage 6: saturated extrinsics and decisions. The binary code writes zero to the value
+  // Stage 8: saturated extrinsics and decisions. The binary code writes zero to the value
   // of 11.
   llr_t [2:0] extrinsic;
 
   always_comb begin
     for (int s = 0; s < 3; s++) begin
-      extrinsic[s] = soft_q[s] - llr_t'(signed'(prior_q5[s]));
+      extrinsic[s] = soft_q[s] - llr_t'(signed'(prior_q7[s]));
     end
   end
 
@@ -202,7 +249,7 @@ module wk_siso_llr
         dec[e] <= unsigned'(llr_q[e][LlrSumWidth-1]);
       end
       ext11 <= saturate(extrinsic[2]);
-      oth   <= oth_q5;
+      oth   <= oth_q7;
     end
   end
 

@@ -30,13 +30,26 @@ package wk_siso_pkg;
   localparam int FwdOffset = SubWindowPairs + BwdDelay;
   localparam int DbFwdOffset = DbSubWindowSlots + BwdDelay;
   localparam int FwdAcsStage = 2;
-  localparam int LlrStages = 6;
+  localparam int LlrStages = 8;
   localparam int FwdDelay = FwdAcsStage + LlrStages;
 
   typedef logic [MetricWidth-1:0] metric_t;
   typedef metric_t [NumStates-1:0] metric_vec_t;
   typedef metric_t [NumBranches-1:0] branch_vec_t;
   typedef metric_t [NumStates-1:0][NumPaths-1:0] trans_vec_t;
+
+  // Log-MAP correction T(d) of a metric gap d, 3 at d = 0, 2 up to CorrGapTwo, 1 up to
+  // CorrGapOne and 0 beyond. A recursion carries it as a term per state beside the metric.
+  localparam int CorrWidth = 2;
+  localparam int CorrGapTwo = 3;
+  localparam int CorrGapOne = 8;
+
+  typedef logic [CorrWidth-1:0] corr_t;
+  typedef corr_t [NumStates-1:0] corr_vec_t;
+
+  // Levels of T as a thermometer, bit n set when T > n, so that the largest of several
+  // corrections is the OR of their levels
+  typedef logic [2:0] corr_level_t;
 
   // Metric start values
   localparam metric_t Penalty = metric_t'(-StartPenalty);
@@ -104,10 +117,22 @@ package wk_siso_pkg;
     return 0;
   endfunction
 
-  // Modulo compare: x >= y when (x - y) mod 1024 < 512
-  function automatic logic metric_ge(metric_t x, metric_t y);
-    metric_t diff = x - y;
-    return !diff[MetricWidth-1];
+  // Modulo compare: x >= y when diff = (x - y) mod 1024 is below 512. Levels of T(x - y)
+  // when x wins, and of T(y - x) when y wins.
+  typedef logic signed [MetricWidth-1:0] gap_t;
+
+  function automatic corr_level_t win_levels(metric_t diff);
+    gap_t gap = signed'(diff);
+    return {gap == 0, gap <= gap_t'(CorrGapTwo), gap <= gap_t'(CorrGapOne)};
+  endfunction
+
+  function automatic corr_level_t lose_levels(metric_t diff);
+    gap_t gap = signed'(diff);
+    return {gap == 0, gap >= gap_t'(-CorrGapTwo), gap >= gap_t'(-CorrGapOne)};
+  endfunction
+
+  function automatic corr_t level_corr(corr_level_t level);
+    return {level[1], ^level};
   endfunction
 
   // Branch metrics of a step pair from its two steps
@@ -247,6 +272,14 @@ package wk_siso_pkg;
       if (h == slot) state = int'(DbSlotState[h]);
     end
     return state;
+  endfunction
+
+  function automatic int db_state_slot(int state);
+    int slot = 0;
+    for (int h = 0; h < NumStates; h++) begin
+      if (int'(DbSlotState[h]) == state) slot = h;
+    end
+    return slot;
   endfunction
 
   // Double-binary branch index 4*xy + 2*Y + W of radix-4 path path from slot start

@@ -1,7 +1,7 @@
 // Tail metric unit: the beta at step K of both component codes.
 // On start it takes the twelve tail LLRs and runs the three radix-2 backward
 // steps of both codes side by side, one step per advancing cycle, from the
-// state-0 start.
+// state-0 start. A log-MAP job takes max* in every step.
 module wk_siso_tail
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -10,6 +10,7 @@ module wk_siso_tail
     input logic rst_n,
     input logic adv,
     input logic start,
+    input logic log_map,
     input logic abort,
     input logic [NumTail-1:0][LlrWidth-1:0] tail_llr,
     output logic busy,
@@ -27,6 +28,7 @@ module wk_siso_tail
   metric_vec_t [NumCodes-1:0] beta_in;
   metric_vec_t [NumCodes-1:0] beta_next;
   logic step;
+  logic log_map_q;
 
   assign step = adv && (steps_left_q != '0);
   assign busy = (steps_left_q != '0);
@@ -39,6 +41,14 @@ module wk_siso_tail
       steps_left_q <= AllSteps;
     end else if (step) begin
       steps_left_q <= steps_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_map_q <= 1'b0;
+    end else if (start) begin
+      log_map_q <= log_map;
     end
   end
 
@@ -64,13 +74,17 @@ module wk_siso_tail
       beta_in[code] = (steps_left_q == AllSteps) ? StateZeroStart : beta_q[code];
       for (int state = 0; state < NumStates; state++) begin
         metric_t [1:0] candidate;
+        metric_t diff;
+        corr_t corr;
         for (int u = 0; u < 2; u++) begin
           candidate[u] = beta_in[code][next_state(state, u)];
           if (u == 0) candidate[u] += metric_t'(signed'(queue_q[code][0][0]));
           if (parity(state, u) == 0) candidate[u] += metric_t'(signed'(queue_q[code][0][1]));
         end
-        beta_next[code][state] = metric_ge(candidate[0], candidate[1]) ? candidate[0] :
-            candidate[1];
+        diff = candidate[0] - candidate[1];
+        corr = level_corr(diff[MetricWidth-1] ? lose_levels(diff) : win_levels(diff));
+        beta_next[code][state] = (diff[MetricWidth-1] ? candidate[1] : candidate[0])
+            + (log_map_q ? metric_t'(corr) : '0);
       end
     end
   end
