@@ -228,7 +228,9 @@ module wk_siso_array_chk
   // metrics, lifted from the start metrics at the first step of a pass, and the four
   // candidates of every state must span less than 512, which is where the modulo compare
   // stops being exact. The residues of the exact maxima must also be the metrics the
-  // recursion keeps.
+  // recursion keeps. In log-MAP mode the follower adds T(max - second largest) to each
+  // maximum, and the term the recursion carries must be that T. In max-log mode it must
+  // be zero.
   localparam int SpanLimit = 512;
   localparam int MetricMod = 2 ** MetricWidth;
 
@@ -242,6 +244,14 @@ module wk_siso_array_chk
 
   function automatic int min2(int x, int y);
     return (x < y) ? x : y;
+  endfunction
+
+  // Correction table of the code definition, at 4 units per nat
+  function automatic int table_corr(int gap);
+    if (gap == 0) return 3;
+    if (gap <= 3) return 2;
+    if (gap <= 8) return 1;
+    return 0;
   endfunction
 
   int pass_max_span[2*NumSiso];
@@ -258,14 +268,17 @@ module wk_siso_array_chk
     for (genvar dir = 0; dir < 2; dir++) begin : g_dir
       logic valid;
       logic first;
+      logic log_map;
       metric_vec_t metric_in;
       metric_vec_t metric_out;
+      corr_vec_t corr_out;
       trans_vec_t branch;
       int lifted[NumStates];
       int shadow[NumStates];
       int step_in[NumStates];
       int high[NumStates];
       int low[NumStates];
+      int corr[NumStates];
       int step_span;
       int max_span_q;
       logic step_match;
@@ -275,14 +288,18 @@ module wk_siso_array_chk
         assign first = g_siso[lane].u_siso.bwd_first;
         assign metric_in = g_siso[lane].u_siso.beta_in;
         assign metric_out = g_siso[lane].u_siso.beta_next;
+        assign corr_out = g_siso[lane].u_siso.beta_corr_next;
         assign branch = g_siso[lane].u_siso.bwd_trans_q;
       end else begin : g_fwd
         assign valid = g_siso[lane].u_siso.fwd_valid;
         assign first = g_siso[lane].u_siso.fwd_first;
         assign metric_in = g_siso[lane].u_siso.alpha_in;
         assign metric_out = g_siso[lane].u_siso.alpha_next;
+        assign corr_out = g_siso[lane].u_siso.alpha_corr_next;
         assign branch = g_siso[lane].u_siso.fwd_trans_q;
       end
+
+      assign log_map = g_siso[lane].u_siso.log_map;
 
       always_comb begin
         for (int state = 0; state < NumStates; state++) begin
@@ -307,6 +324,21 @@ module wk_siso_array_chk
         assign low[state] = min2(
             min2(candidate[0], candidate[1]), min2(candidate[2], candidate[3])
         );
+
+        // Largest of the three candidates besides the first maximum
+        always_comb begin
+          int second;
+          int winner;
+          winner = 0;
+          for (int n = 1; n < NumPaths; n++) begin
+            if (candidate[n] > candidate[winner]) winner = n;
+          end
+          second = low[state];
+          for (int n = 0; n < NumPaths; n++) begin
+            if (n != winner) second = max2(second, candidate[n]);
+          end
+          corr[state] = log_map ? table_corr(high[state] - second) : 0;
+        end
       end
 
       always_comb begin
@@ -315,12 +347,15 @@ module wk_siso_array_chk
         for (int state = 0; state < NumStates; state++) begin
           step_span = max2(step_span, high[state] - low[state]);
           if (metric_t'(high[state]) != metric_out[state]) step_match = 1'b0;
+          if (corr_t'(corr[state]) != corr_out[state]) step_match = 1'b0;
         end
       end
 
       always_ff @(posedge clk) begin
         if (!stall && valid) begin
-          for (int state = 0; state < NumStates; state++) shadow[state] <= high[state];
+          for (int state = 0; state < NumStates; state++) begin
+            shadow[state] <= high[state] + corr[state];
+          end
         end
       end
 
@@ -348,8 +383,8 @@ module wk_siso_array_chk
       assert property (@(posedge clk) disable iff (!rst_n || abort) !stall && valid |-> step_match)
       else begin
         failures++;
-        $error("decoder %0d %s recursion keeps a metric other than the exact maximum", lane,
-               dir ? "forward" : "backward");
+        $error("decoder %0d %s recursion keeps a metric or correction other than the exact one",
+               lane, dir ? "forward" : "backward");
       end
     end
   end
