@@ -20,11 +20,15 @@ $(DECCORE_BUILD)/n%/Vtb_deccore: $(DECCORE_DEPS)
 .PHONY: test-deccore test-deccore-long
 UNIT_TESTS += test-deccore
 
-# Both widths run even when the first one fails
+# Both widths run even when the first one fails, each with its run time
 test-deccore: $(DECCORE_BUILD)/n8/Vtb_deccore $(DECCORE_BUILD)/n2/Vtb_deccore
 	status=0; \
-	$(DECCORE_BUILD)/n8/Vtb_deccore +verilator+seed+1 +known=$(WK_KNOWN) | tee $(DECCORE_BUILD)/n8.log || status=1; \
-	$(DECCORE_BUILD)/n2/Vtb_deccore +verilator+seed+1 +known=$(WK_KNOWN) | tee $(DECCORE_BUILD)/n2.log || status=1; \
+	for n in 8 2; do \
+		SECONDS=0; \
+		$(DECCORE_BUILD)/n$$n/Vtb_deccore +verilator+seed+1 +known=$(WK_KNOWN) \
+			| tee $(DECCORE_BUILD)/n$$n.log || status=1; \
+		echo "test-deccore NumSiso=$$n: $$SECONDS s"; \
+	done; \
 	exit $$status
 
 # Throughput and long decodes, outside the default suite

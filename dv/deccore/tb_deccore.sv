@@ -7,7 +7,7 @@ module tb_deccore;
 
   localparam int LaneBits = KMax / NumSiso;
   localparam int PairWidth = $clog2(LaneBits / 2);
-  localparam int MaxJobs = 160;
+  localparam int MaxJobs = 240;
   localparam int MaxPayload = (KMax - 24) / 8;
   localparam int NumSlots = 4;
   localparam longint OutBase = 48'h1000_0000;
@@ -21,6 +21,12 @@ module tb_deccore;
 
   // Smallest stored extrinsic whose scaled value exceeds the double-binary a-priori clip
   localparam int DbClipFrom = (4 * DbAprClip + 4) / 3;
+  localparam int DbClipFromLogMap = (4 * DbAprClipLogMap + 4) / 3;
+
+  // Channel LLR units per nat. Log-MAP jobs run at the scale that the correction table
+  // assumes, and max-log jobs keep the scale of their existing cases.
+  localparam real MaxLogScale = 2.0;
+  localparam real LogMapScale = 4.0;
 
   localparam int ChanAwgn = 0;
   localparam int ChanRandom = 1;
@@ -41,6 +47,7 @@ module tb_deccore;
   typedef struct {
     string name;
     int code;
+    bit log_map;
     int k;
     int rv;
     int e;
@@ -197,6 +204,7 @@ module tb_deccore;
     case_t c;
     c.name = name;
     c.code = int'(CodeBinary);
+    c.log_map = 1'b0;
     c.k = k;
     c.rv = rv;
     c.e = (e == 0) ? 3 * k + 12 : e;
@@ -223,6 +231,10 @@ module tb_deccore;
                                       int e = 0);
     add_case(name, k, max_iter, early_term, channel, snr, seed, want, rv, (e == 0) ? 3 * k : e);
     cases[$].code = int'(CodeDoubleBinary);
+  endfunction
+
+  function automatic void set_log_map();
+    cases[$].log_map = 1'b1;
   endfunction
 
   function automatic void set_entry(int p, int q0, int q1, int q2, int q3);
@@ -305,9 +317,156 @@ module tb_deccore;
       add_case("n2_k2048_pass_after_held", 2048, 2, 0, ChanAwgn, -1.0, 58);
       add_db_cases_n2();
     end
+    if (NumSiso == 8) begin
+      add_lm_cases_n8();
+    end else begin
+      add_lm_cases_n2();
+    end
     if (long_run) begin
       add_sweep(48);
       add_db_sweep(24);
+      add_mode_sweep(24);
+    end
+  endfunction
+
+  // Log-MAP decodes of both codes, with max-log jobs between them so that the mode changes
+  // from one job to the next on the same decoders
+  function automatic void add_lm_cases_n8();
+    add_case("lm_k256_et", 256, 8, 1, ChanAwgn, -1.0, 211);
+    set_log_map();
+    add_case("lm_k576_et_off", 576, 3, 0, ChanAwgn, -1.0, 212);
+    set_log_map();
+    add_case("lm_k1024_et", 1024, 8, 1, ChanAwgn, -2.0, 213);
+    set_log_map();
+    add_case("lm_k1024_et_off", 1024, 2, 0, ChanAwgn, -1.0, 214);
+    set_log_map();
+    add_case("lm_k6144_et", 6144, 4, 1, ChanAwgn, -1.0, 215);
+    set_log_map();
+    add_case("lm_k8192_et_off", 8192, 2, 0, ChanAwgn, -1.0, 216);
+    set_log_map();
+    add_case("lm_k8192_et", 8192, 3, 1, ChanAwgn, -1.0, 217);
+    set_log_map();
+    add_case("lm_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 2100, WantDecoder1);
+    set_log_map();
+    add_case("lm_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 2200, WantDecoder2);
+    set_log_map();
+    add_case("lm_k1024_limit", 1024, 3, 1, ChanAwgn, -5.0, 2300, WantLimit);
+    set_log_map();
+    add_case("lm_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 218);
+    set_log_map();
+    add_db_case("lm_db_k256_et", 256, 8, 1, ChanAwgn, -1.0, 221);
+    set_log_map();
+    add_db_case("lm_db_k576_et_off", 576, 3, 0, ChanAwgn, -1.0, 222);
+    set_log_map();
+    add_db_case("lm_db_k1024_et", 1024, 8, 1, ChanAwgn, -2.0, 223);
+    set_log_map();
+    add_db_case("lm_db_k6144_et", 6144, 4, 1, ChanAwgn, -1.0, 224);
+    set_log_map();
+    add_db_case("lm_db_k8192_et_off", 8192, 2, 0, ChanAwgn, -1.0, 225);
+    set_log_map();
+    add_db_case("lm_db_k8192_et", 8192, 3, 1, ChanAwgn, -1.0, 226);
+    set_log_map();
+    add_db_case("lm_db_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 2400, WantDecoder1);
+    set_log_map();
+    add_db_case("lm_db_k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 2500, WantDecoder2);
+    set_log_map();
+    add_db_case("lm_db_k1024_limit", 1024, 3, 1, ChanAwgn, -5.0, 2600, WantLimit);
+    set_log_map();
+    add_db_case("lm_db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 227);
+    set_log_map();
+    // Aborted in decode with reads and writes in flight, then a max-log job
+    add_case("lm_k512_abort_decode", 512, 8, 0, ChanAwgn, -1.0, 228);
+    set_log_map();
+    cases[$].abort_at = AbortDecode;
+    cases[$].abort_cycles = 150;
+    add_case("ml_k512_after_lm_abort", 512, 2, 1, ChanAwgn, -1.0, 229);
+    add_db_case("lm_db_k1024_abort_decode", 1024, 8, 0, ChanAwgn, -1.0, 230);
+    set_log_map();
+    cases[$].abort_at = AbortDecode;
+    cases[$].abort_cycles = 170;
+    add_db_case("ml_db_k1024_after_lm_abort", 1024, 3, 1, ChanAwgn, -1.0, 231);
+    add_case("mode_k1024_bin_ml", 1024, 3, 0, ChanAwgn, -1.0, 232);
+    add_case("mode_k1024_bin_lm", 1024, 3, 0, ChanAwgn, -1.0, 232);
+    set_log_map();
+    add_case("mode_k1024_bin_ml_again", 1024, 3, 0, ChanAwgn, -1.0, 232);
+    add_db_case("mode_k1024_db_lm", 1024, 3, 0, ChanAwgn, -1.0, 233);
+    set_log_map();
+    add_db_case("mode_k1024_db_ml", 1024, 3, 0, ChanAwgn, -1.0, 233);
+    add_db_case("mode_k1024_db_lm_again", 1024, 3, 0, ChanAwgn, -1.0, 233);
+    set_log_map();
+    add_case("mode_k1024_bin_lm_et", 1024, 3, 1, ChanAwgn, -2.0, 234);
+    set_log_map();
+    add_db_case("mode_k1024_db_ml_et", 1024, 3, 1, ChanAwgn, -2.0, 235);
+    // Six-iteration decodes, whose clocks per half-iteration must equal the max-log ones
+    add_case("lm_k6144_six_iter", 6144, 6, 0, ChanAwgn, -1.0, 240);
+    set_log_map();
+    add_case("lm_k512_six_iter", 512, 6, 0, ChanAwgn, -1.0, 242);
+    set_log_map();
+    add_db_case("lm_db_k6144_six_iter", 6144, 6, 0, ChanAwgn, -1.0, 244);
+    set_log_map();
+    add_db_case("lm_db_k512_six_iter", 512, 6, 0, ChanAwgn, -1.0, 246);
+    set_log_map();
+  endfunction
+
+  function automatic void add_lm_cases_n2();
+    add_case("lm_n2_k256_et", 256, 6, 1, ChanAwgn, -1.0, 251);
+    set_log_map();
+    add_case("lm_n2_k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 2700, WantDecoder1);
+    set_log_map();
+    add_case("lm_n2_k4032_limit1", 4032, 1, 1, ChanAwgn, -1.0, 252);
+    set_log_map();
+    add_case("lm_n2_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 253);
+    set_log_map();
+    add_db_case("lm_n2_db_k576_et_off", 576, 3, 0, ChanAwgn, -1.0, 254);
+    set_log_map();
+    add_db_case("lm_n2_db_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 2800, WantDecoder2);
+    set_log_map();
+    add_db_case("lm_n2_db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 255);
+    set_log_map();
+    add_db_case("lm_n2_db_k3968_limit1", 3968, 1, 1, ChanAwgn, -1.0, 256);
+    set_log_map();
+    add_case("ml_n2_mode_k1024_bin", 1024, 2, 0, ChanAwgn, -1.0, 257);
+    add_case("lm_n2_mode_k1024_bin", 1024, 2, 0, ChanAwgn, -1.0, 258);
+    set_log_map();
+    add_db_case("ml_n2_mode_k1024_db", 1024, 2, 1, ChanAwgn, -1.0, 259);
+    add_db_case("lm_n2_mode_k1024_db", 1024, 2, 1, ChanAwgn, -1.0, 260);
+    set_log_map();
+    add_case("ml_n2_mode_k1024_bin_after", 1024, 2, 1, ChanAwgn, -1.0, 261);
+    add_case("lm_n2_k512_abort_decode", 512, 8, 0, ChanAwgn, -1.0, 262);
+    set_log_map();
+    cases[$].abort_at = AbortDecode;
+    cases[$].abort_cycles = 300;
+    add_case("ml_n2_k512_after_lm_abort", 512, 2, 1, ChanAwgn, -1.0, 263);
+    add_db_case("lm_n2_db_k512_six_iter", 512, 6, 0, ChanAwgn, -1.0, 264);
+    set_log_map();
+  endfunction
+
+  // Seeded random jobs of either code in either mode
+  function automatic void add_mode_sweep(int count);
+    int unsigned state;
+    int k;
+    int k_max;
+    bit db;
+    state = 32'h10C0_5EED;
+    k_max = (NumSiso == 2) ? 4032 : KMax;
+    for (int n = 0; n < count; n++) begin
+      state = state * 32'd1664525 + 32'd1013904223;
+      db = (state >> 28) % 2 == 1;
+      do begin
+        state = state * 32'd1664525 + 32'd1013904223;
+        k = 256 + 64 * int'((state >> 8) % 32'((k_max - 256) / 64 + 1));
+      end while (db && k % DbNoCirculationK == 0);
+      state = state * 32'd1664525 + 32'd1013904223;
+      if (db) begin
+        add_db_case($sformatf("mode_sweep_db_%0d", n), k, 1 + int'((state >> 8) % 32'd8),
+                    (state >> 20) % 2 == 1, ChanAwgn, -4.0 + real'((state >> 24) % 32'd50) / 10.0,
+                    3000 + n);
+      end else begin
+        add_case($sformatf("mode_sweep_%0d", n), k, 1 + int'((state >> 8) % 32'd8),
+                 (state >> 20) % 2 == 1, ChanAwgn, -4.0 + real'((state >> 24) % 32'd50) / 10.0,
+                 3000 + n);
+      end
+      if ((state >> 16) % 4 != 0) set_log_map();
     end
   endfunction
 
@@ -566,6 +725,13 @@ module tb_deccore;
         passed++;
       end
     end
+    if (check_mode_timing()) begin
+      $display("pass mode_clock_count");
+      passed++;
+    end else begin
+      $display("FAIL mode_clock_count");
+      failed++;
+    end
     $display("");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
@@ -583,6 +749,7 @@ module tb_deccore;
     for (int j = 0; j < num_jobs; j++) begin
       fill = (jobs[j].c.code == int'(CodeDoubleBinary)) ? DoubleBinaryFill : BinaryFill;
       code = code_name(jobs[j].c.code);
+      if (jobs[j].c.log_map) code = {"log-MAP ", code};
       if (jobs[j].c.max_iter == 6 && !jobs[j].c.early_term && jobs[j].retired
           && !jobs[j].aborted && jobs[j].c.channel == ChanAwgn) begin
         $display("%s K=%0d: %0d clocks per half-iteration against K/%0d+%0d = %0d (%s)", code,
@@ -591,6 +758,49 @@ module tb_deccore;
       end
     end
   endtask
+
+  // The mode changes no clock count: a six-iteration log-MAP decode takes the clocks per
+  // half-iteration of a max-log decode of the same code and K. Sweep jobs may have no such
+  // partner and are then listed as not compared.
+  function automatic bit check_mode_timing();
+    int compared;
+    bit ok;
+    compared = 0;
+    ok = 1'b1;
+    $display("");
+    for (int j = 0; j < num_jobs; j++) begin
+      int match;
+      if (!six_iteration_timing(j) || !jobs[j].c.log_map) continue;
+      match = -1;
+      for (int i = 0; i < num_jobs; i++) begin
+        if (six_iteration_timing(
+                i
+            ) && !jobs[i].c.log_map && jobs[i].c.code == jobs[j].c.code &&
+                jobs[i].c.k == jobs[j].c.k) begin
+          match = i;
+        end
+      end
+      if (match < 0) begin
+        $display("%s: not compared, no max-log decode of the same code and K", jobs[j].c.name);
+        continue;
+      end
+      compared++;
+      $display("%s K=%0d: %0d clocks per half-iteration in log-MAP mode, %0d in max-log mode (%s)",
+               code_name(jobs[j].c.code), jobs[j].c.k, jobs[j].max_hi, jobs[match].max_hi,
+               jobs[match].c.name);
+      if (jobs[j].max_hi != jobs[match].max_hi) ok = 1'b0;
+    end
+    if (compared == 0) begin
+      $display("no six-iteration log-MAP decode to compare");
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic bit six_iteration_timing(int j);
+    return jobs[j].c.max_iter == 6 && !jobs[j].c.early_term && jobs[j].retired
+        && !jobs[j].aborted && !jobs[j].failed && jobs[j].c.channel == ChanAwgn;
+  endfunction
 
   // Table registers side
   task automatic commit_entry(int index, int p, int q0, int q1, int q2, int q3, int bank = 0);
@@ -679,7 +889,9 @@ module tb_deccore;
       wk_dpi_rate_match(c.k, c.rv, c.e, cbits, burst_bits);
     end
     case (c.channel)
-      ChanAwgn: wk_dpi_awgn(longint'(seed), c.snr, 2.0, c.e, burst_bits, burst_llr);
+      ChanAwgn:
+      wk_dpi_awgn(longint'(seed), c.snr, c.log_map ? LogMapScale : MaxLogScale, c.e, burst_bits,
+                  burst_llr);
       ChanRandom: begin
         for (int n = 0; n < c.e; n++) begin
           burst_llr[n] = 8'(int'(lcg_next() % 63) - 31);
@@ -697,6 +909,33 @@ module tb_deccore;
         end
       end
     endcase
+    if (c.log_map) begin
+      wk_dpi_derate_code(c.code, c.k, c.rv, c.e, burst_llr, no_store, 0, cb);
+      rc = wk_dpi_decode_mode(
+          c.code,
+          1,
+          c.k,
+          NumSiso,
+          p,
+          q[0],
+          q[1],
+          q[2],
+          q[3],
+          c.max_iter,
+          int'(c.early_term),
+          cb,
+          decoded,
+          half_iters,
+          crc_pass,
+          crc_rem,
+          conflict
+      );
+      jobs[j].exp_half_iters = half_iters;
+      jobs[j].exp_crc_pass = crc_pass;
+      jobs[j].exp_crc_rem = crc_rem;
+      jobs[j].exp_conflict = conflict;
+      return rc;
+    end
     if (c.code == int'(CodeDoubleBinary)) begin
       wk_dpi_derate_code(c.code, c.k, c.rv, c.e, burst_llr, no_store, 0, cb);
       rc = wk_dpi_decode_code(
@@ -816,8 +1055,13 @@ module tb_deccore;
         slot_llr[jobs[j].slot][3][m] = 8'(wk_dpi_stream_llr(c.k, cb, 3, m));
       end
     end
-    step_model[j] =
-        wk_dpi_dec_open_code(c.code, c.k, NumSiso, p, q[0], q[1], q[2], q[3], c.max_iter, 0, cb);
+    if (c.log_map) begin
+      step_model[j] = wk_dpi_dec_open_mode(c.code, 1, c.k, NumSiso, p, q[0], q[1], q[2], q[3],
+                                           c.max_iter, 0, cb);
+    end else begin
+      step_model[j] =
+          wk_dpi_dec_open_code(c.code, c.k, NumSiso, p, q[0], q[1], q[2], q[3], c.max_iter, 0, cb);
+    end
     if (step_model[j] == null) begin
       job_fail(j, "the step-level model refused the job");
     end
@@ -902,6 +1146,7 @@ module tb_deccore;
     dec.job.ctx <= CtxWidth'(jobs[j].slot);
     dec.job.opcode <= OpDecode;
     dec.job.code <= code_e'(jobs[j].c.code);
+    dec.job.log_map <= jobs[j].c.log_map;
     dec.job.k <= KWidth'(jobs[j].c.k);
     dec.job.max_iter <= 5'(jobs[j].c.max_iter);
     dec.job.early_term <= jobs[j].c.early_term;
@@ -1041,9 +1286,11 @@ module tb_deccore;
     chandle model;
     int h;
     bit db;
+    int clip_from;
     model = step_model[j];
     h = jobs[j].model_half - 1;
     db = (jobs[j].c.code == int'(CodeDoubleBinary));
+    clip_from = jobs[j].c.log_map ? DbClipFromLogMap : DbClipFrom;
     jobs[j].reads_checked++;
     for (int lane = 0; lane < NumSiso; lane++) begin
       for (int e = 0; e < 2; e++) begin
@@ -1059,7 +1306,7 @@ module tb_deccore;
         want[1] = wk_dpi_dec_in(model, InPar, t);
         want[2] = wk_dpi_dec_in(model, InApr, t);
         want[3] = wk_dpi_dec_in(model, InOth, t);
-        if (db && (want[2] >= DbClipFrom || want[2] <= -DbClipFrom)) jobs[j].clipped_apr++;
+        if (db && (want[2] >= clip_from || want[2] <= -clip_from)) jobs[j].clipped_apr++;
         if (got[0] != want[0] || got[1] != want[1] || got[2] != want[2]
             || (h > 0 && got[3] != want[3])) begin
           monitor_fail(j, $sformatf(
@@ -1082,7 +1329,7 @@ module tb_deccore;
         int want11;
         got11  = int'(signed'(siso_mem.rd_apr11[lane]));
         want11 = wk_dpi_dec_in(model, InApr11, lane * monitor_seg / 2 + pair);
-        if (want11 >= DbClipFrom || want11 <= -DbClipFrom) jobs[j].clipped_apr++;
+        if (want11 >= clip_from || want11 <= -clip_from) jobs[j].clipped_apr++;
         if (got11 != want11) begin
           monitor_fail(
               j, $sformatf(
@@ -1396,6 +1643,13 @@ module tb_deccore;
                  jobs[j].saturated_ext,
                  jobs[j].clipped_apr
                  ));
+      end
+    end
+    if (jobs[j].c.code == int'(CodeBinary) && jobs[j].c.channel == ChanSaturated
+        && jobs[j].c.log_map) begin
+      $display("%s: %0d saturated extrinsics written", jobs[j].c.name, jobs[j].saturated_ext);
+      if (jobs[j].saturated_ext == 0) begin
+        job_fail(j, "no saturated extrinsic");
       end
     end
     wk_dpi_dec_close(step_model[j]);
