@@ -51,6 +51,19 @@ Failing checks
        was read in their RTL and not proved (dv/mutants/README.rst). The
        tool part proves every matched bit at four contexts.
 
+   * - ``M09`` (``make mutants``)
+     - This mutant row survives ``make test-siso`` since the SISO array
+       gained log-MAP mode. It lets the boundary unit load the segment-end
+       alpha in every advancing cycle instead of only at ``alpha_wr``. The
+       alpha handed over is now the registered metric plus its correction
+       term, taken a cycle after the last forward step, and it holds until
+       the next forward pass. The extra loads write only the entry of the
+       running half-iteration's code and bank, which ends with the same
+       value and is read two half-iterations later, while the start alpha
+       comes from the other bank. We think the row is equivalent, but that
+       was read in the RTL and not proved, and at most two rows may be
+       waived (dv/mutants/README.rst).
+
 Missed or unmeasured targets
 ----------------------------
 
