@@ -26,7 +26,7 @@ unit                          job
                               write-back sequencing
 ``wk_il_agen``                interleaver table, entry validation,
                               per-step bank routing, conflict detector
-``wk_siso_array``             eight radix-4 max-log-MAP decoders, tail
+``wk_siso_array``             eight radix-4 decoders (max-log-MAP or log-MAP), tail
                               metrics, boundary metric storage
 ``wk_llr_mem``                channel LLR ping-pong buffers, extrinsic
                               copies, crossbars
@@ -654,8 +654,8 @@ table gives the timing in cycles without stall after the cycle of
 event                      binary (S = 16)       double-binary (S = 32)
 =========================  ====================  =======================
 read request of slot s     3 + s                 3 + s
-write of entry c           34 + c                50 + c
-``hi_done``                34 + P                50 + P
+write of entry c           36 + c                52 + c
+``hi_done``                36 + P                52 + P
 =========================  ====================  =======================
 
 Requests and writes each come one per cycle with no gap. For example the
@@ -671,6 +671,28 @@ M(xy) from the four path maxima and writes the saturated extrinsics of 10, 01
 and 11 and the A and B decisions with the latency of the binary outputs. The
 reversal buffer holds 32 entries per half, of which the binary code uses 16.
 
+``log_map`` of ``wk_siso_ctl_if`` gives the job's mode with ``job_start``, and
+the array holds it for the whole job, beside the code. In log-MAP mode each
+state of the add-compare-select keeps the largest candidate and also forms
+T of its gap to the runner-up from the six differences that the compare
+already computes. Since T falls with the gap, that is the largest T over the
+three losers, chosen by the winner's select. The 2-bit term goes into a
+register beside the metric, and the next step adds it to its candidates
+together with the branch metric, so the loop still has one carry-propagate
+adder and one carry-save level. The term is zero when a recursion starts from
+stored metrics. Every metric that leaves the loop gets its term added
+outside the loop: the beta to the boundary storage and to the reversal
+buffer, the alpha to the output unit, and the segment-end alpha of the
+boundary ring, which is now taken one cycle after the last forward step from
+the registered metric and term. The tail unit takes max* in its radix-2
+steps. The output unit reduces each group with a fixed tree of pairwise max*
+over the eight start states (the double-binary slots are wired to their
+states), one tree level per stage, so it has eight stages where max-log had
+six. The correction is gated to zero in max-log mode, which therefore runs
+the same pipeline with the same results as before and only pays the two
+clocks of fill per half-iteration. A double-binary log-MAP job clips its
+symbol a-priori values to ``DbAprClipLogMap`` instead of ``DbAprClip``.
+
 The boundary storage closes the chain of the double-binary code into a ring.
 Decoder 0 starts from the alpha that the last decoder reached at couple N in
 the previous iteration of the same component code, and the last sub-window of
@@ -679,7 +701,7 @@ both uniform in iteration 0. The tail metric unit stays idle for a
 double-binary job and ``tail_llr`` is not read.
 
 A double-binary half-iteration takes 16 clocks more than a binary one, the
-extra half sub-window of the first backward pass, which leaves it at P + 50
+extra half sub-window of the first backward pass, which leaves it at P + 52
 clocks against the P + 56 of the throughput budget. The first backward pass
 does not overlap the drain of the previous half-iteration, because the
 a-priori values it reads through the interleaver can be among the last
@@ -752,8 +774,10 @@ sub-window of 16 step pairs takes 16, so the first backward pass of every
 half-iteration adds 16 clocks of fill. The allowance for one half-iteration,
 from one ``hi_start`` to the next, is then K/16 + 56 clocks against K/16 + 40
 for the binary code (L/2 + 56 and L/2 + 40 in general). The decoder core
-testbench measures 438 clocks at K=6144 and 86 at K=512 for double-binary
-six-iteration decodes, against 422 and 70 for binary ones
-(``make test-deccore``). Double-binary entries are always contention-free, so
+testbench measures 440 clocks at K=6144 and 88 at K=512 for double-binary
+six-iteration decodes, against 424 and 72 for binary ones
+(``make test-deccore``), in both modes. The two output stages of log-MAP
+mode, which max-log jobs pay too, took the last two clocks of margin of both
+allowances. Double-binary entries are always contention-free, so
 iteration control never sets ``serialize`` for a double-binary job and does
 not lower its iteration limit, whatever the CF bit that comes with the entry.
