@@ -8,7 +8,7 @@ MODEL_SMOKE_SV := rtl/pkg/wk_pkg.sv rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_
 MODEL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-j 2 --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/$(MODEL_DIR)
 
-.PHONY: test-model ber ber-window model-table model-examples span-db
+.PHONY: test-model ber ber-window model-table model-examples span-db span-logmap
 UNIT_TESTS += test-model
 
 $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
@@ -65,6 +65,17 @@ MODEL_SPAN_THREADS = $(or $(WORKERS),2)
 span-db: $(MODEL_BUILD)/wk_ber
 	$(MODEL_BUILD)/wk_ber span-db -r $(MODEL_SPAN_R) -k $(MODEL_SPAN_DEPTH) \
 		-j $(MODEL_SPAN_THREADS) | tee $(MODEL_BUILD)/span_db.log
+
+# Outside CI: span proof of log-MAP mode (code definition, Log-MAP mode, Span bound). Checks the
+# binary a-priori limit of 95 and bisects the double-binary clip R_L over SPAN_R, which must
+# equal WK_DB_APR_CLIP_LOGMAP and the package's DbAprClipLogMap.
+MODEL_SPAN_LOGMAP_R = $(or $(SPAN_R),46$(comma)58)
+MODEL_SPAN_PKG_CLIP = $(shell sed -n 's/^ *localparam int DbAprClipLogMap = \([0-9]*\);.*/\1/p' rtl/pkg/wk_pkg.sv)
+
+span-logmap: $(MODEL_BUILD)/wk_ber
+	$(MODEL_BUILD)/wk_ber span-logmap -r $(MODEL_SPAN_LOGMAP_R) -k $(MODEL_SPAN_DEPTH) \
+		-j $(MODEL_SPAN_THREADS) -c '$(MODEL_SPAN_PKG_CLIP)' \
+		| tee $(MODEL_BUILD)/span_logmap.log
 
 # Outside CI: one burst of rate 5/6 and redundancy version 3 through the fixed-point decoder
 # and floating-point log-MAP decoders that differ only in their windows

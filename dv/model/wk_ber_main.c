@@ -679,54 +679,75 @@ static int run_span(void) {
   return 1;
 }
 
-/* Metric span search of the double-binary code (code definition, Span bound).
+/* Metric span proof of both codes (code definition, Span bound of each code, and Log-MAP
+   mode, Span bound).
 
-   A step of the double-binary trellis has the inputs LA, LB, LY, LW (channel LLRs) and the
-   a-priori values of 01, 10 and 11, and every path metric is a sum of inputs each with the
-   coefficient 0 or 1. The difference of two candidates of one compare is then a difference
-   of two maxima of such sums, which is monotone in every single input, so its largest value
-   over [-31, 31] and [-R, R] is taken where every input is at one of its ends. The search
-   therefore only uses the 128 input combinations of +-31 and +-R.
+   Every path metric is a sum of step inputs, each with the coefficient 0 or 1, so the
+   difference of two candidates of one compare is a difference of two maxima of such sums,
+   which is monotone in every single input. Its largest value over the input ranges is
+   therefore taken with every input at one of its ends. A binary radix-4 step has 16 such
+   combinations of A and P over its two steps, with |A| up to 31 plus the a-priori limit, and
+   a double-binary step 128 of LA, LB, LY, LW at +-31 and the three a-priori values at +-R.
 
-   Upper bound. Every metric vector of the decoder is the uniform start (iteration 0) taken
-   through t steps, counted across iterations through the saved boundaries. For t >= k, the
-   survivor of state p at time t passes through some state r at time t-k, and every state is
-   reached from r in k >= 2 steps, so each candidate difference at time t is at most the same
-   difference for the metric vector that starts at r alone (0 at r, minus infinity elsewhere)
-   after the same k steps. The bound B(k) is the largest candidate span over every such
-   vector, for all r and all 128^k input sequences. The compares at t < k are those of the
-   uniform start after t steps, which are enumerated exactly. The largest span is at most
-   max(B(k), uniform spans at t < k), and B(k) does not grow with k.
+   Upper bound. Every metric vector of the decoder is a start vector taken through t steps,
+   counted across iterations through the saved boundaries: the uniform start, and for the
+   binary code the state-0 start of alpha and the tail beta. For t >= k, the survivor of a
+   state passes through some state r at time t-k, and when every state is reached from r in
+   k steps, each candidate difference at time t is at most the same difference for the
+   vector that starts at r alone and takes the same k steps. B(k) is the largest span over
+   those vectors, for every r and every input sequence. The compares at t < k are enumerated
+   from the starts.
 
-   Lower bound. A beam search from the uniform start keeps the metric vectors with the
-   largest next span at every depth. A span it finds is reached by a real input sequence.
+   In log-MAP mode every state of every step adds a correction of 0 to 3. We take each one as
+   a free term in [0, 3], which keeps the metrics maxima of sums with coefficients 0 or 1.
+   The larger candidate of a difference gains at most 3 for each step it has passed and the
+   smaller one loses nothing, so the bound becomes B(k) + 3k, and the span of a start after t
+   steps plus 3t (plus 9 after the three radix-2 steps of the binary tail beta). We take the
+   k that gives the smallest bound. The real table is one choice of the free terms, so the
+   bound holds for it.
 
-   R passes when its upper bound is under 512 and fails when a reached span is 512 or more.
-   An R whose bound stays at 512 or more up to the deepest window without a reached span of
-   512 is undecided, which the bisection counts as not passing. */
-#define DB_NEG (-30000)
-#define DB_SPAN_LIMIT 512
-#define DB_BEAM_WIDTH 5000
-#define DB_BEAM_DEPTH 24
+   Lower bound. A beam search from the starts keeps the metric vectors with the largest next
+   span at every depth, with the real correction in log-MAP mode. A span it finds is reached
+   by a real input sequence.
+
+   A limit passes when its bound is under 512 and fails when a reached span is 512 or more.
+   Otherwise it is undecided, which counts as not passing. The same argument bounds the
+   difference of two metrics of one time, which the output stage normalizes. */
+#define SP_NEG (-30000)
+#define SP_LIMIT 512
+#define SP_BEAM_WIDTH 5000
+#define SP_BEAM_DEPTH 24
+#define SP_MAX_DEPTH 6
+#define SP_TERM_MAX 3
+#define SP_TAIL_STEPS 3
+#define SP_TAIL_VECTORS 64
+#define SP_GROUPS 2
+#define SP_APR_BINARY ((3 * WK_EXT_MAX + 2) / 4)
+/* Output stage: 12-bit path sums, three levels of a group tree and the pair of an LLR or a
+   decision */
+#define SP_PATH_MAX 2047
+#define SP_TREE_LEVELS 4
 
 typedef struct {
   int16_t m[NUM_STATES];
-} db_vec;
+} sp_vec;
 
 typedef struct {
-  db_vec *v;
+  sp_vec *v;
   uint32_t *slot;
   uint64_t cap, n;
-} db_set;
+} sp_set;
 
 typedef struct {
+  int inputs;
   int gamma[128][32];
+  int gamma_max;
   int cand_state[NUM_STATES][4];
   int cand_branch[NUM_STATES][4];
   int pair_bound[NUM_STATES][4][4];
-} db_trellis_in;
+} sp_trellis;
 
-static uint64_t db_hash(const db_vec *v) {
+static uint64_t sp_hash(const sp_vec *v) {
   uint64_t a, b;
   memcpy(&a, v, 8);
   memcpy(&b, (const char *)v + 8, 8);
@@ -734,31 +755,32 @@ static uint64_t db_hash(const db_vec *v) {
   return h ^ (h >> 29);
 }
 
-static int db_set_init(db_set *s) {
+static int sp_set_init(sp_set *s) {
   s->cap = 1u << 16;
   s->n = 0;
-  s->v = (db_vec *)malloc(sizeof(db_vec) * (s->cap / 2));
+  s->v = (sp_vec *)malloc(sizeof(sp_vec) * (s->cap / 2));
   s->slot = (uint32_t *)malloc(sizeof(uint32_t) * s->cap);
   if (!s->v || !s->slot) return 0;
   memset(s->slot, 0xFF, sizeof(uint32_t) * s->cap);
   return 1;
 }
 
-static void db_set_free(db_set *s) {
+static void sp_set_free(sp_set *s) {
   free(s->v);
   free(s->slot);
   s->v = NULL;
   s->slot = NULL;
+  s->n = 0;
 }
 
-static int db_set_grow(db_set *s) {
+static int sp_set_grow(sp_set *s) {
   uint64_t cap = s->cap * 2;
   uint32_t *slot = (uint32_t *)malloc(sizeof(uint32_t) * cap);
-  db_vec *v = (db_vec *)realloc(s->v, sizeof(db_vec) * (cap / 2));
+  sp_vec *v = (sp_vec *)realloc(s->v, sizeof(sp_vec) * (cap / 2));
   if (!slot || !v) return 0;
   memset(slot, 0xFF, sizeof(uint32_t) * cap);
   for (uint64_t i = 0; i < s->n; i++) {
-    uint64_t h = db_hash(&v[i]) & (cap - 1);
+    uint64_t h = sp_hash(&v[i]) & (cap - 1);
     while (slot[h] != 0xFFFFFFFFu) h = (h + 1) & (cap - 1);
     slot[h] = (uint32_t)i;
   }
@@ -770,9 +792,9 @@ static int db_set_grow(db_set *s) {
 }
 
 /* Returns 0 when out of memory */
-static int db_set_insert(db_set *s, const db_vec *v) {
-  if (2 * (s->n + 1) >= s->cap && !db_set_grow(s)) return 0;
-  uint64_t h = db_hash(v) & (s->cap - 1);
+static int sp_set_insert(sp_set *s, const sp_vec *v) {
+  if (2 * (s->n + 1) >= s->cap && !sp_set_grow(s)) return 0;
+  uint64_t h = sp_hash(v) & (s->cap - 1);
   while (s->slot[h] != 0xFFFFFFFFu) {
     if (!memcmp(&s->v[s->slot[h]], v, sizeof *v)) return 1;
     h = (h + 1) & (s->cap - 1);
@@ -782,10 +804,57 @@ static int db_set_insert(db_set *s, const db_vec *v) {
   return 1;
 }
 
-/* Branch metrics of the 128 input combinations, and the candidates of every compare:
-   predecessors for alpha, successors for beta */
-static void db_trellis_build(int r, int backward, db_trellis_in *tr) {
-  int from[32], to[32], count[NUM_STATES] = {0};
+/* Candidates of every compare (predecessors for alpha, successors for beta), and the largest
+   branch metric difference of every pair of them */
+static void sp_trellis_finish(sp_trellis *tr, const int *from, const int *to, int backward) {
+  int count[NUM_STATES] = {0};
+  tr->gamma_max = 0;
+  for (int c = 0; c < tr->inputs; c++)
+    for (int t = 0; t < 32; t++)
+      if (abs(tr->gamma[c][t]) > tr->gamma_max) tr->gamma_max = abs(tr->gamma[c][t]);
+  for (int t = 0; t < 32; t++) {
+    int s = backward ? from[t] : to[t];
+    tr->cand_state[s][count[s]] = backward ? to[t] : from[t];
+    tr->cand_branch[s][count[s]++] = t;
+  }
+
+  /* The next step's input is free, so the span of a compare splits into metric differences
+     plus the largest branch metric difference of the two candidates */
+  for (int s = 0; s < NUM_STATES; s++)
+    for (int i = 0; i < 4; i++)
+      for (int j = 0; j < 4; j++) {
+        int best = -(1 << 30);
+        for (int c = 0; c < tr->inputs; c++) {
+          int d = tr->gamma[c][tr->cand_branch[s][i]] - tr->gamma[c][tr->cand_branch[s][j]];
+          if (d > best) best = d;
+        }
+        tr->pair_bound[s][i][j] = best;
+      }
+}
+
+/* Binary radix-4 step pairs, path q = 4 * state + 2 * u1 + u2 */
+static void sp_trellis_binary(int apr, int backward, sp_trellis *tr) {
+  int from[32], to[32];
+  int a_max = WK_LLR_MAX + apr, p_max = WK_LLR_MAX;
+  tr->inputs = 16;
+  for (int q = 0; q < 32; q++) {
+    int s = q / 4, u1 = q / 2 % 2, u2 = q % 2, mid = wk_next_state(s, u1);
+    int c1 = wk_parity(s, u1), c2 = wk_parity(mid, u2);
+    from[q] = s;
+    to[q] = wk_next_state(mid, u2);
+    for (int c = 0; c < 16; c++) {
+      int a0 = c & 1 ? a_max : -a_max, p0 = c & 2 ? p_max : -p_max;
+      int a1 = c & 4 ? a_max : -a_max, p1 = c & 8 ? p_max : -p_max;
+      tr->gamma[c][q] = (u1 ? 0 : a0) + (c1 ? 0 : p0) + (u2 ? 0 : a1) + (c2 ? 0 : p1);
+    }
+  }
+  sp_trellis_finish(tr, from, to, backward);
+}
+
+/* Double-binary steps, transition t = 4 * state + couple value */
+static void sp_trellis_db(int r, int backward, sp_trellis *tr) {
+  int from[32], to[32];
+  tr->inputs = 128;
   for (int c = 0; c < 128; c++) {
     int la = c & 1 ? WK_LLR_MAX : -WK_LLR_MAX, lb = c & 2 ? WK_LLR_MAX : -WK_LLR_MAX;
     int ly = c & 4 ? WK_LLR_MAX : -WK_LLR_MAX, lw = c & 8 ? WK_LLR_MAX : -WK_LLR_MAX;
@@ -798,45 +867,44 @@ static void db_trellis_build(int r, int backward, db_trellis_in *tr) {
       tr->gamma[c][t] = g[xy] + (red & 2 ? 0 : ly) + (red & 1 ? 0 : lw);
     }
   }
-  for (int t = 0; t < 32; t++) {
-    int s = backward ? from[t] : to[t];
-    tr->cand_state[s][count[s]] = backward ? to[t] : from[t];
-    tr->cand_branch[s][count[s]++] = t;
-  }
-  /* The next step's input is free, so the span of a compare splits into metric differences
-     plus the largest branch metric difference of the two candidates */
-  for (int s = 0; s < NUM_STATES; s++)
-    for (int i = 0; i < 4; i++)
-      for (int j = 0; j < 4; j++) {
-        int best = -(1 << 30);
-        for (int c = 0; c < 128; c++) {
-          int d = tr->gamma[c][tr->cand_branch[s][i]] - tr->gamma[c][tr->cand_branch[s][j]];
-          if (d > best) best = d;
-        }
-        tr->pair_bound[s][i][j] = best;
-      }
+  sp_trellis_finish(tr, from, to, backward);
 }
 
-/* One step, normalized to a largest metric of 0; DB_NEG stands for minus infinity */
-static void db_step(const db_trellis_in *tr, const db_vec *v, int c, db_vec *next) {
-  int best[NUM_STATES], top = DB_NEG;
+/* Log-MAP correction of a gap between two metrics (code definition, Log-MAP mode) */
+static int sp_correction(int gap) {
+  if (gap == 0) return 3;
+  if (gap <= 3) return 2;
+  if (gap <= 8) return 1;
+  return 0;
+}
+
+/* One step, normalized to a largest metric of 0; SP_NEG stands for minus infinity. In
+   log-MAP mode the largest candidate takes the correction of its gap to the second. */
+static void sp_step(const sp_trellis *tr, const sp_vec *v, int c, int log_map, sp_vec *next) {
+  int best[NUM_STATES], top = SP_NEG;
   for (int s = 0; s < NUM_STATES; s++) {
-    int hi = DB_NEG;
+    int hi = SP_NEG, second = SP_NEG;
     for (int i = 0; i < 4; i++) {
       int m = v->m[tr->cand_state[s][i]];
-      if (m == DB_NEG) continue;
+      if (m == SP_NEG) continue;
       int x = m + tr->gamma[c][tr->cand_branch[s][i]];
-      if (x > hi) hi = x;
+      if (x > hi) {
+        second = hi;
+        hi = x;
+      } else if (x > second) {
+        second = x;
+      }
     }
+    if (log_map && second != SP_NEG) hi += sp_correction(hi - second);
     best[s] = hi;
     if (hi > top) top = hi;
   }
   for (int s = 0; s < NUM_STATES; s++)
-    next->m[s] = (int16_t)(best[s] == DB_NEG ? DB_NEG : best[s] - top);
+    next->m[s] = (int16_t)(best[s] == SP_NEG ? SP_NEG : best[s] - top);
 }
 
-/* Largest candidate span of the next compare from v (finite), over its 128 inputs */
-static int db_next_span(const db_trellis_in *tr, const db_vec *v) {
+/* Largest candidate span of the next compare from v (finite), over every input */
+static int sp_next_span(const sp_trellis *tr, const sp_vec *v) {
   int best = 0;
   for (int s = 0; s < NUM_STATES; s++)
     for (int i = 0; i < 4; i++)
@@ -849,158 +917,206 @@ static int db_next_span(const db_trellis_in *tr, const db_vec *v) {
 }
 
 /* Largest metric difference of one vector (its largest metric is 0) */
-static int db_spread(const db_vec *v) {
+static int sp_spread(const sp_vec *v) {
   int low = 0;
   for (int s = 0; s < NUM_STATES; s++)
     if (v->m[s] < low) low = v->m[s];
   return -low;
 }
 
-/* Exact spans of the uniform start at times 0 to depth-1, and the metric differences at
-   times 0 to depth */
-static int db_uniform_spans(const db_trellis_in *tr, int depth, long *vectors, int *spread) {
-  db_set cur, next;
-  if (!db_set_init(&cur)) return -1;
-  db_vec zero;
-  memset(&zero, 0, sizeof zero);
-  db_set_insert(&cur, &zero);
-  int worst = 0;
-  *vectors = 0;
-  *spread = 0;
-  for (int t = 0; t < depth; t++) {
-    for (uint64_t q = 0; q < cur.n; q++) {
-      int span = db_next_span(tr, &cur.v[q]);
-      if (span > worst) worst = span;
-      if (db_spread(&cur.v[q]) > *spread) *spread = db_spread(&cur.v[q]);
-    }
-    *vectors += (long)cur.n;
-    if (t + 1 == depth) break;
-    if (!db_set_init(&next)) return -1;
-    for (uint64_t q = 0; q < cur.n; q++)
-      for (int c = 0; c < 128; c++) {
-        db_vec v;
-        db_step(tr, &cur.v[q], c, &v);
-        if (!db_set_insert(&next, &v)) return -1;
+static int sp_all_reached(const sp_vec *v) {
+  for (int s = 0; s < NUM_STATES; s++)
+    if (v->m[s] == SP_NEG) return 0;
+  return 1;
+}
+
+/* Binary tail beta at step K for each of the 64 input ends of its three radix-2 steps
+   (A and P at +-31, no a-priori value), and the largest compare span of each of those steps */
+static void sp_tail(int log_map, sp_vec *out, int *span) {
+  for (int j = 0; j < SP_TAIL_STEPS; j++) span[j] = 0;
+  for (int c = 0; c < SP_TAIL_VECTORS; c++) {
+    int m[NUM_STATES];
+    for (int s = 0; s < NUM_STATES; s++) m[s] = s ? -WK_START_PENALTY : 0;
+    for (int j = 0; j < SP_TAIL_STEPS; j++) {
+      int a = c >> (2 * j) & 1 ? WK_LLR_MAX : -WK_LLR_MAX;
+      int p = c >> (2 * j + 1) & 1 ? WK_LLR_MAX : -WK_LLR_MAX;
+      int next[NUM_STATES], top = SP_NEG;
+      for (int s = 0; s < NUM_STATES; s++) {
+        int x[2];
+        for (int u = 0; u < 2; u++)
+          x[u] = (u ? 0 : a) + (wk_parity(s, u) ? 0 : p) + m[wk_next_state(s, u)];
+        int gap = abs(x[0] - x[1]);
+        if (gap > span[j]) span[j] = gap;
+        next[s] = (x[0] > x[1] ? x[0] : x[1]) + (log_map ? sp_correction(gap) : 0);
+        if (next[s] > top) top = next[s];
       }
-    db_set_free(&cur);
-    cur = next;
+      for (int s = 0; s < NUM_STATES; s++) m[s] = next[s] - top;
+    }
+    for (int s = 0; s < NUM_STATES; s++) out[c].m[s] = (int16_t)m[s];
   }
-  db_set_free(&cur);
-  return worst;
+}
+
+/* Start vectors of one direction. A group's vectors have already taken its radix-2 tail
+   steps, each with a correction in log-MAP mode. */
+typedef struct {
+  const char *name;
+  int count;
+  int tail_steps;
+  sp_vec v[SP_TAIL_VECTORS];
+} sp_start;
+
+/* Returns the number of groups; tail_span gets the compare spans of the tail steps */
+static int sp_starts(int binary, int backward, int log_map, sp_start *group, int *tail_span) {
+  memset(group, 0, sizeof(sp_start) * SP_GROUPS);
+  for (int j = 0; j < SP_TAIL_STEPS; j++) tail_span[j] = -1;
+  group[0].name = "uniform";
+  group[0].count = 1;
+  if (!binary) return 1;
+  if (backward) {
+    group[1].name = "tail beta";
+    group[1].count = SP_TAIL_VECTORS;
+    group[1].tail_steps = SP_TAIL_STEPS;
+    sp_tail(log_map, group[1].v, tail_span);
+  } else {
+    group[1].name = "state 0";
+    group[1].count = 1;
+    for (int s = 1; s < NUM_STATES; s++) group[1].v[0].m[s] = -WK_START_PENALTY;
+  }
+  return 2;
+}
+
+/* Vectors after one more step, max-log, at every input end */
+static int sp_set_advance(const sp_trellis *tr, sp_set *cur) {
+  sp_set next;
+  if (!sp_set_init(&next)) return 0;
+  for (uint64_t q = 0; q < cur->n; q++)
+    for (int c = 0; c < tr->inputs; c++) {
+      sp_vec v;
+      sp_step(tr, &cur->v[q], c, 0, &v);
+      if (!sp_set_insert(&next, &v)) {
+        sp_set_free(&next);
+        return 0;
+      }
+    }
+  sp_set_free(cur);
+  *cur = next;
+  return 1;
 }
 
 typedef struct {
-  const db_trellis_in *tr;
-  const db_set *level;
+  const sp_trellis *tr;
+  const sp_set *level;
   uint64_t first, last;
   int worst;
   int spread;
-} db_job;
+  long unreached;
+} sp_job;
 
-
-static void *db_bound_worker(void *arg) {
-  db_job *job = (db_job *)arg;
+static void *sp_bound_worker(void *arg) {
+  sp_job *job = (sp_job *)arg;
   job->worst = 0;
   job->spread = 0;
+  job->unreached = 0;
   for (uint64_t q = job->first; q < job->last; q++)
-    for (int c = 0; c < 128; c++) {
-      db_vec v;
-      db_step(job->tr, &job->level->v[q], c, &v);
-      int span = db_next_span(job->tr, &v);
+    for (int c = 0; c < job->tr->inputs; c++) {
+      sp_vec v;
+      sp_step(job->tr, &job->level->v[q], c, 0, &v);
+      if (!sp_all_reached(&v)) {
+        job->unreached++;
+        continue;
+      }
+      int span = sp_next_span(job->tr, &v);
       if (span > job->worst) job->worst = span;
-      if (db_spread(&v) > job->spread) job->spread = db_spread(&v);
+      if (sp_spread(&v) > job->spread) job->spread = sp_spread(&v);
     }
   return NULL;
 }
 
-/* B(k) for k = 2 to max_depth until it is under the limit; returns the last B(k), with the
-   depth, the vectors of the deepest stored level and the same bound on the difference of two
-   metrics of one time */
-static int db_window_bound(const db_trellis_in *tr, int max_depth, int threads, int *depth,
-                           long *vectors, int *spread) {
-  db_set level, next;
-  if (!db_set_init(&level)) return -1;
-  for (int r = 0; r < NUM_STATES; r++) {
-    db_vec v;
-    for (int s = 0; s < NUM_STATES; s++) v.m[s] = (int16_t)(s == r ? 0 : DB_NEG);
-    db_set_insert(&level, &v);
+/* Span and metric difference bounds over the vectors one step past the stored level; 0 when
+   some state is not reached from a single state */
+static int sp_window_level(const sp_trellis *tr, const sp_set *level, int threads, int *span,
+                           int *spread) {
+  sp_job jobs[MAX_WORKERS];
+  pthread_t id[MAX_WORKERS];
+  int started[MAX_WORKERS];
+  for (int w = 0; w < threads; w++) {
+    jobs[w].tr = tr;
+    jobs[w].level = level;
+    jobs[w].first = level->n * (uint64_t)w / (uint64_t)threads;
+    jobs[w].last = level->n * (uint64_t)(w + 1) / (uint64_t)threads;
+    started[w] = pthread_create(&id[w], NULL, sp_bound_worker, &jobs[w]) == 0;
+    if (!started[w]) sp_bound_worker(&jobs[w]);
   }
-  int bound = -1;
-  for (int k = 1; k < max_depth; k++) {
-    /* Level k from level k-1, then B(k+1) from level k without storing level k+1 */
-    if (!db_set_init(&next)) return -1;
-    for (uint64_t q = 0; q < level.n; q++)
-      for (int c = 0; c < 128; c++) {
-        db_vec v;
-        db_step(tr, &level.v[q], c, &v);
-        if (!db_set_insert(&next, &v)) return -1;
-      }
-    db_set_free(&level);
-    level = next;
-
-    db_job jobs[MAX_WORKERS];
-    pthread_t id[MAX_WORKERS];
-    int started = 0;
-    for (int w = 0; w < threads; w++) {
-      jobs[w].tr = tr;
-      jobs[w].level = &level;
-      jobs[w].first = level.n * (uint64_t)w / (uint64_t)threads;
-      jobs[w].last = level.n * (uint64_t)(w + 1) / (uint64_t)threads;
-      if (pthread_create(&id[w], NULL, db_bound_worker, &jobs[w]) == 0)
-        started++;
-      else
-        db_bound_worker(&jobs[w]);
-    }
-    (void)started;
-    bound = 0;
-    *spread = 0;
-    for (int w = 0; w < threads; w++) {
-      pthread_join(id[w], NULL);
-      if (jobs[w].worst > bound) bound = jobs[w].worst;
-      if (jobs[w].spread > *spread) *spread = jobs[w].spread;
-    }
-    *depth = k + 1;
-    *vectors = (long)level.n;
-    if (k + 1 >= 2 && bound < DB_SPAN_LIMIT) break;
+  long unreached = 0;
+  *span = 0;
+  *spread = 0;
+  for (int w = 0; w < threads; w++) {
+    if (started[w]) pthread_join(id[w], NULL);
+    if (jobs[w].worst > *span) *span = jobs[w].worst;
+    if (jobs[w].spread > *spread) *spread = jobs[w].spread;
+    unreached += jobs[w].unreached;
   }
-  db_set_free(&level);
-  return bound;
+  return unreached == 0;
 }
 
-/* Beam search from the uniform start: the largest span it reaches */
+/* Beam search from the starts: the largest span it reaches and the largest difference of two
+   metrics of one time on the way */
 typedef struct {
-  db_vec v;
+  sp_vec v;
   int span;
-} db_beam_entry;
+} sp_beam_entry;
 
-static int db_beam_cmp(const void *a, const void *b) {
-  const db_beam_entry *x = (const db_beam_entry *)a, *y = (const db_beam_entry *)b;
+static int sp_beam_cmp(const void *a, const void *b) {
+  const sp_beam_entry *x = (const sp_beam_entry *)a, *y = (const sp_beam_entry *)b;
   if (x->span != y->span) return y->span - x->span;
   return memcmp(&x->v, &y->v, sizeof x->v);
 }
 
-static int db_beam(const db_trellis_in *tr, int *at_depth) {
-  db_beam_entry *cur = (db_beam_entry *)calloc(1, sizeof(db_beam_entry));
-  db_beam_entry *next = (db_beam_entry *)malloc(sizeof(db_beam_entry) * DB_BEAM_WIDTH * 128);
-  if (!cur || !next) return -1;
-  int count = 1, best = db_next_span(tr, &cur[0].v);
+static int sp_beam(const sp_trellis *tr, const sp_start *group, int groups, int log_map,
+                   int *at_depth, int *spread) {
+  int count = 0;
+  for (int g = 0; g < groups; g++) count += group[g].count;
+  sp_beam_entry *cur = (sp_beam_entry *)malloc(sizeof(sp_beam_entry) * (size_t)count);
+  sp_beam_entry *next =
+      (sp_beam_entry *)malloc(sizeof(sp_beam_entry) * (size_t)(SP_BEAM_WIDTH + count) * 128);
+  if (!cur || !next) {
+    free(cur);
+    free(next);
+    return -1;
+  }
+  int best = 0;
+  count = 0;
   *at_depth = 0;
-  for (int depth = 1; depth <= DB_BEAM_DEPTH; depth++) {
+  *spread = 0;
+  for (int g = 0; g < groups; g++)
+    for (int q = 0; q < group[g].count; q++) {
+      cur[count].v = group[g].v[q];
+      cur[count].span = sp_next_span(tr, &cur[count].v);
+      if (cur[count].span > best) best = cur[count].span;
+      if (sp_spread(&cur[count].v) > *spread) *spread = sp_spread(&cur[count].v);
+      count++;
+    }
+
+  for (int depth = 1; depth <= SP_BEAM_DEPTH; depth++) {
     int n = 0;
     for (int q = 0; q < count; q++)
-      for (int c = 0; c < 128; c++) {
-        db_step(tr, &cur[q].v, c, &next[n].v);
-        next[n].span = db_next_span(tr, &next[n].v);
+      for (int c = 0; c < tr->inputs; c++) {
+        sp_step(tr, &cur[q].v, c, log_map, &next[n].v);
+        next[n].span = sp_next_span(tr, &next[n].v);
+        if (sp_spread(&next[n].v) > *spread) *spread = sp_spread(&next[n].v);
         n++;
       }
-    qsort(next, (size_t)n, sizeof *next, db_beam_cmp);
+    qsort(next, (size_t)n, sizeof *next, sp_beam_cmp);
     int kept = 0;
-    for (int q = 0; q < n && kept < DB_BEAM_WIDTH; q++)
+    for (int q = 0; q < n && kept < SP_BEAM_WIDTH; q++)
       if (!kept || memcmp(&next[q].v, &next[kept - 1].v, sizeof next[q].v)) next[kept++] = next[q];
     free(cur);
-    cur = (db_beam_entry *)malloc(sizeof(db_beam_entry) * (size_t)kept);
-    if (!cur) return -1;
-    memcpy(cur, next, sizeof(db_beam_entry) * (size_t)kept);
+    cur = (sp_beam_entry *)malloc(sizeof(sp_beam_entry) * (size_t)kept);
+    if (!cur) {
+      free(next);
+      return -1;
+    }
+    memcpy(cur, next, sizeof(sp_beam_entry) * (size_t)kept);
     count = kept;
     if (cur[0].span > best) {
       best = cur[0].span;
@@ -1012,87 +1128,318 @@ static int db_beam(const db_trellis_in *tr, int *at_depth) {
   return best;
 }
 
-enum { DB_PASS, DB_FAIL, DB_UNDECIDED };
+/* Settings of one search */
+typedef struct {
+  const char *prefix;
+  int log_map;
+  int max_depth;
+  int threads;
+  int all_depths;
+} sp_run;
 
-/* Both directions of one R; returns DB_PASS, DB_FAIL or DB_UNDECIDED */
-static int db_span_r(int r, int max_depth, int threads) {
-  static const char *const names[3] = {"passes", "fails", "undecided"};
-  time_t begin = time(NULL);
-  int verdict = DB_PASS;
-  for (int backward = 0; backward < 2 && verdict != DB_FAIL; backward++) {
-    static db_trellis_in tr;
-    db_trellis_build(r, backward, &tr);
-    const char *dir = backward ? "beta" : "alpha";
-    int beam_depth = 0;
-    int reached = db_beam(&tr, &beam_depth);
-    if (reached < 0) {
-      printf("span-db: out of memory\n");
-      return DB_UNDECIDED;
-    }
-    if (reached >= DB_SPAN_LIMIT) {
-      printf("span-db: R=%d %s: span %d reached from the uniform start at depth %d\n", r, dir,
-             reached, beam_depth);
-      verdict = DB_FAIL;
+/* Figures of one direction at one limit */
+typedef struct {
+  int reached;        /* largest span the beam reaches, at reached_depth */
+  int reached_depth;
+  int reached_spread; /* largest difference of two metrics of one time in the beam */
+  int upper;          /* smallest bound over k, at depth k */
+  int k;
+  int window;         /* B(k) */
+  long vectors;       /* vectors of the deepest stored window level */
+  int starts;         /* bound of the compares at t < k, with the tail steps */
+  int spread;         /* smallest bound of the difference of two metrics of one time */
+  int gamma_max;
+} sp_bound;
+
+enum { SP_PASS, SP_FAIL, SP_UNDECIDED, SP_ERROR };
+
+static int sp_direction(const sp_run *run, const sp_trellis *tr, int binary, int backward,
+                        sp_bound *out) {
+  static sp_start group[SP_GROUPS], beam_group[SP_GROUPS];
+  int term = run->log_map ? SP_TERM_MAX : 0;
+  int tail_span[SP_TAIL_STEPS], beam_tail_span[SP_TAIL_STEPS];
+  memset(out, 0, sizeof *out);
+  out->gamma_max = tr->gamma_max;
+  out->upper = out->spread = 1 << 20;
+
+  /* Lower bound, real table */
+  int groups = sp_starts(binary, backward, run->log_map, beam_group, beam_tail_span);
+  out->reached = sp_beam(tr, beam_group, groups, run->log_map, &out->reached_depth,
+                         &out->reached_spread);
+  if (out->reached < 0) return SP_ERROR;
+  for (int j = 0; j < SP_TAIL_STEPS; j++)
+    if (beam_tail_span[j] > out->reached) out->reached = beam_tail_span[j];
+  if (out->reached >= SP_LIMIT) return SP_FAIL;
+
+  /* Start levels t < k, max-log vectors plus the free terms */
+  sp_starts(binary, backward, 0, group, tail_span);
+  sp_set start_level[SP_GROUPS], level;
+  int start_depth = 0, start_bound = 0, start_spread = 0;
+  for (int j = 0; j < SP_TAIL_STEPS; j++)
+    if (tail_span[j] >= 0 && tail_span[j] + term * j > start_bound)
+      start_bound = tail_span[j] + term * j;
+  for (int g = 0; g < groups; g++) {
+    if (!sp_set_init(&start_level[g])) return SP_ERROR;
+    for (int q = 0; q < group[g].count; q++)
+      if (!sp_set_insert(&start_level[g], &group[g].v[q])) return SP_ERROR;
+  }
+
+  /* Window levels from every single state */
+  if (!sp_set_init(&level)) return SP_ERROR;
+  for (int r = 0; r < NUM_STATES; r++) {
+    sp_vec v;
+    for (int s = 0; s < NUM_STATES; s++) v.m[s] = (int16_t)(s == r ? 0 : SP_NEG);
+    if (!sp_set_insert(&level, &v)) return SP_ERROR;
+  }
+
+  int status = SP_UNDECIDED;
+  for (int stored = 1; stored < run->max_depth; stored++) {
+    if (!sp_set_advance(tr, &level)) {
+      status = SP_ERROR;
       break;
     }
-    int depth = 0, spread = 0, uniform_spread = 0;
-    long window_vectors = 0, uniform_vectors = 0;
-    int bound = db_window_bound(&tr, max_depth, threads, &depth, &window_vectors, &spread);
-    int uniform =
-        bound >= 0 ? db_uniform_spans(&tr, depth, &uniform_vectors, &uniform_spread) : -1;
-    if (bound < 0 || uniform < 0) {
-      printf("span-db: out of memory\n");
-      return DB_UNDECIDED;
+    int k = stored + 1, window = 0, window_spread = 0;
+    int reached_all = sp_window_level(tr, &level, run->threads, &window, &window_spread);
+    for (; start_depth < k; start_depth++) {
+      for (int g = 0; g < groups; g++) {
+        int extra = term * (group[g].tail_steps + start_depth);
+        if (start_depth && !sp_set_advance(tr, &start_level[g])) return SP_ERROR;
+        for (uint64_t q = 0; q < start_level[g].n; q++) {
+          int span = sp_next_span(tr, &start_level[g].v[q]) + extra;
+          int spread = sp_spread(&start_level[g].v[q]) + extra;
+          if (span > start_bound) start_bound = span;
+          if (spread > start_spread) start_spread = spread;
+        }
+      }
     }
-    int upper = bound > uniform ? bound : uniform;
-    printf("span-db: R=%d %s: largest span from %d (reached at depth %d) to %d (window bound "
-           "B(%d) %d from %ld vectors at depth %d, uniform start %d over %ld vectors at t < %d); "
-           "metrics of one time within %d\n",
-           r, dir, reached, beam_depth, upper, depth, bound, window_vectors, depth - 1, uniform,
-           uniform_vectors, depth, spread > uniform_spread ? spread : uniform_spread);
-    if (upper >= DB_SPAN_LIMIT) verdict = DB_UNDECIDED;
+    if (!reached_all) {
+      printf("%s: B(%d) not used, not every state is reached from a single state in %d steps\n",
+             run->prefix, k, k);
+      continue;
+    }
+    int upper = window + term * k > start_bound ? window + term * k : start_bound;
+    int spread = window_spread + term * k > start_spread ? window_spread + term * k : start_spread;
+    if (upper < out->upper) {
+      out->upper = upper;
+      out->k = k;
+      out->window = window;
+      out->vectors = (long)level.n;
+      out->starts = start_bound;
+    }
+    if (spread < out->spread) out->spread = spread;
+    if (out->upper < SP_LIMIT) status = SP_PASS;
+    if (status == SP_PASS && !run->all_depths) break;
+  }
+  sp_set_free(&level);
+  for (int g = 0; g < groups; g++) sp_set_free(&start_level[g]);
+  return status;
+}
+
+/* Both directions of one limit; the a-priori limit of the binary code or the clip R of the
+   double-binary code */
+static int sp_limit(const sp_run *run, int binary, int limit, sp_bound *bound) {
+  static const char *const names[4] = {"passes", "fails", "is undecided", "ran out of memory"};
+  static sp_trellis tr;
+  time_t begin = time(NULL);
+  const char *code = binary ? "binary |La|" : "double-binary R";
+  int verdict = SP_PASS;
+  for (int backward = 0; backward < 2 && verdict != SP_FAIL && verdict != SP_ERROR; backward++) {
+    const char *dir = backward ? "beta" : "alpha";
+    sp_bound *b = &bound[backward];
+    if (binary)
+      sp_trellis_binary(limit, backward, &tr);
+    else
+      sp_trellis_db(limit, backward, &tr);
+    int status = sp_direction(run, &tr, binary, backward, b);
+    if (status == SP_ERROR) {
+      printf("%s: %s=%d %s: out of memory\n", run->prefix, code, limit, dir);
+      verdict = SP_ERROR;
+    } else if (status == SP_FAIL) {
+      printf("%s: %s=%d %s: span %d reached at depth %d\n", run->prefix, code, limit, dir,
+             b->reached, b->reached_depth);
+      verdict = SP_FAIL;
+    } else if (b->k == 0) {
+      printf("%s: %s=%d %s: largest span from %d (reached at depth %d), no window bound\n",
+             run->prefix, code, limit, dir, b->reached, b->reached_depth);
+      verdict = SP_UNDECIDED;
+    } else {
+      char term[32] = "";
+      if (run->log_map) snprintf(term, sizeof term, " + %d", SP_TERM_MAX * b->k);
+      printf("%s: %s=%d %s: largest span from %d (reached at depth %d) to %d (B(%d) %d%s from "
+             "%ld vectors at depth %d, starts %d at t < %d); metrics of one time differ by %d "
+             "reached, at most %d\n",
+             run->prefix, code, limit, dir, b->reached, b->reached_depth, b->upper, b->k,
+             b->window, term, b->vectors, b->k - 1, b->starts, b->k, b->reached_spread,
+             b->spread);
+      if (status != SP_PASS) verdict = SP_UNDECIDED;
+    }
     fflush(stdout);
   }
-  printf("span-db: R=%d %s, %ld s\n", r, names[verdict], (long)(time(NULL) - begin));
+  printf("%s: %s=%d %s, %ld s\n", run->prefix, code, limit, names[verdict],
+         (long)(time(NULL) - begin));
   fflush(stdout);
   return verdict;
 }
 
-/* Bisection for the largest R that passes between first (which must pass) and last (which
-   must not) */
-static int run_span_db(int first, int last, int max_depth, int threads) {
-  time_t begin = time(NULL);
-  printf("span-db: double-binary metric span, channel LLRs +-%d, a-priori values +-R, limit %d, "
-         "windows up to %d steps, %d threads, beam of %d vectors over %d steps\n",
-         WK_LLR_MAX, DB_SPAN_LIMIT, max_depth, threads, DB_BEAM_WIDTH, DB_BEAM_DEPTH);
-  fflush(stdout);
-  if (db_span_r(first, max_depth, threads) != DB_PASS) {
-    printf("span-db: FAIL, R=%d does not pass\n", first);
-    return 0;
+/* Largest limit that passes between first, which must pass, and last, which must not; -1
+   otherwise. best gets the figures of that limit. */
+static int sp_bisect(const sp_run *run, int binary, int first, int last, sp_bound *best,
+                     int *last_failed) {
+  sp_bound bound[2];
+  int verdict = sp_limit(run, binary, first, best);
+  if (verdict != SP_PASS) {
+    printf("%s: FAIL, %d does not pass\n", run->prefix, first);
+    return -1;
   }
-  int hi_verdict = db_span_r(last, max_depth, threads);
-  if (hi_verdict == DB_PASS) {
-    printf("span-db: R=%d passes, so the range does not bound R\n", last);
-    return 0;
+  verdict = sp_limit(run, binary, last, bound);
+  if (verdict == SP_PASS) {
+    printf("%s: FAIL, %d passes, so the range does not bound the limit\n", run->prefix, last);
+    return -1;
   }
-  int lo = first, hi = last, hi_failed = hi_verdict == DB_FAIL;
+  if (verdict == SP_ERROR) return -1;
+  int lo = first, hi = last;
+  *last_failed = verdict == SP_FAIL;
   while (hi - lo > 1) {
     int mid = (lo + hi) / 2;
-    int verdict = db_span_r(mid, max_depth, threads);
-    if (verdict == DB_PASS) {
+    verdict = sp_limit(run, binary, mid, bound);
+    if (verdict == SP_ERROR) return -1;
+    if (verdict == SP_PASS) {
       lo = mid;
+      memcpy(best, bound, sizeof bound);
     } else {
       hi = mid;
-      hi_failed = verdict == DB_FAIL;
+      *last_failed = verdict == SP_FAIL;
     }
   }
+  return lo;
+}
+
+static void sp_header(const sp_run *run, const char *what) {
+  printf("%s: %s, channel LLRs +-%d, limit %d, windows up to %d steps%s, %d threads, beam of %d "
+         "vectors over %d steps\n",
+         run->prefix, what, WK_LLR_MAX, SP_LIMIT, run->max_depth,
+         run->all_depths ? " (all depths)" : "", run->threads, SP_BEAM_WIDTH, SP_BEAM_DEPTH);
+  fflush(stdout);
+}
+
+/* Max-log clip R of the double-binary code */
+static int run_span_db(const sp_run *run, int first, int last) {
+  time_t begin = time(NULL);
+  sp_bound best[2];
+  int last_failed = 0;
+  sp_header(run, "double-binary metric span, max-log, a-priori values +-R");
+  int r = sp_bisect(run, 0, first, last, best, &last_failed);
+  if (r < 0) return 0;
   printf("span-db: R=%d is the largest a-priori clip that keeps every span under %d; R=%d %s, "
          "%ld s\n",
-         lo, DB_SPAN_LIMIT, hi, hi_failed ? "fails" : "is undecided",
-         (long)(time(NULL) - begin));
-  if (lo != WK_DB_APR_CLIP)
+         r, SP_LIMIT, r + 1, last_failed ? "fails" : "is undecided", (long)(time(NULL) - begin));
+  if (r != WK_DB_APR_CLIP)
     printf("span-db: FAIL, the model's WK_DB_APR_CLIP is %d\n", WK_DB_APR_CLIP);
-  return lo == WK_DB_APR_CLIP;
+  return r == WK_DB_APR_CLIP;
+}
+
+/* Ranges of the output stage at the proven limit of one code */
+static int sp_output_ranges(const sp_run *run, const char *code, const sp_bound *bound) {
+  int path = bound[0].spread + bound[1].spread + bound[0].gamma_max;
+  int tree = path + (run->log_map ? SP_TERM_MAX * SP_TREE_LEVELS : 0);
+  int exact = bound[0].spread < SP_LIMIT && bound[1].spread < SP_LIMIT;
+  printf("%s: %s output stage: normalized alpha within %d and beta within %d (%s in 10 bits), "
+         "path sums within %d, tree values from %d to %d (%s 12 bits)\n",
+         run->prefix, code, bound[0].spread, bound[1].spread, exact ? "exact" : "FAIL, not exact",
+         path, -path, tree, tree <= SP_PATH_MAX ? "within" : "FAIL, beyond");
+  return exact && tree <= SP_PATH_MAX;
+}
+
+/* Log-MAP mode: the binary a-priori limit of 95 and the largest double-binary clip R_L */
+static int run_span_logmap(const sp_run *run, int first, int last, int rtl_clip) {
+  time_t begin = time(NULL);
+  sp_bound binary[2], db[2];
+  int ok = 1, last_failed = 0;
+
+  sp_run deep = *run;
+  deep.all_depths = 1;
+  sp_header(run, "log-MAP mode, correction 0 to 3 per state and step");
+
+  /* Binary limit of the a-priori scaling */
+  int verdict = sp_limit(run, 1, SP_APR_BINARY, binary);
+  int apr = SP_APR_BINARY;
+  if (verdict == SP_PASS) {
+    printf("%s: binary |La| <= %d passes\n", run->prefix, SP_APR_BINARY);
+  } else {
+    apr = sp_bisect(run, 1, 0, SP_APR_BINARY, binary, &last_failed);
+    printf("%s: FAIL, the binary a-priori values reach %d and the largest limit that passes is "
+           "%d\n",
+           run->prefix, SP_APR_BINARY, apr);
+    ok = 0;
+  }
+
+  /* Double-binary clip */
+  int r = sp_bisect(run, 0, first, last, db, &last_failed);
+  if (r < 0) {
+    ok = 0;
+  } else {
+    printf("%s: R_L=%d is the largest double-binary a-priori clip that keeps every span under "
+           "%d; R_L=%d %s\n",
+           run->prefix, r, SP_LIMIT, r + 1, last_failed ? "fails" : "is undecided");
+  }
+
+  /* Smallest bounds at the proven limits, over every window depth */
+  if (!run->all_depths) printf("%s: proven limits again over every window depth\n", run->prefix);
+  if (apr >= 0 && !run->all_depths) ok &= sp_limit(&deep, 1, apr, binary) == SP_PASS;
+  if (apr >= 0) ok &= sp_output_ranges(run, "binary", binary);
+  if (r >= 0 && !run->all_depths) ok &= sp_limit(&deep, 0, r, db) == SP_PASS;
+  if (r >= 0) {
+    ok &= sp_output_ranges(run, "double-binary", db);
+    if (r != WK_DB_APR_CLIP_LOGMAP) {
+      printf("%s: FAIL, the model's WK_DB_APR_CLIP_LOGMAP is %d\n", run->prefix,
+             WK_DB_APR_CLIP_LOGMAP);
+      ok = 0;
+    }
+    if (r != rtl_clip) {
+      printf("%s: FAIL, the package's DbAprClipLogMap is %d\n", run->prefix, rtl_clip);
+      ok = 0;
+    }
+  }
+  printf("%s: %s, %ld s\n", run->prefix, ok ? "PASS" : "FAIL", (long)(time(NULL) - begin));
+  return ok;
+}
+
+static void span_usage(const char *program) {
+  fprintf(stderr,
+          "usage: %s span-db [-r R_FIRST,R_LAST] [-k MAX_DEPTH] [-j THREADS] [-a]\n"
+          "       %s span-logmap [-r R_FIRST,R_LAST] [-k MAX_DEPTH] [-j THREADS] [-a] -c RTL_CLIP\n"
+          "-a takes every window depth up to MAX_DEPTH, -c gives the package's DbAprClipLogMap\n",
+          program, program);
+}
+
+static int span_main(int argc, char **argv, int log_map) {
+  sp_run run = {log_map ? "span-logmap" : "span-db", log_map, 4, 2, 0};
+  int first = log_map ? 46 : 31, last = log_map ? 58 : 62, rtl_clip = -1, opt;
+  optind = 2;
+  while ((opt = getopt(argc, argv, "r:k:j:c:a")) != -1) {
+    char extra;
+    switch (opt) {
+      case 'r':
+        if (sscanf(optarg, "%d,%d%c", &first, &last, &extra) != 2) first = -1;
+        break;
+      case 'k': run.max_depth = atoi(optarg); break;
+      case 'j': run.threads = atoi(optarg); break;
+      case 'c':
+        if (sscanf(optarg, "%d%c", &rtl_clip, &extra) != 1) rtl_clip = -1;
+        break;
+      case 'a': run.all_depths = 1; break;
+      default: span_usage(argv[0]); return 2;
+    }
+  }
+  if (log_map && rtl_clip < 0) printf("span-logmap: FAIL, no package clip (-c) given\n");
+  if (optind != argc || first < 1 || last <= first || last > 127 || run.max_depth < 2 ||
+      run.max_depth > SP_MAX_DEPTH || run.threads < 1 || run.threads > MAX_WORKERS ||
+      (log_map && rtl_clip < 0)) {
+    span_usage(argv[0]);
+    return 2;
+  }
+  if (log_map) return run_span_logmap(&run, first, last, rtl_clip) ? 0 : 1;
+  return run_span_db(&run, first, last) ? 0 : 1;
 }
 
 static void usage(const char *program) {
@@ -1120,26 +1467,8 @@ static int parse_decoders(char *list, ber_setup *setup) {
 
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "span")) return run_span() ? 0 : 1;
-  if (argc >= 2 && !strcmp(argv[1], "span-db")) {
-    int first = 31, last = 62, max_depth = 4, threads = 2, opt;
-    optind = 2;
-    while ((opt = getopt(argc, argv, "r:k:j:")) != -1) {
-      switch (opt) {
-        case 'r':
-          if (sscanf(optarg, "%d,%d", &first, &last) != 2) first = -1;
-          break;
-        case 'k': max_depth = atoi(optarg); break;
-        case 'j': threads = atoi(optarg); break;
-        default: usage(argv[0]); return 2;
-      }
-    }
-    if (optind != argc || first < 1 || last <= first || last > 127 || max_depth < 2 ||
-        max_depth > 6 || threads < 1 || threads > MAX_WORKERS) {
-      usage(argv[0]);
-      return 2;
-    }
-    return run_span_db(first, last, max_depth, threads) ? 0 : 1;
-  }
+  if (argc >= 2 && !strcmp(argv[1], "span-db")) return span_main(argc, argv, 0);
+  if (argc >= 2 && !strcmp(argv[1], "span-logmap")) return span_main(argc, argv, 1);
   if (argc < 2 || strcmp(argv[1], "ber")) {
     usage(argv[0]);
     return 2;
