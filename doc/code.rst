@@ -788,7 +788,7 @@ Output stage
 A-priori values
   The binary a-priori value is scale(e) as in max-log mode. The
   double-binary symbol a-priori value is clip(scale(e), R_L) with
-  R_L = 46 in log-MAP mode (R = 58 stays for max-log jobs).
+  R_L = 55 in log-MAP mode (R = 58 stays for max-log jobs).
 
 Checks in the model
 -------------------

@@ -131,7 +131,7 @@ enum { WK_CODE_BINARY = 0, WK_CODE_DB = 1 };
 #define WK_NCB_CODE(code, k) ((code) == WK_CODE_DB ? WK_NCB_DB(k) : WK_NCB(k))
 #define WK_DB_APR_CLIP 58
 /* Symbol a-priori clip of log-MAP mode */
-#define WK_DB_APR_CLIP_LOGMAP 46
+#define WK_DB_APR_CLIP_LOGMAP 55
 
 /* Double-binary bank: default entry, check over N = k/2 couples (returns 1 for a bijection in
    range, which is always contention-free), couple interleaver and swap of encoder 2's input */

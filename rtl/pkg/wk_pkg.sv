@@ -31,7 +31,7 @@ package wk_pkg;
 
   // Log-MAP mode: clip of the double-binary symbol a-priori values, from the span proof of
   // the code definition (Log-MAP mode). The correction table assumes 4 LLR units per nat.
-  localparam int DbAprClipLogMap = 46;
+  localparam int DbAprClipLogMap = 55;
 
   // Fault handling limits
   localparam int FaultBoundCycles = 4000;
