@@ -790,6 +790,88 @@ A-priori values
   double-binary symbol a-priori value is clip(scale(e), R_L) with
   R_L = 55 in log-MAP mode (R = 58 stays for max-log jobs).
 
+Span bound
+----------
+
+The modulo compares of log-MAP mode need the candidates of every compare
+within 511 of each other, as in max-log mode, but the span searches of the two
+codes do not carry over. They try every input only at its two ends, which is
+enough because a max-log candidate difference is monotone in each input. The
+correction breaks that: max*(x, 0) - max*(x, 1) is 0, -1, -1, 0, -1, 0 and 0
+for x = -3 to 3.
+
+We therefore treat the correction that a state takes at a step as a free term
+between 0 and 3. Every metric is then again a maximum of sums of inputs and
+terms, each with the coefficient 0 or 1, and the real table is one choice of
+the terms. A difference of two candidates k steps after a single state can
+gain at most 3 per step on its larger side and loses nothing on the smaller
+one, so it exceeds its max-log value by at most 3k. A radix-4 step of the
+binary code counts as one step here, because it takes one correction per
+state. The window argument of the double-binary span bound then gives, for
+both codes and both directions:
+
+* B(k) + 3k for every compare at t >= k, where B(k) is the max-log window
+  bound after k steps from a single state. The window needs every state
+  reached from every state in k steps, which holds from k = 2 for both
+  trellises, and the search checks it at every depth.
+* For t < k, the max-log spans of the starts after t steps, plus 3t. The
+  double-binary code has the uniform start only. The binary code also has the
+  state-0 start of alpha with its penalty of 128, and the tail beta, whose
+  three radix-2 steps add 9 more. The compares of those radix-2 steps are
+  bounded the same way.
+* The bound is the smallest of these over k = 2 to 4.
+
+A beam search from the same starts with the real table (5,000 vectors over 24
+steps, as in max-log mode) gives a span that real inputs reach. A limit passes
+when its bound is under 512, fails when a reached span is 512 or more, and is
+undecided otherwise, which counts as not passing. The bound can only grow with
+the limit, so a bisection finds the largest limit that passes.
+
+The binary a-priori values keep the limit of 95 that the 3/4 scaling gives
+(``|A|`` up to 126), with a bound of 477. For the double-binary code the
+largest clip that passes is R_L = 55, the value of ``DbAprClipLogMap`` in the
+package and of ``WK_DB_APR_CLIP_LOGMAP`` in the model. The runs of ``make
+span-logmap``, in bisection order:
+
+====================  =======================  =======================  =========  ======
+limit                 alpha: reached / bound   beta: reached / bound    result     time
+====================  =======================  =======================  =========  ======
+binary ``|La|`` 95    471 / 477 (B(2) 471+6)   471 / 477 (B(2) 471+6)   pass       5 s
+double-binary R = 46  463 / 499 (B(2) 493+6)   460 / 499 (B(2) 493+6)   pass       40 s
+R = 58                511 / 523 (B(4) 511+12)  511 / 523 (B(4) 511+12)  undecided  315 s
+R = 52                487 / 499 (B(4) 487+12)  487 / 507 (B(3) 498+9)   pass       139 s
+R = 55                499 / 511 (B(4) 499+12)  499 / 511 (B(4) 499+12)  pass       237 s
+R = 56                503 / 515 (B(4) 503+12)  503 / 515 (B(4) 503+12)  undecided  228 s
+====================  =======================  =======================  =========  ======
+
+The bisection stops at the first window depth that passes. The target then
+repeats the proven limits over every depth up to 4, which gives the same span
+bounds here and the smaller metric differences below. Note that no limit above 55 has been shown to fail: at R = 56 and
+R = 58 the beam reaches 503 and 511 with the real table, and only the bound
+reaches 512. A closer proof could therefore allow a larger R_L.
+
+With the terms at zero, the binary figures also close the max-log proof that
+the binary span bound leaves open, the tail beta included: B(2) is 471, the
+span the max-log search reaches, and the starts stay below it (414 for alpha
+and 450 for beta, terms included).
+
+The same argument bounds the difference of two metrics of one time, which the
+output stage normalizes. At the proven limits they differ by at most 293 in
+both directions for the binary code, and by 308 (alpha) and 339 (beta) for the
+double-binary code, so an and bn are exact in 10 bits. A path sum therefore
+lies within +-900 for the binary code (two steps with ``|A|`` <= 126 and
+``|P|`` <= 31 add at most 314) and within +-795 for the double-binary code (a
+branch metric of at most 148 at R_L = 55). The trees add at most 3 per level
+over four levels, three in M(g) and one for the LLR pair or the decision, so
+no value exceeds 912 and 807, well inside 12 signed bits.
+
+``make span-logmap`` fails when the binary limit of 95 does not pass, when the
+first limit of its range (``SPAN_R``, 46 to 58 by default) does not pass or
+the last one does, when either constant differs from the proven R_L, when an
+output stage range is exceeded, or when the search runs out of memory. The
+whole run took 1,179 s on two threads of a shared eight-core machine, beside
+other jobs.
+
 Checks in the model
 -------------------
 
