@@ -26,6 +26,8 @@ static int8_t cb_llr[TOP_MAX_NCB];
 static uint8_t decoded[TOP_MAX_PAYLOAD];
 static wk_dec_res result;
 static uint64_t rng_state;
+/* Channel LLR units per nat of the AWGN bursts */
+static double llr_scale = 2.0;
 
 static uint32_t next_random(void) {
   rng_state = rng_state * 6364136223846793005ULL + 1442695040888963407ULL;
@@ -72,7 +74,8 @@ int wk_top_gen_code(int code, int k, int rv, int e, int p, int q0, int q1, int q
 
   switch (channel) {
     case CHAN_AWGN:
-      wk_awgn((uint64_t)(uint32_t)seed, es_n0_db, 2.0, e, burst_bits, burst_llr, burst_float);
+      wk_awgn((uint64_t)(uint32_t)seed, es_n0_db, llr_scale, e, burst_bits, burst_llr,
+              burst_float);
       break;
     case CHAN_RANDOM:
       for (int i = 0; i < e; i++) burst_llr[i] = (int8_t)next_random();
@@ -102,6 +105,8 @@ int wk_top_gen_code(int code, int k, int rv, int e, int p, int q0, int q1, int q
   return e;
 }
 
+void wk_top_llr_scale(double scale) { llr_scale = scale; }
+
 int wk_top_gen(int k, int rv, int e, int p, int q0, int q1, int q2, int q3, int channel,
                double es_n0_db, int seed, int max_iter, int early_term, int nwin) {
   return wk_top_gen_code(WK_CODE_BINARY, k, rv, e, p, q0, q1, q2, q3, channel, es_n0_db, seed,
@@ -109,6 +114,12 @@ int wk_top_gen(int k, int rv, int e, int p, int q0, int q1, int q2, int q3, int 
 }
 
 int wk_top_llr(int index) { return burst_llr[index]; }
+
+/* Circular buffer of the last job built, for a decode in another mode */
+void wk_top_cb_copy(const svOpenArrayHandle cb) {
+  size_t bytes = (size_t)svSize(cb, 1);
+  memcpy(svGetArrayPtr(cb), cb_llr, bytes < sizeof cb_llr ? bytes : sizeof cb_llr);
+}
 
 int wk_top_decoded(int index) { return decoded[index]; }
 

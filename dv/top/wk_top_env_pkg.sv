@@ -191,6 +191,26 @@ package wk_top_env_pkg;
       return $urandom_range(99) < db_pct && !db_refused(k);
     endfunction
 
+    // Burst LLR units per nat. The correction table of log-MAP mode assumes 4 (interface
+    // specification, Descriptor), and the max-log jobs keep the scale they have always had.
+    localparam real LlrScaleMaxLog = 2.0;
+    localparam real LlrScaleLogMap = 4.0;
+
+    // Share of log-MAP decode jobs, 0 for max-log traffic alone. The random draw is taken only
+    // between 1 and 99, so the max-log runs keep their seeds.
+    int lm_pct = 0;
+
+    function bit pick_log_map();
+      if (lm_pct <= 0) return 1'b0;
+      if (lm_pct >= 100) return 1'b1;
+      return $urandom_range(99) < lm_pct;
+    endfunction
+
+    // Mode of a new decode job: 0 max-log, 1 log-MAP, -1 drawn from lm_pct
+    function bit job_mode(int mode);
+      return mode < 0 ? pick_log_map() : mode != 0;
+    endfunction
+
     // Register access
     task reg_write(input int addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
       logic [1:0] resp;
@@ -545,11 +565,14 @@ package wk_top_env_pkg;
 
     // A decode job with its burst in memory and its expected record and output
     function wk_top_job decode_job(int q, int k, int e, int rv, int max_iter, bit early_term,
-                                   channel_e channel, real snr, int misalign = 0, bit code = 1'b0);
+                                   channel_e channel, real snr, int misalign = 0, bit code = 1'b0,
+                                   int mode = -1);
       wk_top_job job = new_job(q, k, e, rv, max_iter, early_term, misalign);
       int index = k / KStep - 1;
       int rc;
       job.code = code;
+      job.log_map = job_mode(mode);
+      if (job.log_map) wk_top_llr_scale(LlrScaleLogMap);
       if (code) begin
         int p;
         int qe[4];
@@ -589,6 +612,7 @@ package wk_top_env_pkg;
             nwin
         );
       end
+      wk_top_llr_scale(LlrScaleMaxLog);
       check(rc == e, $sformatf("model refused %s", job.name()));
       for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(wk_top_llr(i)));
       job.expect_out = new[job.out_bytes];
@@ -601,6 +625,11 @@ package wk_top_env_pkg;
       job.flags[FlagIlConflict] = wk_top_res(ResConflict) != 0;
       job.detail = FieldNone;
       job.check_output = 1'b1;
+      // A log-MAP job takes its expected results from the model's decode of the same buffer
+      if (job.log_map) begin
+        wk_top_cb_copy(hq_cb);
+        expect_mode_decode(job);
+      end
       allow(job.out_addr, job.out_bytes);
       return job;
     endfunction

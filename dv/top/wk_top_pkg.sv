@@ -150,6 +150,8 @@ package wk_top_pkg;
   );
 
   import "DPI-C" function int wk_top_llr(input int index);
+  import "DPI-C" function void wk_top_cb_copy(output byte cb[]);
+  import "DPI-C" function void wk_top_llr_scale(input real scale);
   import "DPI-C" function int wk_top_decoded(input int index);
   import "DPI-C" function int wk_top_res(input int field);
 
@@ -311,6 +313,7 @@ package wk_top_pkg;
     logic [15:0] tag;
     logic [7:0] opcode = OpDecode;
     bit code;
+    bit log_map;
     int k;
     int e;
     int rv;
@@ -357,7 +360,18 @@ package wk_top_pkg;
       case (w)
         0:
         value = {
-          4'd0, 4'(rv), 3'd0, 5'(max_iter), 3'd0, code, early_term, ndi, harq, combine, opcode
+          4'd0,
+          4'(rv),
+          3'd0,
+          5'(max_iter),
+          2'd0,
+          log_map,
+          code,
+          early_term,
+          ndi,
+          harq,
+          combine,
+          opcode
         };
         1: value = {tag, 2'd0, 14'(k)};
         2: value = 32'(e);
@@ -378,6 +392,7 @@ package wk_top_pkg;
       if (combine) flags = {flags, " COMBINE"};
       if (harq) flags = {flags, " HARQ"};
       if (code) flags = {flags, " DB"};
+      if (log_map) flags = {flags, " LOG_MAP"};
       return $sformatf(
           "q%0d[%0d] tag %04h K=%0d E=%0d rv=%0d%s", queue, index, tag, k, e, rv, flags
       );

@@ -1255,11 +1255,14 @@ endtask
 
 // Throughput of back-to-back decodes
 
-task test_perf(input int k, input int count, input real target, input bit code = 1'b0);
+task test_perf(input int k, input int count, input real target, input bit code = 1'b0,
+               input bit log_map = 1'b0);
   wk_top_job jobs[$];
   longint unsigned first;
   longint unsigned last;
   real rate;
+  string label = {log_map ? "log-MAP " : "", code_label(code)};
+  int e = ncb(k, code);
   bus_setup(80, 0, 0, 0);
   poll_gap = 64;
   block_enable();
@@ -1267,7 +1270,7 @@ task test_perf(input int k, input int count, input real target, input bit code =
   service_on = 1'b1;
   for (int n = 0; n < count; n++) begin
     wk_top_job job = decode_job(
-        0, k, ncb(k, code), 0, 6, 1'b0, ChanAwgn, snr_for(k, ncb(k, code), 1.0), n % 32, code
+        0, k, e, 0, 6, 1'b0, ChanAwgn, snr_for(k, e, 1.0), n % 32, code, int'(log_map)
     );
     jobs.push_back(job);
   end
@@ -1278,9 +1281,9 @@ task test_perf(input int k, input int count, input real target, input bit code =
   check(first != 0 && last > first, "records of the throughput run seen");
   if (last > first) begin
     rate = real'(k) * real'(count - 2) / real'(last - first);
-    $display("perf %sK=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)",
-             code_label(code), k, rate, count - 2, target);
-    check(rate >= target, $sformatf(
-          "%sK=%0d throughput %0.3f below %0.2f", code_label(code), k, rate, target));
+    $display("perf %sK=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)", label, k,
+             rate, count - 2, target);
+    check(rate >= target, $sformatf("%sK=%0d throughput %0.3f below %0.2f", label, k, rate, target
+          ));
   end
 endtask

@@ -85,7 +85,8 @@ function wk_top_packet next_packet(wk_top_packet old);
 endfunction
 
 // One redundancy version of a packet through the channel into hq_llr
-function void packet_burst(wk_top_packet pkt, int rv, int e, real snr, channel_e channel, int seed);
+function void packet_burst(wk_top_packet pkt, int rv, int e, real snr, channel_e channel, int seed,
+                           real scale = LlrScaleMaxLog);
   int index = pkt.k / KStep - 1;
   int p;
   int q[4];
@@ -96,7 +97,7 @@ function void packet_burst(wk_top_packet pkt, int rv, int e, real snr, channel_e
   if (channel == ChanZero) begin
     for (int i = 0; i < e; i++) hq_llr[i] = 0;
   end else begin
-    wk_model_dpi_pkg::wk_dpi_awgn(64'(seed), snr, 2.0, e, hq_bits, hq_llr);
+    wk_model_dpi_pkg::wk_dpi_awgn(64'(seed), snr, scale, e, hq_bits, hq_llr);
   end
 endfunction
 
@@ -204,6 +205,10 @@ function void expect_decode(wk_top_job job);
   int rc;
   int p;
   int q[4];
+  if (job.log_map) begin
+    expect_mode_decode(job);
+    return;
+  end
   table_entry(job.code, index, p, q);
   rc = wk_top_hq_decode(
       int'(job.code),
@@ -237,21 +242,68 @@ function void expect_decode(wk_top_job job);
   allow(job.out_addr, job.out_bytes);
 endfunction
 
+// Model decode of hq_cb in the job's own mode, as its expected record and output
+function void expect_mode_decode(wk_top_job job);
+  int index = job.k / KStep - 1;
+  int half_iters;
+  int crc_pass;
+  int crc_rem;
+  int conflict;
+  int rc;
+  int p;
+  int q[4];
+  table_entry(job.code, index, p, q);
+  rc = wk_model_dpi_pkg::wk_dpi_decode_mode(
+      int'(job.code),
+      int'(job.log_map),
+      job.k,
+      nwin,
+      p,
+      q[0],
+      q[1],
+      q[2],
+      q[3],
+      job.max_iter,
+      int'(job.early_term),
+      hq_cb,
+      hq_decoded,
+      half_iters,
+      crc_pass,
+      crc_rem,
+      conflict
+  );
+  check(rc >= 0, $sformatf("model refused %s", job.name()));
+  job.expect_out = new[job.out_bytes];
+  foreach (job.expect_out[i]) job.expect_out[i] = hq_decoded[i];
+  job.half_iters = 8'(half_iters);
+  job.crc_rem = 24'(crc_rem);
+  job.status = crc_pass != 0 ? StatusOk : StatusCrcFail;
+  job.flags = '0;
+  job.flags[FlagCrcPass] = crc_pass != 0;
+  job.flags[FlagIlConflict] = conflict != 0;
+  job.detail = FieldNone;
+  job.check_output = 1'b1;
+  allow(job.out_addr, job.out_bytes);
+endfunction
+
 // A decode job of one redundancy version of a packet. The model combines the burst with the
 // record the job will find, decodes, and on a failed decode with HARQ set builds the record
-// that the job writes back, which the packet then expects in memory.
+// that the job writes back, which the packet then expects in memory. The mode is drawn from
+// lm_pct unless given, and the burst scale follows the mode unless given.
 function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_iter, bit early_term,
                              bit combine, bit harq, real snr, channel_e channel = ChanAwgn,
-                             int seed = -1, int misalign = 0);
+                             int seed = -1, int misalign = 0, int mode = -1, real scale = 0.0);
   wk_top_job job = new_job(q, pkt.k, e, rv, max_iter, early_term, misalign);
   int discarded;
+  job.log_map = job_mode(mode);
+  if (scale == 0.0) scale = job.log_map ? LlrScaleLogMap : LlrScaleMaxLog;
   job.code = pkt.code;
   job.pid = pkt.pid;
   job.ndi = pkt.ndi;
   job.seq = pkt.seq;
   job.combine = combine;
   job.harq = harq;
-  packet_burst(pkt, rv, e, snr, channel, seed < 0 ? int'($urandom()) : seed);
+  packet_burst(pkt, rv, e, snr, channel, seed < 0 ? int'($urandom()) : seed, scale);
   for (int i = 0; i < e; i++) mem_write_byte(job.in_addr + addr_t'(i), 8'(hq_llr[i]));
   record_in(pkt);
   discarded = wk_top_hq_record_load(
