@@ -348,7 +348,7 @@ task test_validation();
   int q[4];
   // Reserved bits as {bit, word}
   logic [15:0] reserved_bits[10] = '{
-      {8'd13, 8'd0},
+      {8'd14, 8'd0},
       {8'd21, 8'd0},
       {8'd28, 8'd0},
       {8'd14, 8'd1},
@@ -995,7 +995,7 @@ task test_regmap();
       32'h8000,
       32'hFFFC
   };
-  logic [31:0] caps = num_siso == 8 ? 32'h1180_0408 : 32'h1180_0402;
+  logic [31:0] caps = num_siso == 8 ? 32'h1280_1408 : 32'h1280_1402;
   bus_setup(20, 0, 0, 3);
 
   globals = '{
