@@ -43,10 +43,18 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	hr_record_write:306:8 hr_encoded:307:8 hr_completion:308:8 hr_two_held:309:8 \
 	hr_reserve_write:310:8 hr_reserve_read:311:8 hr_wdog_off:312:8 hr_completion_reset:313:8 \
 	hr_random_reorder:314:8 hr_random_reorder_errors:315:8 harq_dr3_held_fetch:316:8 \
-	hr_random_reorder:317:8 hr_output:318:2 hr_two_held:319:2 hr_random_reorder:320:2
+	hr_random_reorder:317:8 hr_output:318:2 hr_two_held:319:2 hr_random_reorder:320:2 \
+	lm_decode:401:8 lm_db_decode:402:8 lm_decode:403:2 lm_db_decode:404:2 \
+	lm_random_mixed:421:8 lm_random_mixed:422:8 lm_random_mixed:423:2 \
+	lm_random_errors:424:8 lm_random_errors:425:8 \
+	lm_harq_ir:405:8 lm_db_harq_ir:406:8 lm_harq_mode_change:407:8 \
+	lm_validation:408:8 lm_validation:409:2 lm_caps:410:8 lm_caps:411:2 \
+	lm_errors:412:8 lm_db_errors:413:8 lm_watchdog:414:8 lm_queue_reset:415:8 \
+	lm_global_reset:416:8 lm_db_queue_reset:417:8 lm_db_global_reset:418:8
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8 db_perf_6144:7:8 db_perf_512:8:8 \
-	db_perf_encode_6144:9:8 db_perf_encode_512:10:8
+	db_perf_encode_6144:9:8 db_perf_encode_512:10:8 \
+	lm_perf_6144:11:8 lm_perf_512:12:8 lm_db_perf_6144:13:8 lm_db_perf_512:14:8
 
 .PHONY: test-top perf top-build
 
