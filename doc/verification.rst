@@ -92,13 +92,13 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 101 runs with eight decoders and 17 with two (smoke, random,
+     - 119 runs with eight decoders and 22 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
        encode_order runs, the harq runs, cover_fetch, cover_reset, the abort
-       runs, the config runs, the double-binary runs and the held-response
-       runs below)
+       runs, the config runs, the double-binary runs, the held-response
+       runs and the log-MAP runs below)
    * - ``make test-sb``
      - ``tb_sb``
      - rate recovery and the soft-buffer manager against the model's record
@@ -125,7 +125,8 @@ reported as KNOWN and does not fail the run.
 
 ``make test`` also repeats some tests in the second simulator (see the tools
 README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144
-and 512, with write-backs and with encodes beside, and encode throughput),
+and 512 in both decoder modes, with write-backs and with encodes beside, and
+encode throughput),
 ``make perf-enc``, ``make test-deccore-long``, ``make ber`` (fixed point against floating
 point and the metric span search), ``make model`` (the protocol models),
 ``make formal``, ``make mutants`` and ``make coverage``.
@@ -671,6 +672,57 @@ Double-binary code
    - ``cp_db_stop_dec1``, ``cp_db_stop_dec2``: a double-binary decode stops
      early on decoder 1 (odd half-iterations) and on decoder 2 (even
      half-iterations).
+
+Log-MAP mode
+~~~~~~~~~~~~
+
+A log-MAP job is checked against the model's decode of the same circular
+buffer in the job's own mode (``wk_dpi_decode_mode``), so its record, output
+bytes and written-back record are compared bit for bit like those of a
+max-log job. The testbench generates the bursts of log-MAP jobs at 4 LLR
+units per nat, the scale the correction table assumes (interface
+specification, Descriptor), and those of max-log jobs at the 2 units per nat
+that the other runs use. With no log-MAP share set, the generators draw no
+extra random numbers, so every max-log run sees the traffic it saw before.
+
+:Tests: ``make test-top`` runs
+
+   - lm_decode and lm_db_decode, each also with two decoders: twelve log-MAP
+     decodes of one code at K from 256 to 8,192, every rate and redundancy
+     version, early termination on and off, saturated, random and erased
+     bursts, some passing and some failing their CRC. Each is followed by a
+     max-log decode of the same burst on the same or the next queue, so the
+     two modes run back to back on the same decoders. Both runs also check
+     that the model decodes at least one of their bursts differently in the
+     two modes, so a block that ignored LOG_MAP would fail them.
+   - lm_random_mixed (also with two decoders) and lm_random_errors: both
+     modes and both codes on all four queues with HARQ and encode jobs,
+     backpressure and responses reordered across IDs, and in
+     lm_random_errors injected errors with the 4,000-cycle rule.
+   - lm_harq_ir and lm_db_harq_ir: the four redundancy versions of one
+     process in log-MAP mode, each written record compared byte for byte
+     before the next job reads it, then a K=256 process that starts with
+     the wrapped redundancy version 3.
+   - lm_harq_mode_change: the transmissions of one process alternate
+     between the modes, in both codes, and two processes of different modes
+     are decoded back to back.
+   - lm_validation (also with two decoders): LOG_MAP on encodes of both codes
+     gives field code 10, every lower field code wins over it, DESC_INVALID
+     comes before TABLE_INVALID, LOG_MAP hides no other failure of a decode,
+     and decodes with the bit set are taken between encodes.
+   - lm_caps with both builds: CAPS of release 1.2 with LOG_MAP set.
+   - lm_errors, lm_db_errors, lm_watchdog, lm_queue_reset, lm_global_reset
+     and lm_db_global_reset: the fault and reset tests of the max-log runs
+     with every decode in log-MAP mode, and lm_db_queue_reset with half of
+     them, each with the 4,000-cycle rule and the other queues' outputs
+     checked.
+
+   validation and db_k896 moved their reserved-bit case of word 0 from bit
+   13, which is LOG_MAP from release 1.2, to bit 14. ``make perf`` has
+   lm_perf_6144, lm_perf_512, lm_db_perf_6144 and lm_db_perf_512, set up as
+   the max-log runs beside them.
+:Checks: the top-level scoreboard against the model in the job's mode, and
+   every unit checker bound into the top-level build.
 
 Design review
 -------------
