@@ -14,6 +14,8 @@ module wk_top_probe
     input logic load_done,
     input logic dec_start_valid,
     input logic [CtxWidth-1:0] dec_start_ctx,
+    input logic dec_start_ready,
+    input logic dec_released,
     input logic wb_start_valid,
     input logic wb_start_ready,
     input logic wb_wdog_hit,
@@ -57,6 +59,8 @@ module wk_top_probe
   assign u_if.load_done = load_done;
   assign u_if.dec_start_valid = dec_start_valid;
   assign u_if.dec_start_ctx = dec_start_ctx;
+  assign u_if.dec_start_ready = dec_start_ready;
+  assign u_if.dec_released = dec_released;
   assign u_if.wb_start_valid = wb_start_valid;
   assign u_if.wb_start_ready = wb_start_ready;
   assign u_if.wb_wdog_hit = wb_wdog_hit;
@@ -104,6 +108,8 @@ bind wk_fec wk_top_probe u_top_probe (
     .load_done(load.done),
     .dec_start_valid(dec.start_valid),
     .dec_start_ctx(dec.job.ctx),
+    .dec_start_ready(dec.start_ready),
+    .dec_released(dec.released),
     .wb_start_valid(wb.start_valid),
     .wb_start_ready(wb.start_ready),
     .wb_wdog_hit(u_sched.wb_wdog_hit),

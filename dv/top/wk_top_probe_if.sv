@@ -16,6 +16,8 @@ interface wk_top_probe_if
   logic load_done;
   logic dec_start_valid;
   logic [CtxWidth-1:0] dec_start_ctx;
+  logic dec_start_ready;
+  logic dec_released;
   logic wb_start_valid;
   logic wb_start_ready;
   logic wb_wdog_hit;

@@ -49,6 +49,7 @@ task run_test_lm(input string name, output bit found);
       test_db_global_reset();
     end
     "lm_caps": test_lm_caps();
+    "lm_clocks": test_lm_clocks();
     "lm_perf_6144": test_perf(6144, 6, 1.0, 1'b0, 1'b1);
     "lm_perf_512": test_perf(512, 14, 0.45, 1'b0, 1'b1);
     "lm_db_perf_6144": test_perf(6144, 6, 1.0, 1'b1, 1'b1);
@@ -445,4 +446,79 @@ task test_lm_caps();
   service_on = 1'b1;
   post(decode_job(0, 320, 2 * 320, 0, 4, 1'b1, ChanAwgn, snr_for(320, 640, 2.0), 3, 1'b0, 1));
   wait_done(50_000);
+endtask
+
+// Decode clocks of one job at a time, from the start handshake to the release of its input
+// buffer, so the two modes can be compared on the same burst
+
+longint unsigned lm_clocks[$];
+
+task lm_clock_monitor();
+  longint unsigned started = 0;
+  bit released = 1'b0;
+  forever begin
+    @(posedge vif.clk);
+    if (probe.dec_start_valid && probe.dec_start_ready) started = cycle;
+    if (probe.dec_released && !released) lm_clocks.push_back(cycle - started);
+    released = probe.dec_released;
+  end
+endtask
+
+task test_lm_clocks();
+  int sizes[3] = '{256, 1088, 6144};
+  int compared = 0;
+  wk_top_job job;
+  wk_top_job twin;
+  bus_setup(20, 0, 0, 1);
+  block_enable();
+  queue_setup(0, 8);
+  service_on = 1'b1;
+  fork
+    lm_clock_monitor();
+  join_none
+
+  // Early termination off gives both modes the same half-iterations, and with it on only the
+  // pairs that stop together are compared
+  for (int code = 0; code < 2; code++) begin
+    foreach (sizes[i]) begin
+      for (int early_term = 0; early_term < 2; early_term++) begin
+        int  k = sizes[i];
+        int  e = e_for_rate(k, i, 1'(code));
+        real snr = snr_for(k, e, 1.5);
+        int  seen;
+        job  = decode_job(0, k, e, i, 4, 1'(early_term), ChanAwgn, snr, i, 1'(code), 1);
+        twin = mode_twin(job, 0);
+        post(job);
+        wait_done(200_000);
+        post(twin);
+        wait_done(200_000);
+        seen = lm_clocks.size();
+        check(seen >= 2, $sformatf("%0d decodes seen by the probe", seen));
+        if (seen < 2) continue;
+        if (job.half_iters != twin.half_iters) begin
+          note($sformatf(
+               "%s: %0d and %0d half-iterations, not compared",
+               job.name(),
+               job.half_iters,
+               twin.half_iters
+               ));
+          continue;
+        end
+        compared++;
+        check(lm_clocks[seen-2] == lm_clocks[seen-1], $sformatf(
+              "%s: log-MAP decode took %0d clocks, max-log decode of the same burst %0d",
+              job.name(),
+              lm_clocks[seen-2],
+              lm_clocks[seen-1]
+              ));
+        note($sformatf(
+             "%s: %0d clocks for %0d half-iterations in both modes",
+             job.name(),
+             lm_clocks[seen-1],
+             job.half_iters
+             ));
+      end
+    end
+  end
+  check(compared >= 6, $sformatf("%0d pairs of decodes compared", compared));
 endtask
