@@ -92,7 +92,7 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 119 runs with eight decoders and 22 with two (smoke, random,
+     - 120 runs with eight decoders and 23 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
@@ -711,6 +711,11 @@ extra random numbers, so every max-log run sees the traffic it saw before.
      comes before TABLE_INVALID, LOG_MAP hides no other failure of a decode,
      and decodes with the bit set are taken between encodes.
    - lm_caps with both builds: CAPS of release 1.2 with LOG_MAP set.
+   - lm_clocks with both builds: a log-MAP decode and a max-log decode of
+     the same burst, one job at a time, take the same clocks from the
+     decoder's start handshake to the release of the input buffer, for both
+     codes at K=256, 1088 and 6144 (early termination on and off, compared
+     where both stop after the same half-iterations).
    - lm_errors, lm_db_errors, lm_watchdog, lm_queue_reset, lm_global_reset
      and lm_db_global_reset: the fault and reset tests of the max-log runs
      with every decode in log-MAP mode, and lm_db_queue_reset with half of

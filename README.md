@@ -84,7 +84,7 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 141 runs on fixed seeds, 119 of the full build and 22
+  (`make test-top`, 143 runs on fixed seeds, 120 of the full build and 23
   of the two-decoder build, with HARQ and encode jobs, both codes and both
   decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
