@@ -716,11 +716,11 @@ extra random numbers, so every max-log run sees the traffic it saw before.
      decoder's start handshake to the release of the input buffer, for both
      codes at K=256, 1088 and 6144 (early termination on and off, compared
      where both stop after the same half-iterations).
-   - lm_errors, lm_db_errors, lm_watchdog, lm_queue_reset, lm_global_reset
-     and lm_db_global_reset: the fault and reset tests of the max-log runs
-     with every decode in log-MAP mode, and lm_db_queue_reset with half of
-     them. Each keeps the checks of its max-log test, among them the
-     4,000-cycle rule in the error runs and the other queues' outputs.
+   - lm_errors, lm_db_errors, lm_watchdog, lm_queue_reset,
+     lm_db_queue_reset, lm_global_reset and lm_db_global_reset: the fault and
+     reset tests of the max-log runs with every decode in log-MAP mode. Each
+     keeps the checks of its max-log test, among them the 4,000-cycle rule in
+     the error and queue reset runs, and the other queues' outputs.
 
    validation and db_k896 moved their reserved-bit case of word 0 from bit
    13, which is LOG_MAP from release 1.2, to bit 14. ``make perf`` has

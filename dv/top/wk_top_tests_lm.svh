@@ -41,7 +41,7 @@ task run_test_lm(input string name, output bit found);
       test_global_reset();
     end
     "lm_db_queue_reset": begin
-      lm_pct = 50;
+      lm_pct = 100;
       test_db_queue_reset();
     end
     "lm_db_global_reset": begin
