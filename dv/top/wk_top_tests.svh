@@ -775,6 +775,8 @@ task test_queue_reset();
   done_cycle = cycle;
   reg_write(qreg(0, QrCtrl), 32'h1);
   check(vif.irq[0] === 1'b1, "queue 0 reset finished with RESET_DONE");
+  check(done_cycle <= reset_cycle + longint'(FaultBound), $sformatf(
+        "queue 0 reset in mid decode took %0d cycles", done_cycle - reset_cycle));
   note($sformatf("queue 0 reset took %0d cycles", done_cycle - reset_cycle));
   lite.delay_max = 2;
   service_on = 1'b1;
