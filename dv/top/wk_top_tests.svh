@@ -34,6 +34,7 @@ task run_test(input string name);
       if (!found) run_test_db(name, found);
       if (!found) run_test_held(name, found);
       if (!found) run_test_gate(name, found);
+      if (!found) run_test_lm(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -48,6 +49,7 @@ endtask
 `include "wk_top_tests_db.svh"
 `include "wk_top_tests_held.svh"
 `include "wk_top_tests_gate.svh"
+`include "wk_top_tests_lm.svh"
 
 // Common tasks
 
@@ -348,7 +350,7 @@ task test_validation();
   int q[4];
   // Reserved bits as {bit, word}
   logic [15:0] reserved_bits[10] = '{
-      {8'd13, 8'd0},
+      {8'd14, 8'd0},
       {8'd21, 8'd0},
       {8'd28, 8'd0},
       {8'd14, 8'd1},
@@ -773,6 +775,8 @@ task test_queue_reset();
   done_cycle = cycle;
   reg_write(qreg(0, QrCtrl), 32'h1);
   check(vif.irq[0] === 1'b1, "queue 0 reset finished with RESET_DONE");
+  check(done_cycle <= reset_cycle + longint'(FaultBound), $sformatf(
+        "queue 0 reset in mid decode took %0d cycles", done_cycle - reset_cycle));
   note($sformatf("queue 0 reset took %0d cycles", done_cycle - reset_cycle));
   lite.delay_max = 2;
   service_on = 1'b1;
@@ -995,7 +999,7 @@ task test_regmap();
       32'h8000,
       32'hFFFC
   };
-  logic [31:0] caps = num_siso == 8 ? 32'h1180_0408 : 32'h1180_0402;
+  logic [31:0] caps = num_siso == 8 ? 32'h1280_1408 : 32'h1280_1402;
   bus_setup(20, 0, 0, 3);
 
   globals = '{
@@ -1255,11 +1259,14 @@ endtask
 
 // Throughput of back-to-back decodes
 
-task test_perf(input int k, input int count, input real target, input bit code = 1'b0);
+task test_perf(input int k, input int count, input real target, input bit code = 1'b0,
+               input bit log_map = 1'b0);
   wk_top_job jobs[$];
   longint unsigned first;
   longint unsigned last;
   real rate;
+  string label = {log_map ? "log-MAP " : "", code_label(code)};
+  int e = ncb(k, code);
   bus_setup(80, 0, 0, 0);
   poll_gap = 64;
   block_enable();
@@ -1267,7 +1274,7 @@ task test_perf(input int k, input int count, input real target, input bit code =
   service_on = 1'b1;
   for (int n = 0; n < count; n++) begin
     wk_top_job job = decode_job(
-        0, k, ncb(k, code), 0, 6, 1'b0, ChanAwgn, snr_for(k, ncb(k, code), 1.0), n % 32, code
+        0, k, e, 0, 6, 1'b0, ChanAwgn, snr_for(k, e, 1.0), n % 32, code, int'(log_map)
     );
     jobs.push_back(job);
   end
@@ -1278,9 +1285,9 @@ task test_perf(input int k, input int count, input real target, input bit code =
   check(first != 0 && last > first, "records of the throughput run seen");
   if (last > first) begin
     rate = real'(k) * real'(count - 2) / real'(last - first);
-    $display("perf %sK=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)",
-             code_label(code), k, rate, count - 2, target);
-    check(rate >= target, $sformatf(
-          "%sK=%0d throughput %0.3f below %0.2f", code_label(code), k, rate, target));
+    $display("perf %sK=%0d: %0.3f decoded bits per clock over %0d jobs (target %0.2f)", label, k,
+             rate, count - 2, target);
+    check(rate >= target, $sformatf("%sK=%0d throughput %0.3f below %0.2f", label, k, rate, target
+          ));
   end
 endtask
