@@ -42,6 +42,7 @@ static const decoder decoders[] = {
 
 typedef struct {
   int code;
+  int log_map;
   int k;
   int e;
   int rv;
@@ -98,6 +99,7 @@ static int run_block(const ber_setup *setup, const decoder *dec, double es_n0_db
       cfg.max_iter = setup->iterations;
       cfg.early_term = 0;
       cfg.code = WK_CODE_DB;
+      cfg.log_map = setup->log_map;
       wk_dec_res res;
       if (wk_decode(&cfg, cb, decoded, &res)) {
         fprintf(stderr, "ber: the decoder refused K=%d with this entry\n", k);
@@ -125,6 +127,7 @@ static int run_block(const ber_setup *setup, const decoder *dec, double es_n0_db
     cfg.entry = entry;
     cfg.max_iter = setup->iterations;
     cfg.early_term = 0;
+    cfg.log_map = setup->log_map;
     wk_dec_res res;
     if (wk_decode(&cfg, cb, decoded, &res)) {
       fprintf(stderr, "ber: the decoder refused K=%d with this entry\n", k);
@@ -508,9 +511,10 @@ static int run_ber(const ber_setup *setup) {
          setup->code == WK_CODE_DB ? "double-binary code, " : "", setup->k, setup->e,
          (double)setup->k / setup->e, setup->rv, setup->iterations, setup->scale, MAX_ERRORS,
          MAX_BLOCKS, setup->workers);
+  printf("ber: fixed-point decoder in %s mode\n", setup->log_map ? "log-MAP" : "max-log-MAP");
   if (setup->code == WK_CODE_DB)
     printf("ber: a-priori clip R=%d, floating point is the symbol log-MAP decoder\n",
-           WK_DB_APR_CLIP);
+           setup->log_map ? WK_DB_APR_CLIP_LOGMAP : WK_DB_APR_CLIP);
   printf("ber: table entry P=%d Q=(%d, %d, %d, %d)\n", setup->entry.p, setup->entry.q[0],
          setup->entry.q[1], setup->entry.q[2], setup->entry.q[3]);
   if (setup->show_rank) {
@@ -1098,9 +1102,11 @@ static int run_span_db(int first, int last, int max_depth, int threads) {
 static void usage(const char *program) {
   fprintf(stderr,
           "usage: %s ber [-k K] [-e E] [-r RV] [-i ITERATIONS] [-s SCALE] [-b START_DB[,...]] "
-          "[-t STEP_DB] [-j WORKERS] [-d DECODER,...] [-p P,Q0,Q1,Q2,Q3] [-c] [-g] [-x CODE]\n"
+          "[-t STEP_DB] [-j WORKERS] [-d DECODER,...] [-p P,Q0,Q1,Q2,Q3] [-c] [-g] [-x CODE] "
+          "[-m MODE]\n"
           "       %s span\n       %s span-db [-r R_FIRST,R_LAST] [-k MAX_DEPTH] [-j THREADS]\n"
-          "codes: binary (default), db (only the decoders fixed and float)\ndecoders:",
+          "codes: binary (default), db (only the decoders fixed and float)\n"
+          "modes of the fixed-point decoder: maxlog (default), logmap\ndecoders:",
           program, program, program);
   for (int n = 0; n < NUM_DECODERS; n++) fprintf(stderr, " %s", decoders[n].name);
   fprintf(stderr, "\n");
@@ -1161,7 +1167,8 @@ int main(int argc, char **argv) {
   int opt;
   optind = 2;
   const char *code_text = "binary";
-  while ((opt = getopt(argc, argv, "k:e:r:i:s:b:t:j:d:p:cgx:")) != -1) {
+  const char *mode_text = "maxlog";
+  while ((opt = getopt(argc, argv, "k:e:r:i:s:b:t:j:d:p:cgx:m:")) != -1) {
     switch (opt) {
       case 'k': setup.k = atoi(optarg); break;
       case 'e': setup.e = atoi(optarg); break;
@@ -1176,6 +1183,7 @@ int main(int argc, char **argv) {
       case 'g': setup.show_rank = 1; break;
       case 'p': entry_text = optarg; break;
       case 'x': code_text = optarg; break;
+      case 'm': mode_text = optarg; break;
       default: usage(argv[0]); return 2;
     }
   }
@@ -1183,6 +1191,12 @@ int main(int argc, char **argv) {
   if (!strcmp(code_text, "db"))
     setup.code = WK_CODE_DB;
   else if (strcmp(code_text, "binary")) {
+    usage(argv[0]);
+    return 2;
+  }
+  if (!strcmp(mode_text, "logmap"))
+    setup.log_map = 1;
+  else if (strcmp(mode_text, "maxlog")) {
     usage(argv[0]);
     return 2;
   }
