@@ -59,29 +59,31 @@ Running a sweep
 
 A run is started with ``make ber`` and these variables:
 
-===========  ==============================================  =========
-variable     meaning                                         default
-===========  ==============================================  =========
-``CODE``     ``db`` for the double-binary code               binary
-``MODE``     ``logmap`` for the fixed-point decoder in       ``maxlog``
-             log-MAP mode
-``K``        block size                                      1024
-``E``        burst length, which sets the rate               3K + 12,
-                                                             3K for db
-``ITER``     iterations                                      8
-``SCALE``    fixed-point LLR scale                           4
-``START``    first Eb/N0 point in dB, or one per decoder     0.5
-             (fixed, then float)
-``WORKERS``  worker processes                                all cores
-===========  ==============================================  =========
+============  ==============================================  ==========
+variable      meaning                                         default
+============  ==============================================  ==========
+``CODE``      ``db`` for the double-binary code               binary
+``MODE``      ``logmap`` for the fixed-point decoder in       ``maxlog``
+              log-MAP mode
+``K``         block size                                      1024
+``E``         burst length, which sets the rate               3K + 12,
+                                                              3K for db
+``ITER``      iterations                                      8
+``SCALE``     fixed-point LLR scale                           4
+``START``     first Eb/N0 point in dB, or one per decoder     0.5
+              (fixed, then float)
+``WORKERS``   worker processes                                all cores
+``DECODERS``  ``fixed`` or ``float`` to run one curve         both
+============  ==============================================  ==========
 
 For example ``make ber K=6144 E=8192 START=2.4 WORKERS=4`` measures K=6144
 at rate 3/4 on four cores. The run prints every point of both curves, one
 summary line per decoder and the gap, and writes them to
 ``build/model/ber_k<K>_e<E>_i<ITER>_s<SCALE>.log``, with ``_logmap`` before
-``.log`` in log-MAP mode. It fails when either curve has no crossing within 40
-points. After a max-log sweep of the binary code the same target repeats the
-metric span search of the code definition.
+``.log`` in log-MAP mode and ``_fixed`` or ``_float`` when one curve is run. It
+fails when a curve has no crossing within 40 points. After a max-log sweep of
+both curves of the binary code the same target repeats the metric span search
+of the code definition.
 
 Every five minutes a run prints the errors counted so far in the open points,
 and it prints the same lines when it is stopped with SIGTERM or Ctrl-C. A

@@ -39,25 +39,27 @@ test-model: $(MODEL_BUILD)/wk_test $(MODEL_BUILD)/smoke/Vtb_model_smoke
 # Outside CI: fixed point against floating point at one K, E, iteration count and LLR scale,
 # then the metric span search. The blocks of a point are spread over WORKERS processes.
 # CODE=db runs the double-binary code (whole buffer 3K, no span search after the sweep: that
-# is make span-db). MODE=logmap puts the fixed-point decoder in log-MAP mode and skips the
-# span search, which is the max-log one.
+# is make span-db). MODE=logmap puts the fixed-point decoder in log-MAP mode. DECODERS picks
+# one curve (fixed or float), whose name then goes into the log name. The span search, which
+# is the max-log one, follows only the default run of the binary code.
 MODEL_BER_CODE = $(or $(CODE),binary)
 MODEL_BER_DB = $(filter db,$(MODEL_BER_CODE))
 MODEL_BER_MODE = $(or $(MODE),maxlog)
 MODEL_BER_LOGMAP = $(filter logmap,$(MODEL_BER_MODE))
+MODEL_BER_DECODERS = $(or $(DECODERS),fixed$(comma)float)
 MODEL_BER_K = $(or $(K),1024)
 MODEL_BER_E = $(or $(E),$(shell echo $$((3 * $(MODEL_BER_K) $(if $(MODEL_BER_DB),,+ 12)))))
 MODEL_BER_ITER = $(or $(ITER),8)
 MODEL_BER_SCALE = $(or $(SCALE),4)
 MODEL_BER_START = $(or $(START),0.5)
 MODEL_BER_WORKERS = $(or $(WORKERS),$(shell nproc))
-MODEL_BER_LOG = $(MODEL_BUILD)/ber_$(if $(MODEL_BER_DB),db_)k$(MODEL_BER_K)_e$(MODEL_BER_E)_i$(MODEL_BER_ITER)_s$(MODEL_BER_SCALE)$(if $(MODEL_BER_LOGMAP),_logmap).log
+MODEL_BER_LOG = $(MODEL_BUILD)/ber_$(if $(MODEL_BER_DB),db_)k$(MODEL_BER_K)_e$(MODEL_BER_E)_i$(MODEL_BER_ITER)_s$(MODEL_BER_SCALE)$(if $(MODEL_BER_LOGMAP),_logmap)$(if $(DECODERS),_$(subst $(comma),_,$(DECODERS))).log
 
 ber: $(MODEL_BUILD)/wk_ber
 	$(MODEL_BUILD)/wk_ber ber -x $(MODEL_BER_CODE) -m $(MODEL_BER_MODE) -k $(MODEL_BER_K) \
 		-e $(MODEL_BER_E) -i $(MODEL_BER_ITER) -s $(MODEL_BER_SCALE) -b $(MODEL_BER_START) \
-		-j $(MODEL_BER_WORKERS) -d fixed,float | tee $(MODEL_BER_LOG)
-	$(if $(MODEL_BER_DB)$(MODEL_BER_LOGMAP),,$(MODEL_BUILD)/wk_ber span | tee -a $(MODEL_BER_LOG))
+		-j $(MODEL_BER_WORKERS) -d $(MODEL_BER_DECODERS) | tee $(MODEL_BER_LOG)
+	$(if $(MODEL_BER_DB)$(MODEL_BER_LOGMAP)$(DECODERS),,$(MODEL_BUILD)/wk_ber span | tee -a $(MODEL_BER_LOG))
 
 # Outside CI: metric span search of the double-binary code, which proves the a-priori clip R
 # (WK_DB_APR_CLIP). SPAN_R is the range of R to bisect, SPAN_DEPTH the deepest window.
