@@ -511,7 +511,11 @@ static int run_ber(const ber_setup *setup) {
          setup->code == WK_CODE_DB ? "double-binary code, " : "", setup->k, setup->e,
          (double)setup->k / setup->e, setup->rv, setup->iterations, setup->scale, MAX_ERRORS,
          MAX_BLOCKS, setup->workers);
-  printf("ber: fixed-point decoder in %s mode\n", setup->log_map ? "log-MAP" : "max-log-MAP");
+  for (int c = 0; c < setup->curves; c++)
+    if (decoders[setup->decoder[c]].fixed) {
+      printf("ber: fixed-point decoder in %s mode\n", setup->log_map ? "log-MAP" : "max-log-MAP");
+      break;
+    }
   if (setup->code == WK_CODE_DB)
     printf("ber: a-priori clip R=%d, floating point is the symbol log-MAP decoder\n",
            setup->log_map ? WK_DB_APR_CLIP_LOGMAP : WK_DB_APR_CLIP);
