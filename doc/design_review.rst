@@ -270,3 +270,97 @@ specification, AXI IDs and held responses).
        delay that a held response adds to the jobs behind it.
      - ``make test-top``: hr_two_held (both builds) and hr_output, each held
        job's record measured against 4,000 cycles from the end of its window
+
+Review of the log-MAP correction
+--------------------------------
+
+The log-MAP option of release 1.2 went through the same review as the
+double-binary codes, with the code definition, the error-rate runs and the
+SISO array's RTL read for facts. It found the two serious and three minor
+faults below. The correction table, the mode change between jobs (uniform
+metrics in iteration 0 and the tail beta of each job), the binary start
+penalty with the correction (195 against 197), the loop's slack for one
+carry-save level and the room at K=512 for about six added stages were
+checked and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LM-1
+     - The span searches try every input only at its two ends, which holds
+       for max-log because a candidate difference is monotone in each input.
+       With the table, max*(x, 0) - max*(x, 1) for x = -3 to 3 is 0, -1, -1,
+       0, -1, 0 and 0, so the widest span can lie at an input that the search
+       never tries. At the double-binary R = 58 the span already reaches
+       511, and one more unit wraps the compare.
+     - breaks function
+     - The proof takes the correction of each state and step as a free term
+       from 0 to 3, so the span after k steps is at most the max-log bound
+       plus 3k, and both codes get the check (code definition, Log-MAP mode,
+       Span bound). The binary limit of 95 passes with a bound of 477. The
+       double-binary clip of log-MAP mode is R_L = 55, above the 46 to 54
+       that the review estimated from the two-step bound (493 + 6 = 499 at
+       R = 46), because the proof takes the smallest bound over window
+       depths 2 to 4, and at depth 4 R = 55 gives 499 + 12 = 511. Max-log
+       jobs keep R = 58.
+     - ``make span-logmap`` (binary 95 and R_L = 55 pass, R = 56 is
+       undecided at 515); ``make test-model``, the model's span check of
+       every compare in both modes, with saturated inputs of both codes in
+       log-MAP mode; the span assertion of the SISO checker in log-MAP mode
+       (``a_span``, and ``a_span_max`` for the carried term) in ``make
+       test-siso``, ``make test-deccore`` and ``make test-top``; saturated
+       log-MAP cases of ``make test-siso`` (both codes at K=256 to 8192) and
+       ``make test-deccore`` (both codes at K=1024)
+   * - LM-2
+     - The first plan let the specification switch log-MAP mode to an
+       a-priori scale of 1, while the requirements fix the 3/4 scale.
+     - breaks a requirement
+     - The scale is 3/4 in both modes, and the decoder offers no other. A
+       run at scale 1 may appear in the error-rate runs as a comparison in
+       the model only.
+     - ``make ber MODE=logmap``, the fixed-point decoder in log-MAP mode at
+       the 3/4 scale and 4 units per nat, against the floating-point log-MAP
+       decoder (Error-rate runs, Log-MAP mode)
+   * - LM-3
+     - The table fits only 4 units per nat. At 2 units per nat, which the
+       project's rate-5/6 model test uses, it overshoots the true correction
+       at every gap by more than max-log's own error.
+     - minor
+     - The interface specification (Descriptor) states the 4 units per nat
+       that the table assumes and says that bursts at another scale should
+       be decoded in max-log mode.
+     - log-MAP runs at 4 units per nat: ``make test-model``, ``make
+       test-siso`` (AWGN cases), ``make test-deccore``, every log-MAP job of
+       ``make test-top`` (max-log jobs keep 2 units per nat) and ``make ber
+       MODE=logmap``
+   * - LM-4
+     - One pipeline depth for both modes means that max-log jobs pay the
+       added output stages too, about 24 clocks per job, and double-binary
+       K=512 falls from 0.482 to about 0.471 bits per clock.
+     - minor
+     - The cost is accepted. The output unit has eight stages in both
+       modes, two more than max-log had, and the throughput figures are
+       measured again.
+     - ``make perf``, the max-log runs and lm_perf_6144, lm_perf_512,
+       lm_db_perf_6144 and lm_db_perf_512 on one commit; ``make test-top``
+       lm_clocks (the same clocks in both modes)
+   * - LM-5
+     - The segment-end alpha is taken combinationally from the
+       add-compare-select, so adding the term there puts a second adder in
+       the loop's cycle, and the beta written to the reversal buffer lacks
+       the term.
+     - minor
+     - The segment-end and ring alphas are formed one cycle later from the
+       registered metric and term, the beta to the reversal buffer and the
+       boundary storage carries its term, and the term is zero at the first
+       step of a recursion.
+     - ``make test-siso``, log-MAP jobs of both codes bit-exact at K=256 to
+       8192, across sub-window and segment boundaries and the double-binary
+       ring, with mode changes between jobs; ``make synth`` for the loop at
+       the slow corner (Synthesis and layout, Results)
