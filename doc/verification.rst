@@ -44,13 +44,13 @@ reported as KNOWN and does not fail the run.
    * - ``make test-regs``
      - ``tb_regs``
      - 18 directed tests of the register block with models of the
-       scheduler, the completion DMA and the table: register map, ring
-       rules, fetch and in-order completion, ring full, weighted and strict
-       arbitration, coalescing, completion write error, held completion
-       writes, queue reset (also
+       scheduler, the completion DMA and the table: register map (with
+       CAPS of release 1.2 and LOG_MAP), ring rules, fetch and in-order
+       completion, ring full, weighted and strict arbitration, coalescing,
+       completion write error, held completion writes, queue reset (also
        with a pending offer), table commit, commit and read-back of both
-       table banks, read and write in one cycle,
-       ENABLE cleared, random traffic on four queues
+       table banks, read and write in one cycle, ENABLE cleared, random
+       traffic on four queues
    * - ``make test-dma``
      - ``tb_dma``
      - seeds 1 to 3: eight clients against a random AXI memory with error
@@ -61,9 +61,10 @@ reported as KNOWN and does not fail the run.
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
        results, watchdog in each phase, long decode, HARQ interlock, queue
-       reset, double-binary validation, lookup bank and flow), and rate
-       recovery of both codes against the model's de-rate-matching and
-       combining with eight and two decoders
+       reset, double-binary validation, lookup bank and flow, log-MAP
+       validation and the mode handed to the units), and rate recovery of
+       both codes against the model's de-rate-matching and combining with
+       eight and two decoders
    * - ``make test-il``
      - ``tb_il``
      - defaults of both table banks, 300 binary and 320 double-binary
@@ -72,14 +73,19 @@ reported as KNOWN and does not fail the run.
        codes, with eight and two decoders
    * - ``make test-siso``
      - ``tb_siso_array``
-     - 17 cases with eight decoders and 7 with two, K from 256 to 8192,
-       random, zero, saturated and AWGN inputs, 0 to 30% stalls, an abort
+     - 58 checks with eight decoders and 35 with two, one per job and one
+       per mode change: jobs of both codes in both modes at K from 256 to
+       8192, random, zero, saturated and AWGN inputs, 0 to 30% stalls,
+       aborts, and the same job in max-log, log-MAP and max-log mode on the
+       same decoders (Log-MAP mode)
    * - ``make test-deccore``
      - ``tb_deccore``
-     - 68 cases with eight decoders and 21 with two, through the SISO array,
-       memories, address generator and iteration control, with every read
-       and write of the SISO array against the step-level model; 29 and 9 of
-       them double-binary (K=256 to 8192, stops on each decoder, saturated,
+     - 105 cases with eight decoders and 37 with two, through the SISO
+       array, memories, address generator and iteration control, with every
+       read and write of the SISO array against the step-level model, and
+       four checks over the whole run (109 and 41 checks). 37 and 16 of the
+       cases belong to log-MAP mode (Log-MAP mode). Of the max-log cases, 29
+       and 9 are double-binary (K=256 to 8192, stops on each decoder, saturated,
        zero and random bursts, a wrapping redundancy version, a committed
        entry of the double-binary bank, an abort in the interleaved
        half-iteration), and binary and double-binary jobs of one K back to
@@ -213,18 +219,20 @@ Descriptor validation and the table
 :Tests: ``make test-sched`` (one descriptor per field code, each failing only
    that field; the E bounds of both codes at their edges, CIRCULATION for
    every double-binary K that is a multiple of 448 and after every other
-   field code, the reserved bits beside CODE, the lookup bank of each code),
-   ``make test-top`` validation (one case per field code, two
+   field code, the reserved bits beside CODE, the lookup bank of each code,
+   LOG_MAP on encodes and its order behind the lower field codes),
+   ``make test-top`` validation and lm_validation (one case per field code, two
    that break several fields, a non-bijective entry at K=512, a bijective
    entry that is not contention-free), ``make test-il`` and ``make test-regs``
    (table commits, both banks).
 :Checks: ``wk_sched_fetch_checker`` (``a_fin_kind``, ``a_lookup_clean``,
-   ``a_lookup_bank``, ``a_stage_circulation``, ``a_stage_code``),
+   ``a_lookup_bank``, ``a_stage_circulation``, ``a_stage_code``,
+   ``a_stage_log_map``, ``a_stage_encode_max_log``),
    ``a_commit_busy`` and ``a_commit_idle``, records against the model.
 :Cover points: ``cp_status_desc_invalid``, ``cp_field_opcode``,
    ``cp_field_k``, ``cp_field_e``, ``cp_field_rv``, ``cp_field_max_iter``,
    ``cp_field_harq``, ``cp_field_reserved``, ``cp_field_address``,
-   ``cp_status_table_invalid``, ``cp_commit_invalid``, ``cp_commit_not_cf``,
+   ``cp_field_log_map``, ``cp_status_table_invalid``, ``cp_commit_invalid``, ``cp_commit_not_cf``,
    ``cp_db_commit_binary_bank``, ``cp_db_commit_db_bank`` (a commit to
    each bank while a job of the other code runs).
 
@@ -513,7 +521,7 @@ SISO array and boundaries
    order of both codes, read latency, ``hi_done`` a pulse after the last write,
    busy, ports of the boundary and reversal memories, and the span of every
    compare of every recursion, followed with exact metrics and required under
-   512), the idle tail metric unit of a double-binary job, and the
+   512, with the correction term in log-MAP mode), the idle tail metric unit of a double-binary job, and the
    half-iteration clocks against K/16+40 (binary) and K/16+56
    (double-binary).
 :Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``, and for the
@@ -537,9 +545,10 @@ Iteration control and stopping
    ``wk_iter_ctrl_checker`` (``a_limit_kept``, ``a_limit_range``,
    ``a_writes_per_half``, ``a_hi_start_pulse``, ``a_hi_done_follows``,
    ``a_prepare_ahead``, ``a_weights_in_time``, ``a_no_stop_in_run``,
-   ``a_code_both``, ``a_code_held``, ``a_db_no_serial``,
-   ``a_db_no_conflict``, handshake holds), and the clocks per half-iteration
-   against K/16+40 (binary) and K/16+56 (double-binary).
+   ``a_code_both``, ``a_code_held``, ``a_log_map_job``, ``a_log_map_held``,
+   ``a_db_no_serial``, ``a_db_no_conflict``, handshake holds), and the clocks
+   per half-iteration against K/16+40 (binary) and K/16+56 (double-binary)
+   in both modes.
 :Cover points: ``cp_stop_odd_h``, ``cp_stop_even_h``, ``cp_db_stop_dec1``,
    ``cp_db_stop_dec2``, ``cp_stop_limit``,
    ``cp_decode_one_iteration``, ``cp_decode_max_iterations``,
@@ -682,10 +691,21 @@ bytes and written-back record are compared bit for bit like those of a
 max-log job. The testbench generates the bursts of log-MAP jobs at 4 LLR
 units per nat, the scale the correction table assumes (interface
 specification, Descriptor), and those of max-log jobs at the 2 units per nat
-that the other runs use. With no log-MAP share set, the generators draw no
+that the other runs use. The exceptions are the max-log twins of lm_decode
+and lm_clocks, which decode the log-MAP job's own burst, and
+lm_harq_mode_change, which sends every burst at 4 units per nat, so that
+only the mode differs. With no log-MAP share set, the generators draw no
 extra random numbers, so every max-log run sees the traffic it saw before.
 
-:Tests: ``make test-top`` runs
+Below the top level, every bench that runs decodes has log-MAP jobs of its
+own, checked against the model in the job's mode. ``make test-model`` checks the correction table against
+round(4 ln(1 + e^(-d/4))), decodes bursts of both codes in log-MAP mode,
+compares both modes with a reference decoder written apart from the model,
+keeps every compare under 512 with saturated inputs, and runs the two modes
+back to back.
+
+:Tests: ``make test-top``, 25 log-MAP runs, 19 with eight decoders and 6
+   with two:
 
    - lm_decode and lm_db_decode, each also with two decoders: twelve log-MAP
      decodes of one code at K from 256 to 8,192, every rate and redundancy
@@ -726,8 +746,88 @@ extra random numbers, so every max-log run sees the traffic it saw before.
    13, which is LOG_MAP from release 1.2, to bit 14. ``make perf`` has
    lm_perf_6144, lm_perf_512, lm_db_perf_6144 and lm_db_perf_512, set up as
    the max-log runs beside them.
+
+   The unit benches:
+
+   - ``make test-siso``: 18 log-MAP jobs with eight decoders and 10 with
+     two, half of each code, at K=256, 576, 1024, 6144 and 8192 over three
+     to six iterations, with saturated (strong channel), random and AWGN
+     inputs at 4 units per nat, and stalls up to 15%. The second job of each
+     code is aborted inside its first half-iteration, which then runs
+     again. A strong case of more
+     than one iteration must write saturated extrinsics, and a double-binary
+     one must also read a-priori values past R_L = 55. Then, for each code,
+     the same K=1024 strong job runs in max-log, log-MAP and max-log mode on
+     the same decoders without a reset and must take the same clocks per
+     half-iteration in all three, and a log-MAP job aborted inside h=3
+     (binary, K=1024) or h=4 (double-binary, K=576) is followed by a max-log
+     job. Every job is bit-exact with the model. The largest compare span
+     that the checker sees must equal the model's for a double-binary job
+     that runs to its end, and must not exceed it otherwise, because the
+     model also counts the binary tail steps and the compares after an
+     abort. Of the 58 and 35 checks, 30 and 22 are these. The largest
+     spans reached in log-MAP mode were 471 for the binary code and 467 for
+     the double-binary code.
+   - ``make test-deccore``: 37 cases with eight decoders and 16 with two,
+     of which 31 and 12 run in log-MAP mode and the rest are max-log jobs
+     placed between them. They cover both codes at K=256, 576, 1024, 6144 and
+     8192 with early termination on and off, stops on decoder 1 and on
+     decoder 2, the iteration limit, saturated bursts at K=1024 (7,344
+     saturated binary extrinsics written, and 4,976 double-binary ones with
+     5,396 a-priori reads past R_L = 55), a log-MAP job aborted in decode
+     with reads and writes in flight followed by a max-log job of the same
+     code, the two modes alternating on K=1024 jobs of one burst for each
+     code, and six-iteration decodes at K=512 and 6144. The two-decoder build
+     adds one-iteration jobs at K=4032 and 3968. The whole-run check
+     mode_clock_count requires every six-iteration log-MAP decode to take
+     the clocks per half-iteration of a max-log decode of the same code and
+     K: 424 and 72 for the binary code and 440 and 88 for the double-binary
+     code at K=6144 and 512, and 184 at double-binary K=512 with two
+     decoders.
+   - ``make test-sched``: one test of ``wk_sched_tb`` with 25
+     descriptors. Log-MAP decodes of both codes, among them a combining
+     HARQ decode that fails its CRC and writes back and a 16-iteration
+     decode, run beside max-log decodes, and each must reach the load, the
+     decoder and the write-back with its own mode. Log-MAP decodes that
+     fail field codes 5, 7 and 9 report those codes. Encodes of both codes
+     with LOG_MAP, also with the decode fields that an encode ignores, are
+     refused with field code 10, and ten encodes with LOG_MAP and one lower
+     failing field each (codes 1, 2, 3, 4, 6, 7, 8 and 9) report the lower
+     code. The same encodes without the bit then pass. The run prints only
+     its total of checks, so the share of this test is not known.
+   - ``make test-regs``: the register map test reads CAPS 0x12801408, with
+     LOG_MAP (bit 12) set, bits 15:13 zero and release 1.2 in the top byte.
 :Checks: the top-level scoreboard against the model in the job's mode, and
-   every unit checker bound into the top-level build.
+   every unit checker bound into the top-level build. These assertions
+   concern the mode:
+
+   - ``a_span`` of ``wk_siso_array_chk`` in log-MAP mode: the checker follows
+     every recursion with exact metrics, adds T of the gap between the
+     largest candidate and the runner-up to each new metric, and requires
+     the four candidates of every compare to span less than 512.
+   - ``a_span_max``: the recursion keeps the residue of the exact maximum,
+     and the 2-bit term it carries is that T, or zero in max-log mode.
+   - ``a_log_map_job`` and ``a_log_map_held`` of ``wk_iter_ctrl_checker``:
+     the SISO array gets the mode of the job that iteration control accepts
+     and holds it for the whole job.
+   - ``a_stage_log_map`` and ``a_stage_encode_max_log`` of
+     ``wk_sched_fetch_checker``: a staged job keeps its descriptor's mode,
+     and no encode job is staged in log-MAP mode.
+:Cover points: these count log-MAP jobs alone, or a mode change.
+
+   - ``cp_lm_binary_half``, ``cp_lm_db_half``: a half-iteration of a
+     log-MAP job of each code starts.
+   - ``cp_lm_to_max_log``, ``cp_lm_from_max_log``: the decoders start a
+     max-log job after a log-MAP one, and the reverse.
+   - ``cp_lm_db_apr_clip``: a symbol a-priori value of a log-MAP job is read
+     past the clip R_L = 55 of the mode.
+   - ``cp_lm_stop``: a log-MAP decode stops early on either decoder.
+   - ``cp_lm_abort``: the decoder takes an abort while it runs a log-MAP job.
+   - ``cp_field_log_map``: a completion record with DESC_INVALID and field
+     code 10.
+
+   They were added after the coverage run of the Results below, so no run
+   has measured them yet.
 
 Design review
 -------------
@@ -782,6 +882,30 @@ that the top-level runs reach the case as well.
      - ``make test-model``, ``make test-deccore`` (k8192_mixed_q), ``make
        test-top`` validation
      - ``cp_serialized_half``, ``cp_flag_il_conflict``
+   * - LM-1
+     - ``make span-logmap``, ``make test-model``, saturated log-MAP cases of
+       ``make test-siso`` and ``make test-deccore``, the span assertion in
+       every log-MAP run
+     - ``cp_lm_db_apr_clip``
+   * - LM-2
+     - ``make ber MODE=logmap``
+     - none
+   * - LM-3
+     - every log-MAP run of the model, the unit benches and ``make
+       test-top``, at 4 units per nat
+     - none
+   * - LM-4
+     - ``make perf`` (lm_perf_6144, lm_perf_512, lm_db_perf_6144,
+       lm_db_perf_512 beside the max-log runs), ``make test-top`` lm_clocks
+     - none
+   * - LM-5
+     - ``make test-siso`` (log-MAP jobs of both codes, mode changes),
+       ``make test-deccore``, ``make synth``
+     - ``cp_lm_binary_half``, ``cp_lm_db_half``, ``cp_lm_to_max_log``,
+       ``cp_lm_from_max_log``
+
+The cover points of the LM rows have not been through a coverage run yet
+(Results).
 
 Coverage
 --------
@@ -815,7 +939,9 @@ Results
 One ``make coverage`` inside the ``make ci`` of a clean clone of the release
 1.1 RTL on eight cores ran all 133 coverage runs (118 top-level, 12 unit and
 three DMA seeds), with 132 passing and db_loopback_rv12 reported as KNOWN,
-and reached every cover point.
+and reached every cover point. The figures below are those of release 1.1.
+The log-MAP runs of release 1.2 and its eight cover points (130 in all now)
+came later and are not counted in them.
 
 .. list-table::
    :header-rows: 1
@@ -870,7 +996,8 @@ held-response runs added no cover point of their own.
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
 
-Every cover point of the plan is hit. The encode phase has no watchdog
+Every cover point of release 1.1 is hit. The eight log-MAP points have not
+been through a coverage run. The encode phase has no watchdog
 window (interface specification, Errors, watchdog and fault timing), so the
 plan has no timeout point for it, and the scheduler's release of a buffer at
 the decode result was removed, because the decoder always releases the
