@@ -363,4 +363,6 @@ checked and held.
      - ``make test-siso``, log-MAP jobs of both codes bit-exact at K=256 to
        8192, across sub-window and segment boundaries and the double-binary
        ring, with mode changes between jobs; ``make synth`` for the loop at
-       the slow corner (Synthesis and layout, Results)
+       the slow corner (Synthesis and layout, Results). The mutant row M09,
+       which loads the segment-end alpha in every advancing cycle, survives
+       ``make test-siso`` since the mode was added (known issues).
