@@ -700,9 +700,10 @@ extra random numbers, so every max-log run sees the traffic it saw before.
 Below the top level, every bench that runs decodes has log-MAP jobs of its
 own, checked against the model in the job's mode. ``make test-model`` checks the correction table against
 round(4 ln(1 + e^(-d/4))), decodes bursts of both codes in log-MAP mode,
-compares both modes with a reference decoder written apart from the model,
-keeps every compare under 512 with saturated inputs, and runs the two modes
-back to back.
+compares iteration 0 of both modes with a decoder that the test holds,
+written from the code definition apart from the model's, keeps every
+compare under 512 with saturated inputs, and checks that decodes of both
+modes back to back give what fresh decodes give.
 
 :Tests: ``make test-top``, 25 log-MAP runs, 19 with eight decoders and 6
    with two:
@@ -740,7 +741,13 @@ back to back.
      lm_db_queue_reset, lm_global_reset and lm_db_global_reset: the fault and
      reset tests of the max-log runs with every decode in log-MAP mode. Each
      keeps the checks of its max-log test, among them the 4,000-cycle rule in
-     the error and queue reset runs, and the other queues' outputs.
+     the error and queue reset runs, and the other queues' outputs. The
+     watchdog expires in lm_errors, whose held LLR responses end in TIMEOUT,
+     once behind a K=6144 log-MAP decode of the same queue, while
+     lm_watchdog checks that no job times out behind a K=8192 log-MAP decode
+     of 16 iterations. The global reset runs check the registers and an
+     access in the first cycle after the reset, and then a new job, since
+     no queue keeps running through a global reset.
 
    validation and db_k896 moved their reserved-bit case of word 0 from bit
    13, which is LOG_MAP from release 1.2, to bit 14. ``make perf`` has
