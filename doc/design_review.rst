@@ -57,7 +57,8 @@ First review
      - breaks a target
      - An output reorder store of one lane bank per segment, filled at 16 bits
        per clock and drained in byte order while the next job decodes.
-     - ``make perf``: 1.129 and 0.590 bits per clock. ``make
+     - ``make perf``: 1.124 and 0.575 bits per clock on the release 1.2
+       RTL, 1.129 and 0.590 before its two added output stages. ``make
        test-deccore``: output bytes at K=320 and 1088
    * - DR-5
      - A K=8192 decode with 16 iterations runs about 17,700 cycles. A
@@ -190,12 +191,13 @@ Review of the double-binary tail-biting codes
        clock against 0.45.
      - misses a target on paper
      - Double-binary rows in the throughput budget and runs in ``make
-       perf``. The built array fills a double-binary half-iteration in 51
-       clocks, so the overlap of the first backward pass with the previous
-       drain was not needed.
-     - ``make perf``, db_perf_512 (0.482) and db_perf_6144 (1.089);
-       ``make test-deccore``, 86 clocks per half-iteration at K=512 against
-       88 and 438 at K=6144 against 440
+       perf``. The built array filled a double-binary half-iteration in 51
+       clocks, 53 with the two output stages of release 1.2, so the overlap
+       of the first backward pass with the previous drain was not needed.
+     - ``make perf``, db_perf_512 (0.471) and db_perf_6144 (1.085) on the
+       release 1.2 RTL, 0.482 and 1.089 before its two added output stages;
+       ``make test-deccore``, 88 clocks per half-iteration at K=512 against
+       88 and 440 at K=6144 against 440 (86 and 438 before)
 
 Review of the held responses
 ----------------------------
@@ -347,9 +349,13 @@ checked and held.
      - The cost is accepted. The output unit has eight stages in both
        modes, two more than max-log had, and the throughput figures are
        measured again.
-     - ``make perf``, the max-log runs and lm_perf_6144, lm_perf_512,
-       lm_db_perf_6144 and lm_db_perf_512 on one commit; ``make test-top``
-       lm_clocks (the same clocks in both modes)
+     - ``make perf``, all runs on one commit: binary K=6144 and 512 at
+       1.124 and 0.575 bits per clock in max-log mode and 1.123 and 0.572 in
+       log-MAP mode (lm_perf_6144, lm_perf_512), double-binary at 1.085 and
+       0.471 in max-log mode and 1.087 and 0.473 in log-MAP mode
+       (lm_db_perf_6144, lm_db_perf_512), against 1.0 and 0.45; ``make
+       test-top`` lm_clocks and ``make test-deccore`` mode_clock_count (the
+       same clocks in both modes)
    * - LM-5
      - The segment-end alpha is taken combinationally from the
        add-compare-select, so adding the term there puts a second adder in
