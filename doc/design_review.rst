@@ -369,6 +369,11 @@ checked and held.
      - ``make test-siso``, log-MAP jobs of both codes bit-exact at K=256 to
        8192, across sub-window and segment boundaries and the double-binary
        ring, with mode changes between jobs; ``make synth`` for the loop at
-       the slow corner (Synthesis and layout, Results). The mutant row M09,
+       the slow corner (Synthesis and layout, Results, which still gives
+       the release 1.1 figures). ``make synth-siso`` on the release 1.2 RTL
+       met setup at WC with +625 ps, worst at the tail unit's beta, and
+       +655 ps on the add-compare-select into the correction term's
+       register, which is also the worst path of the synthesis estimate
+       (+6 ps). The mutant row M09,
        which loads the segment-end alpha in every advancing cycle, survives
        ``make test-siso`` since the mode was added (known issues).
