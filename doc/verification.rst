@@ -84,8 +84,8 @@ reported as KNOWN and does not fail the run.
        array, memories, address generator and iteration control, with every
        read and write of the SISO array against the step-level model, and
        four checks over the whole run (109 and 41 checks). 37 and 16 of the
-       cases belong to log-MAP mode (Log-MAP mode). Of the max-log cases, 29
-       and 9 are double-binary (K=256 to 8192, stops on each decoder, saturated,
+       cases belong to log-MAP mode (Log-MAP mode). Of the others, 29 and 9
+       are double-binary (K=256 to 8192, stops on each decoder, saturated,
        zero and random bursts, a wrapping redundancy version, a committed
        entry of the double-binary bank, an abort in the interleaved
        half-iteration), and binary and double-binary jobs of one K back to
@@ -232,8 +232,8 @@ Descriptor validation and the table
 :Cover points: ``cp_status_desc_invalid``, ``cp_field_opcode``,
    ``cp_field_k``, ``cp_field_e``, ``cp_field_rv``, ``cp_field_max_iter``,
    ``cp_field_harq``, ``cp_field_reserved``, ``cp_field_address``,
-   ``cp_field_log_map``, ``cp_status_table_invalid``, ``cp_commit_invalid``, ``cp_commit_not_cf``,
-   ``cp_db_commit_binary_bank``, ``cp_db_commit_db_bank`` (a commit to
+   ``cp_field_log_map``, ``cp_status_table_invalid``,
+   ``cp_commit_invalid``, ``cp_commit_not_cf``, ``cp_db_commit_binary_bank``, ``cp_db_commit_db_bank`` (a commit to
    each bank while a job of the other code runs).
 
 DMA
@@ -521,9 +521,9 @@ SISO array and boundaries
    order of both codes, read latency, ``hi_done`` a pulse after the last write,
    busy, ports of the boundary and reversal memories, and the span of every
    compare of every recursion, followed with exact metrics and required under
-   512, with the correction term in log-MAP mode), the idle tail metric unit of a double-binary job, and the
-   half-iteration clocks against K/16+40 (binary) and K/16+56
-   (double-binary).
+   512, with the correction term in log-MAP mode), the idle tail metric unit
+   of a double-binary job, and the half-iteration clocks against K/16+40
+   (binary) and K/16+56 (double-binary).
 :Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``, and for the
    double-binary code ``cp_db_last_sw4`` to ``cp_db_last_sw28`` (the last
    sub-window's length), ``cp_db_ring_alpha`` and ``cp_db_ring_beta`` (the
@@ -698,8 +698,8 @@ only the mode differs. With no log-MAP share set, the generators draw no
 extra random numbers, so every max-log run sees the traffic it saw before.
 
 Below the top level, every bench that runs decodes has log-MAP jobs of its
-own, checked against the model in the job's mode. ``make test-model`` checks the correction table against
-round(4 ln(1 + e^(-d/4))), decodes bursts of both codes in log-MAP mode,
+own, checked against the model in the job's mode. ``make test-model``
+checks the correction table against round(4 ln(1 + e^(-d/4))), decodes bursts of both codes in log-MAP mode,
 compares iteration 0 of both modes with a decoder that the test holds,
 written from the code definition apart from the model's, keeps every
 compare under 512 with saturated inputs, and checks that decodes of both
@@ -761,9 +761,9 @@ modes back to back give what fresh decodes give.
      to six iterations, with saturated (strong channel), random and AWGN
      inputs at 4 units per nat, and stalls up to 15%. The second job of each
      code is aborted inside its first half-iteration, which then runs
-     again. A strong case of more
-     than one iteration must write saturated extrinsics, and a double-binary
-     one must also read a-priori values past R_L = 55. Then, for each code,
+     again. A strong case of more than one iteration must write saturated
+     extrinsics, and a double-binary one must also read a-priori values past
+     R_L = 55. Then, for each code,
      the same K=1024 strong job runs in max-log, log-MAP and max-log mode on
      the same decoders without a reset and must take the same clocks per
      half-iteration in all three, and a log-MAP job aborted inside h=3
@@ -799,8 +799,8 @@ modes back to back give what fresh decodes give.
      fail field codes 5, 7 and 9 report those codes. Encodes of both codes
      with LOG_MAP, also with the decode fields that an encode ignores, are
      refused with field code 10, and ten encodes with LOG_MAP and one lower
-     failing field each (codes 1, 2, 3, 4, 6, 7, 8 and 9) report the lower
-     code. The same encodes without the bit then pass. The run prints only
+     failing field each (codes 1, 2, 3, 4, 8 and 9 once, 6 and 7 twice)
+     report the lower code. The same encodes without the bit then pass. The run prints only
      its total of checks, so the share of this test is not known.
    - ``make test-regs``: the register map test reads CAPS 0x12801408, with
      LOG_MAP (bit 12) set, bits 15:13 zero and release 1.2 in the top byte.
@@ -947,8 +947,8 @@ One ``make coverage`` inside the ``make ci`` of a clean clone of the release
 1.1 RTL on eight cores ran all 133 coverage runs (118 top-level, 12 unit and
 three DMA seeds), with 132 passing and db_loopback_rv12 reported as KNOWN,
 and reached every cover point. The figures below are those of release 1.1.
-The log-MAP runs of release 1.2 and its eight cover points (130 in all now)
-came later and are not counted in them.
+The log-MAP runs of release 1.2 and the eight cover points of the mode (130
+points in all now) came later and are not counted in them.
 
 .. list-table::
    :header-rows: 1
@@ -1004,8 +1004,8 @@ Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
 
 Every cover point of release 1.1 is hit. The eight log-MAP points have not
-been through a coverage run. The encode phase has no watchdog
-window (interface specification, Errors, watchdog and fault timing), so the
+been through a coverage run. The encode phase has no watchdog window
+(interface specification, Errors, watchdog and fault timing), so the
 plan has no timeout point for it, and the scheduler's release of a buffer at
 the decode result was removed, because the decoder always releases the
 buffer first (``a_result_released``).
