@@ -899,8 +899,8 @@ that the top-level runs reach the case as well.
      - ``make ber MODE=logmap``
      - none
    * - LM-3
-     - every log-MAP run of the model, the unit benches and ``make
-       test-top``, at 4 units per nat
+     - the noisy log-MAP bursts of ``make test-model``, the unit benches
+       and ``make test-top``, all at 4 units per nat
      - none
    * - LM-4
      - ``make perf`` (lm_perf_6144, lm_perf_512, lm_db_perf_6144,
