@@ -337,8 +337,8 @@ checked and held.
      - The interface specification (Descriptor) states the 4 units per nat
        that the table assumes and says that bursts at another scale should
        be decoded in max-log mode.
-     - log-MAP runs at 4 units per nat: ``make test-model``, ``make
-       test-siso`` (AWGN cases), ``make test-deccore``, every log-MAP job of
+     - log-MAP runs at 4 units per nat: the noisy decodes of ``make
+       test-model``, ``make test-siso`` (AWGN cases), ``make test-deccore``, every log-MAP job of
        ``make test-top`` (max-log jobs keep 2 units per nat) and ``make ber
        MODE=logmap``
    * - LM-4
