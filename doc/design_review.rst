@@ -278,7 +278,7 @@ Review of the log-MAP correction
 
 The log-MAP option of release 1.2 went through the same review as the
 double-binary codes, with the code definition, the error-rate runs and the
-SISO array's RTL read for facts. It found the two serious and three minor
+SISO array's RTL read for facts. It showed the two serious and three minor
 faults below. The correction table, the mode change between jobs (uniform
 metrics in iteration 0 and the tail beta of each job), the binary start
 penalty with the correction (195 against 197), the loop's slack for one
@@ -338,9 +338,9 @@ checked and held.
        that the table assumes and says that bursts at another scale should
        be decoded in max-log mode.
      - log-MAP runs at 4 units per nat: the noisy decodes of ``make
-       test-model``, ``make test-siso`` (AWGN cases), ``make test-deccore``, every log-MAP job of
-       ``make test-top`` (max-log jobs keep 2 units per nat) and ``make ber
-       MODE=logmap``
+       test-model``, ``make test-siso`` (AWGN cases), ``make
+       test-deccore``, every log-MAP job of ``make test-top`` (max-log jobs
+       keep 2 units per nat) and ``make ber MODE=logmap``
    * - LM-4
      - One pipeline depth for both modes means that max-log jobs pay the
        added output stages too, about 24 clocks per job, and double-binary
@@ -372,8 +372,8 @@ checked and held.
        the slow corner (Synthesis and layout, Results, which still gives
        the release 1.1 figures). ``make synth-siso`` on the release 1.2 RTL
        met setup at WC with +625 ps, worst at the tail unit's beta, and
-       +655 ps on the add-compare-select into the correction term's
-       register, which is also the worst path of the synthesis estimate
-       (+6 ps). The mutant row M09,
-       which loads the segment-end alpha in every advancing cycle, survives
-       ``make test-siso`` since the mode was added (known issues).
+       +655 ps on the backward recursion into the register of the
+       correction term, which is also the worst path of the synthesis
+       estimate (+6 ps). The mutant row M09, which loads the segment-end
+       alpha in every advancing cycle, survives ``make test-siso`` since the
+       mode was added (known issues).
