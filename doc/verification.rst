@@ -268,7 +268,9 @@ Errors and fault timing
    older K=8192 encode of another queue gets its output write responses
    1,200 cycles apart, also with the queues swapped, with a lead encode so
    that the younger job takes the other payload buffer, with two decoders,
-   and as a random mix (seeds 77 and 78).
+   and as a random mix (seeds 77 and 78). lm_errors, lm_db_errors and
+   lm_random_errors repeat the error runs with log-MAP decodes (Log-MAP
+   mode).
 :Checks: the top-level test measures every fault's record against 4,000
    cycles, to CQ_PROD when no older job of the queue is pending and to the
    record in its slot otherwise, and checks that other jobs complete
@@ -289,7 +291,7 @@ Watchdog
    windows), ``make test-sched`` (the watchdog in each phase with a short
    window, and a long decode with jobs waiting), config_wdog_lowered
    (WDOG_LIMIT lowered below three windows that have counted past it, raised
-   and set to 0 in open windows).
+   and set to 0 in open windows), lm_watchdog and lm_errors (Log-MAP mode).
 :Checks: ``a_expire_limit`` and ``a_expire_at_limit`` (a window expires at
    the limit, or at once past a lowered one), ``a_fetch_wdog``,
    ``a_out_wdog_live`` and ``a_out_wdog_one_job`` (the count moves only for
@@ -399,7 +401,9 @@ Queue reset and global reset
    reset handshake), ``make test-sched`` (jobs of queue 2 staged, loading and
    decoding), ``make test-top`` queue_reset (a reset in the middle of a
    decode), errors (the reset clears ERROR) and global_reset (reset under
-   traffic, access in the first cycle after it), cover_fetch (a reset while
+   traffic, access in the first cycle after it), their runs with log-MAP
+   decodes of both codes (lm_queue_reset, lm_db_queue_reset,
+   lm_global_reset, lm_db_global_reset), cover_fetch (a reset while
    the queue's descriptor read is held) and cover_reset (resets with records
    waiting on a full ring, with one job loaded and one staged behind a long
    decode, and while a load waits on a held LLR response), the abort runs
@@ -567,7 +571,8 @@ HARQ
 ~~~~
 
 :Tests: the harq runs of ``make test-top`` and the HARQ jobs of its random
-   runs, the protocol models (``make model``) and the HARQ interlock of
+   runs, lm_harq_ir, lm_db_harq_ir and lm_harq_mode_change, the protocol
+   models (``make model``) and the HARQ interlock of
    ``make test-sched``.
 :Cover points: ``cp_combine_accepted``, ``cp_combine_refused_header`` (the
    load took fewer record bytes than the header and Ncb),
