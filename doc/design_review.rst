@@ -314,7 +314,7 @@ checked and held.
      - ``make span-logmap`` (binary 95 and R_L = 55 pass, R = 56 is
        undecided at 515); ``make test-model``, the model's span check of
        every compare in both modes, with saturated inputs of both codes in
-       log-MAP mode; the span assertion of the SISO checker in log-MAP mode
+       log-MAP mode (largest spans 471 and 467); the span assertion of the SISO checker in log-MAP mode
        (``a_span``, and ``a_span_max`` for the carried term) in ``make
        test-siso``, ``make test-deccore`` and ``make test-top``; saturated
        log-MAP cases of ``make test-siso`` (both codes at K=256 to 8192) and
