@@ -35,6 +35,11 @@ module wk_siso_array_chk
     input logic rd_expected,
     input logic bound_rd,
     input logic bound_wr,
+    input logic bound_code,
+    input logic bound_bank,
+    input logic bound_first_iter,
+    input logic alpha_wr,
+    input metric_vec_t [NumSiso-1:0] alpha_end,
     input logic rev_write,
     input logic rev_write_half,
     input logic rev_read,
@@ -205,6 +210,61 @@ module wk_siso_array_chk
   else begin
     failures++;
     $error("boundary RAM read and written in one cycle");
+  end
+
+  // Segment-end alpha. A half-iteration of code c and bank b starts from the alphas that the
+  // last half-iteration of code c and bank !b stored, so that one must have stored them and
+  // left them alone until its end: the alpha holds from the store to the next set-up. The
+  // proof of mutant row M09 takes these three properties as its assumptions.
+  logic setup_q;
+  logic start_seen_q;
+  logic alpha_hold_q;
+  logic alpha_hold;
+  logic alpha_hold_next;
+  logic [1:0][1:0] alpha_stored_q;
+
+  assign alpha_hold = alpha_hold_q && !setup_q;
+  assign alpha_hold_next = alpha_hold || (alpha_wr && !stall);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+      start_seen_q <= 1'b0;
+      alpha_hold_q <= 1'b0;
+      alpha_stored_q <= '0;
+    end else begin
+      setup_q <= hi_start;
+      if (hi_start) begin
+        start_seen_q <= 1'b1;
+      end
+      alpha_hold_q <= alpha_hold_next;
+      alpha_stored_q[bound_code][bound_bank] <= alpha_hold_next;
+    end
+  end
+
+  a_bound_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) !hi_start |=> $stable(
+      {bound_code, bound_bank, bound_first_iter}
+  ))
+  else begin
+    failures++;
+    $error("boundary code, bank or first iteration changed outside a half-iteration set-up");
+  end
+
+  a_alpha_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) alpha_hold |-> $stable(alpha_end))
+  else begin
+    failures++;
+    $error("segment-end alpha changed after its store in the same half-iteration");
+  end
+
+  a_alpha_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_seen_q && !bound_first_iter |-> alpha_stored_q[bound_code][!bound_bank])
+  else begin
+    failures++;
+    $error("half-iteration of code %0d, bank %0d reads segment-end alphas never stored whole",
+           bound_code, bound_bank);
   end
 
   // The forward pass never reads the reversal half that the backward pass is refilling
