@@ -22,7 +22,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 # Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
-KNOWN_FAILURES := r56_rv3_alone db_loopback_rv12 M41 M09
+KNOWN_FAILURES := r56_rv3_alone db_loopback_rv12 M41
 comma := ,
 empty :=
 space := $(empty) $(empty)

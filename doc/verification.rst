@@ -17,9 +17,9 @@ On top of simulation, the FIFO, the completion slots and the fetch arbiter are
 proved formally, and the DMA reads and writes and the scheduler's buffer
 ownership to a bound (see Formal proofs). Fifty one-line RTL faults are run
 against the tests (``make mutants``), ten of them on lines of the
-double-binary code. Of the fifty, 42 are killed, 2 are waived as equivalent by
-reading, and 5 survivors are proved equivalent (``make mutants-equiv``): M42,
-M43 and M51 by matching the two copies with Yosys, and M44 and M47 by
+double-binary code. Of the fifty, 41 are killed, 2 are waived as equivalent by
+reading, and 6 survivors are proved equivalent (``make mutants-equiv``): M42,
+M43 and M51 by matching the two copies with Yosys, and M09, M44 and M47 by
 SymbiYosys miters that hold the design and the mutant side by side and prove
 every output equal by k-induction. The proof of M41 leaves signals unmatched
 and one step to a reading, so M41 counts as unproved and is listed in the

@@ -1,5 +1,5 @@
 # Equivalence proofs of mutant rows that survive their tests (dv/mutants/README.rst)
-MUTANT_PROOFS := M41 M42 M43 M44 M47 M51
+MUTANT_PROOFS := M09 M41 M42 M43 M44 M47 M51
 # Rows proved at the sizes of the formal proofs, with the package copy of make formal
 MUTANT_PROOFS_FORMAL_PKG := M41
 MUTANT_PROOF_TIMEOUT ?= 5400

@@ -1,0 +1,25 @@
+[tasks]
+n8
+n2
+reach
+
+[options]
+n8: mode prove
+n8: depth 2
+n2: mode prove
+n2: depth 2
+reach: mode cover
+reach: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+n8: read_slang -F files.f -F mutant.f --top wk_siso_bound_miter -G NumSiso=8 -G WindowWidth=5
+reach: read_slang -F files.f -F mutant.f --top wk_siso_bound_miter -G NumSiso=8 -G WindowWidth=5
+n2: read_slang -F files.f -F mutant.f --top wk_siso_bound_miter -G NumSiso=2 -G WindowWidth=7
+prep -top wk_siso_bound_miter
+
+[files]
+files.f
+mutant.f

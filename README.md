@@ -158,7 +158,7 @@ beside other jobs, and their times are in `syn/README.rst`.
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/ | 90% | 99.5% and 98.4%, 122 of 122 cover points | `make coverage` |
-| mutants killed | every row, at most 2 waived | 42 of 50 killed, 2 waived as equivalent, 5 proved equivalent (M42, M43, M44, M47, M51) and 1 unproved, its proof partial (M41, known issues) | `make mutants`, `make mutants-equiv` |
+| mutants killed | every row, at most 2 waived | 41 of 50 killed, 2 waived as equivalent, 6 proved equivalent (M09, M42, M43, M44, M47, M51) and 1 unproved, its proof partial (M41, known issues) | `make mutants`, `make mutants-equiv` |
 | `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 3,695 s, missed (known issues) | `make ci` (through `.ci/run`) |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
