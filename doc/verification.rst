@@ -511,9 +511,9 @@ SISO array and boundaries
    8192 with saturated LLRs and clipped a-priori values), ``make test-deccore``.
 :Checks: every write against the model, ``wk_siso_array_chk`` (read and write
    order of both codes, read latency, ``hi_done`` a pulse after the last write,
-   busy, ports of the boundary and reversal memories, and the span of every
-   compare of every recursion, followed with exact metrics and required under
-   512), the idle tail metric unit of a double-binary job, and the
+   busy, ports of the boundary and reversal memories, the hand-over of the
+   segment-end alpha, and the span of every compare of every recursion,
+   followed with exact metrics and required under 512), the idle tail metric unit of a double-binary job, and the
    half-iteration clocks against K/16+40 (binary) and K/16+56
    (double-binary).
 :Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``, and for the
