@@ -17,9 +17,9 @@ On top of simulation, the FIFO, the completion slots and the fetch arbiter are
 proved formally, and the DMA reads and writes and the scheduler's buffer
 ownership to a bound (see Formal proofs). Fifty one-line RTL faults are run
 against the tests (``make mutants``), ten of them on lines of the
-double-binary code. Of the fifty, 42 are killed, 2 are waived as equivalent by
-reading, and 5 survivors are proved equivalent (``make mutants-equiv``): M42,
-M43 and M51 by matching the two copies with Yosys, and M44 and M47 by
+double-binary code. Of the fifty, 41 are killed, 2 are waived as equivalent by
+reading, and 6 survivors are proved equivalent (``make mutants-equiv``): M42,
+M43 and M51 by matching the two copies with Yosys, and M09, M44 and M47 by
 SymbiYosys miters that hold the design and the mutant side by side and prove
 every output equal by k-induction. The proof of M41 leaves signals unmatched
 and one step to a reading, so M41 counts as unproved and is listed in the
@@ -523,11 +523,12 @@ SISO array and boundaries
    8192 with saturated LLRs and clipped a-priori values), ``make test-deccore``.
 :Checks: every write against the model, ``wk_siso_array_chk`` (read and write
    order of both codes, read latency, ``hi_done`` a pulse after the last write,
-   busy, ports of the boundary and reversal memories, and the span of every
-   compare of every recursion, followed with exact metrics and required under
-   512, with the correction term in log-MAP mode), the idle tail metric unit
-   of a double-binary job, and the half-iteration clocks against K/16+40
-   (binary) and K/16+56 (double-binary).
+   busy, ports of the boundary and reversal memories, the hand-over of the
+   segment-end alpha, and the span of every compare of every recursion,
+   followed with exact metrics and required under 512, with the correction
+   term in log-MAP mode), the idle tail metric unit of a double-binary job,
+   and the half-iteration clocks against K/16+40 (binary) and K/16+56
+   (double-binary).
 :Cover points: ``cp_decode_k_min``, ``cp_decode_k_max``, and for the
    double-binary code ``cp_db_last_sw4`` to ``cp_db_last_sw28`` (the last
    sub-window's length), ``cp_db_ring_alpha`` and ``cp_db_ring_beta`` (the
