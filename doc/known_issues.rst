@@ -51,19 +51,6 @@ Failing checks
        was read in their RTL and not proved (dv/mutants/README.rst). The
        tool part proves every matched bit at four contexts.
 
-   * - ``M09`` (``make mutants``)
-     - This mutant row survives ``make test-siso`` since the SISO array
-       gained log-MAP mode. It lets the boundary unit load the segment-end
-       alpha in every advancing cycle instead of only at ``alpha_wr``. The
-       alpha handed over is now the registered metric plus its correction
-       term, taken a cycle after the last forward step, and it holds until
-       the next forward pass. The extra loads write only the entry of the
-       running half-iteration's code and bank, which ends with the same
-       value and is read two half-iterations later, while the start alpha
-       comes from the other bank. We think the row is equivalent, but that
-       was read in the RTL and not proved, and at most two rows may be
-       waived (dv/mutants/README.rst).
-
 Missed or unmeasured targets
 ----------------------------
 
@@ -146,9 +133,10 @@ Weaknesses
      - The fast-corner timing of every layout skips one group of A-to-Y arcs
        of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
        and the linked slow library lacks, so paths through those arcs are
-       not timed at BC. The power grid drops 117 vias between M2 and M5
-       along one stripe of the SISO array and 459 along four stripes of the
-       whole block at two decoders, and no IR-drop analysis was run
+       not timed at BC. The power grid of the whole block at two decoders
+       drops 742 vias along two VSS stripes and places none at 60 more
+       spots between M4 and M5, and no IR-drop analysis was run. The DMA
+       layout is of release 1.1, whose RTL did not change
        (syn/README.rst).
    * - equivalence time of the SISO array
      - One equivalence run of the SISO array at two decoders gave no answer
@@ -207,6 +195,46 @@ Weaknesses
      - The relabelling of the double-binary states is found by a constant
        function at elaboration, which adds about 4.5 s to every simulator
        build that includes the SISO array.
+   * - half-iteration margin
+     - The two output stages that log-MAP mode added are paid by both modes,
+       so a half-iteration at K=6144 now takes exactly its figure, 424
+       clocks for the binary code (K/16 + 40) and 440 for the double-binary
+       code (K/16 + 56), where release 1.1 left two clocks (``make
+       test-deccore``). Another stage in the SISO array would miss both.
+   * - burst scales within a HARQ process
+     - The random top-level runs draw the mode of each job, and its burst
+       follows the mode's scale (4 units per nat in log-MAP mode, 2 in
+       max-log mode), so one process can combine bursts of both scales. The
+       results stay bit-exact against the model, but a user would keep one
+       scale per process, as the interface specification asks for log-MAP
+       bursts. lm_harq_ir and lm_db_harq_ir keep one scale throughout.
+   * - log-MAP abort coverage
+     - ``cp_lm_abort`` is hit twice in the log-MAP runs, once each by the
+       queue resets of lm_queue_reset and lm_db_queue_reset, which depend on
+       the reset landing in mid-decode. The watchdog and global-reset runs
+       under log-MAP traffic check their jobs but never reach the point.
+   * - clocks of the two modes
+     - lm_clocks shows equal clocks for a log-MAP and a max-log decode of the
+       same burst from the decoder's start handshake to the release of its
+       input buffer. The whole-job figures of both modes come from ``make
+       perf`` at eight decoders only. Log-MAP throughput at two decoders was
+       not measured.
+   * - double-binary log-MAP clip
+     - The span proof of log-MAP mode bounds the correction by 3 per step,
+       which gives R_L = 55 (``make span-logmap``). No clip above 55 was
+       shown to wrap a compare, because with the real table the search
+       reaches 503 at R = 56 and 511 at R = 58, under 512. A closer proof
+       could allow a larger clip, and the max-log clip of 58 is not
+       available to log-MAP jobs until then.
+   * - assumptions of the M09 proof
+     - The equivalence proof of mutant row M09 holds the boundary unit alone
+       and assumes three properties of the rest of the SISO array: code,
+       bank and first-iteration flag change only at a set-up, the
+       segment-end alpha holds from its store to the next set-up, and a
+       half-iteration after the first reads only alphas stored whole. They
+       are assertions of the SISO checker, checked in simulation and not
+       proved, and the boundary RAMs are replaced by a stub with one free
+       read answer per decoder (dv/mutants/README.rst).
    * - mutants equivalent by elaboration
      - Three proved rows (M42, M43, M51) are equivalent because elaboration
        gives the same logic, so they add nothing to the tests.
