@@ -5,7 +5,8 @@ ASIC, written in SystemVerilog. It takes encode and decode jobs from four
 descriptor rings in system memory over one AXI4 master. A decode job
 de-rate-matches the burst's LLRs into a ping-pong input buffer, optionally
 combined with the stored HARQ record of its process, decodes it on eight
-radix-4 max-log-MAP decoders, writes the payload and, when it fails with HARQ
+radix-4 max-log-MAP decoders, or with the log-MAP correction when the
+descriptor asks for it, writes the payload and, when it fails with HARQ
 set, writes the buffer back as the process's record. An encode job adds the
 CRC, runs both component encoders and rate-matches the result to packed bits.
 Every job ends with a completion record. One 400 MHz clock runs the whole
@@ -16,8 +17,9 @@ instead an 8-state double-binary tail-biting code for the job, encode or
 decode (RSC 15 with redundancy 13 and 11 over couples, circulation states,
 a couple interleaver with its own table bank, no tail bits).
 
-This is release 1.1 (CAPS reads 0x11800408). It adds the double-binary code
-to release 1.0 and confines a response that memory holds to the job it
+This is release 1.2 (CAPS reads 0x12801408). It adds log-MAP correction as
+a run-time option of each decode job to release 1.1, which added the
+double-binary code and confined a response that memory holds to the job it
 belongs to. Every unit is built and tested as listed below, and what is
 missing, fails or is weak is in `doc/known_issues.rst`.
 
@@ -131,30 +133,62 @@ outstanding budget, which wait for memory to answer.
 - One top-level run fails in the model itself: a burst of redundancy
   version 1 or 2 alone at rate 1/2 does not decode (known issues).
 
+## Log-MAP mode
+
+- A descriptor bit (LOG_MAP, word 0 bit 13) puts one decode job of either
+  code in log-MAP mode: every max of its decoders, in both recursions, the
+  binary tail and the output trees, takes the correction of a table of the
+  metric gap (3, 2, 1 or 0), which fits LLRs at 4 units per nat. Max-log
+  jobs keep every bit and format of release 1.1. CAPS bit 12 advertises
+  the mode, and an encode descriptor with the bit set is refused with
+  field code 10 (interface specification, code definition).
+- The reference model decodes both codes in both modes, and checks the span
+  of every compare in both (`make test-model`, worked examples in `make
+  model-examples`). The span proof of log-MAP mode keeps the binary
+  a-priori limit of 95 and gives the double-binary clip R_L = 55 (`make
+  span-logmap`).
+- Bit for bit against the model in log-MAP mode, at both builds: the SISO
+  array at K from 256 to 8,192 with saturated LLRs and extrinsics and jobs
+  that change mode on the same decoders (`make test-siso`), the decoder
+  core (`make test-deccore`), CAPS in the register bench (`make test-regs`),
+  validation in the scheduler bench (`make test-sched`), and 25 top-level
+  runs: decodes of both codes, random traffic of both modes and codes on all
+  four queues, incremental redundancy, processes that change mode, errors,
+  watchdog expiry, queue and global resets (`make test-top`).
+- The correction sits in both add-compare-select loops as a 2-bit term that
+  the next step adds, and the loop closes in one 2.5 ns cycle at the slow
+  corner (`make synth`). The two output stages it adds are paid by both
+  modes, which leaves the half-iteration exactly at its figure.
+
 ## Measured results
 
 Every figure below names the make target that measured it, and every one
-was measured on the release 1.1 RTL and reference model. The layouts ran
-beside other jobs, and their times are in `syn/README.rst`.
+was measured on the release 1.2 RTL and reference model, except the rows
+that name release 1.1. The layouts ran beside other jobs, and their times
+are in `syn/README.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.129 | `make perf` |
-| the same with COMBINE and a write-back on every job | 1.0 | 1.128 | `make perf` |
-| the same with an encode job on another queue beside each decode | 1.0 | 1.128 | `make perf` |
-| decoded bits per clock, K=512, same conditions | 0.45 | 0.589 | `make perf` |
-| double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.090 and 0.482 | `make perf` |
+| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.124 | `make perf` |
+| the same with COMBINE and a write-back on every job | 1.0 | 1.123 | `make perf` |
+| the same with an encode job on another queue beside each decode | 1.0 | 1.124 | `make perf` |
+| decoded bits per clock, K=512, same conditions | 0.45 | 0.575 | `make perf` |
+| double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.085 and 0.471 | `make perf` |
+| log-MAP decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.123 and 0.572 | `make perf` |
+| log-MAP double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.087 and 0.473 | `make perf` |
 | encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
 | the same for double-binary encodes | none | 3.808 and 2.550 | `make perf` |
-| clocks per half-iteration, K=6144 | K/16 + 40 = 424 | 422 | `make test-deccore` |
-| clocks per double-binary half-iteration, K=6144 | K/16 + 56 = 440 | 438 | `make test-deccore` |
+| clocks per half-iteration, K=6144, both modes | K/16 + 40 = 424 | 424 | `make test-deccore` |
+| clocks per double-binary half-iteration, K=6144, both modes | K/16 + 56 = 440 | 440 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +351 ps | `make synth` |
-| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +1,241 / +1,593 ps, +66 / +12 ps | `make pnr PNR_UNIT=siso2` |
-| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
-| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +357 / +859 ps, +36 / +8 ps, 0 | `make pnr PNR_UNIT=fec2` |
-| routed SISO array, DMA and whole block at two decoders proved equal to their RTL | proof | proved, all three (29 s, 37 s and 254 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
-| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 41 of 41 checks), 0 of 26,744 cycles | `make gate-top` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +334 ps | `make synth` |
+| the same for the add-compare-select loop with the log-MAP correction, full size | 0 or more | +655 ps | `make synth` |
+| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +860 / +1,466 ps, +61 / +12 ps | `make pnr PNR_UNIT=siso2` |
+| DMA, placed and routed, release 1.1 (its RTL did not change): setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
+| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +318 / +801 ps, +11 / +10 ps, 0 | `make pnr PNR_UNIT=fec2` |
+| routed SISO array and whole block at two decoders, and DMA (release 1.1), proved equal to their RTL | proof | proved, all three (40 s, 37 s and 409 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
+| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 41 of 41 checks), 0 of 26,740 cycles | `make gate-top` |
+| the same with log-MAP decodes of both codes changing mode within a process | pass, 0 | pass (lm_harq_mode_change, 185 of 185 checks), 0 of 104,346 cycles | `make gate-top GATE_RUN=lm_harq_mode_change:1` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/ | 90% | 99.5% and 98.4%, 122 of 122 cover points | `make coverage` |
@@ -180,6 +214,7 @@ make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout, outside CI (syn/README.rst)
 make gate-top  # synthesized netlist in the top-level smoke test from unknown state, outside CI
 make ber       # fixed point against floating point on every core, outside CI
+make span-logmap  # span proof of log-MAP mode, outside CI
 make model     # protocol models, outside CI
 ```
 
