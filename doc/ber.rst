@@ -228,6 +228,79 @@ variables ``SPAN_R`` (the range of R to bisect, ``31,62``), ``SPAN_DEPTH``
 (the deepest window, 4) and ``WORKERS`` (threads, 2). It fails when the R it
 finds is not ``WK_DB_APR_CLIP``, and writes ``build/model/span_db.log``.
 
+Log-MAP mode
+------------
+
+``make ber MODE=logmap`` puts the fixed-point decoder in log-MAP mode (code
+definition, Log-MAP mode), with the a-priori scale of 3/4 as in max-log mode
+and the double-binary clip R_L = 55. Everything else is the set-up above,
+with LLRs at 4 units per nat, which is the scale that the correction table
+assumes. The floating-point decoders do not depend on the mode, and every
+block is seeded by its point and index alone, so we ran the fixed-point
+curve only (``DECODERS=fixed``) and compare it with the floating-point
+crossings of the tables above. As a check, the floating-point curves of
+binary K=1024 at rate 1/3 and double-binary K=1024 at rate 3/4 were run
+again on the same model (``make ber DECODERS=float START=0.6`` and ``make
+ber CODE=db E=1366 DECODERS=float START=2.5``) and gave the same
+crossings to the last digit (0.880 and 2.907 dB).
+
+All eight runs used eight iterations, LLR scale 4 and four workers, one run
+at a time on an eight-core machine shared with synthesis and simulation
+jobs. Each command below also takes ``MODE=logmap DECODERS=fixed
+WORKERS=4``:
+
+======  ======  ======  =====  ============  ==========  ========  =============  ======================================
+code    K       E       rate   log-MAP (dB)  float (dB)  gap (dB)  max-log (dB)   command
+======  ======  ======  =====  ============  ==========  ========  =============  ======================================
+binary  1024    3084    1/3    0.991         0.880       0.111     1.043          ``make ber START=0.6``
+binary  1024    1366    3/4    3.341         3.144       0.197     3.328          ``make ber E=1366 START=2.8``
+binary  6144    18444   1/3    0.904         0.866       0.038     0.949          ``make ber K=6144 START=0.6``
+binary  6144    8192    3/4    3.147         3.044       0.103     3.142          ``make ber K=6144 E=8192 START=2.6``
+db      1024    3072    1/3    1.124         0.978       0.146     1.129          ``make ber CODE=db START=0.6``
+db      1024    1366    3/4    3.008         2.907       0.101     3.011          ``make ber CODE=db E=1366 START=2.5``
+db      6144    18432   1/3    1.079         0.956       0.123     1.078          ``make ber CODE=db K=6144 START=0.6``
+db      6144    8192    3/4    2.768         2.621       0.147     2.753          ``make ber CODE=db K=6144 E=8192
+                                                                                  START=2.2``
+======  ======  ======  =====  ============  ==========  ========  =============  ======================================
+
+Every gap is within the 0.2 dB of the requirements, the binary K=1024 rate
+3/4 point by 0.003 dB only. The max-log column repeats the fixed-point
+crossings above, which the RTL still matches in max-log mode. The K=1024
+runs took 1.3 to 5.3 minutes and the K=6144 runs 7 to 17 minutes.
+
+Log-MAP mode gains the most in the binary code at rate 1/3 (0.052 dB at
+K=1024 and 0.045 dB at K=6144), and little or nothing elsewhere. It is not
+better than max-log mode at four points:
+
+======  ======  =====  ============  =============
+code    K       rate   log-MAP (dB)  max-log (dB)
+======  ======  =====  ============  =============
+binary  1024    3/4    3.341         3.328
+binary  6144    3/4    3.147         3.142
+db      6144    1/3    1.079         1.078
+db      6144    3/4    2.768         2.753
+======  ======  =====  ============  =============
+
+The double-binary code gains 0.005 and 0.003 dB at K=1024. All these
+differences are under the spread of a point of 100 errors, a few
+hundredths of a dB, so the runs do not tell the two modes apart there. We
+think two things keep the gain small. The loss analyses above put most of
+the loss at rate 3/4 and in the double-binary code in the window split,
+which both modes share. And the 3/4 scaling of the a-priori values, which
+the requirements fix for both modes, is there to offset the optimism of
+max-log, so in log-MAP mode it weakens the extrinsics.
+
+For the second point we ran one comparison outside the make targets, on a
+copy of the model whose a-priori scale is 1 in log-MAP mode (the clip R_L =
+55 still applies, so the span proof holds, and the model's span check
+passed on every compare). The double-binary code at K=1024 and rate 1/3,
+with the blocks of ``make ber CODE=db START=0.6 MODE=logmap
+DECODERS=fixed``, crossed 1e-2 at 1.099 dB, against 1.124 dB at scale 3/4
+and 1.129 dB in max-log mode. Scale 1 therefore gains another 0.025 dB
+there, which is also close to the spread of the run. The binary code was
+not run at scale 1, because its a-priori values would then reach 127, for
+which the span bound is above 511. The decoder does not offer scale 1.
+
 Comparing window splits
 -----------------------
 
