@@ -67,6 +67,15 @@ Missed or unmeasured targets
        one solver) is the long pole: its base case alone took about half an
        hour, so each proof now has 5,400 s before it counts as a time-out.
        A faster engine for that miter has not been tried.
+   * - log-MAP mode better than max-log mode at every accuracy point
+     - At four of the eight points of the error-rate runs log-MAP mode
+       crosses BLER 1e-2 no earlier than max-log mode: the binary code at
+       rate 3/4 (3.341 against 3.328 dB at K=1024, 3.147 against 3.142 dB
+       at K=6144) and the double-binary code at K=6144 (1.079 against 1.078
+       dB at rate 1/3, 2.768 against 2.753 dB at rate 3/4). The differences
+       are within the spread of the runs, and every point is within 0.2 dB
+       of floating-point log-MAP (``make ber MODE=logmap``, error-rate runs,
+       Log-MAP mode).
    * - 4,000-cycle fault rule in the two-decoder build
      - The cycle figures of the interface specification hold for the full
        build. In the two-decoder build every circular-buffer walk runs at
