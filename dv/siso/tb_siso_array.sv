@@ -72,6 +72,7 @@ module tb_siso_array;
   int unsigned saturated_ext = 0;
   int unsigned saturated_apr = 0;
   int unsigned clipped_apr = 0;
+  int unsigned saturated_llr = 0;
   int last_worst = 0;
 
   // Memory side: read data SisoRdLatency non-stalled cycles after the request
@@ -110,6 +111,9 @@ module tb_siso_array;
               if (current_code == CodeDoubleBinary && apr_clipped(wk_dpi_dec_in(dec, InApr, t)))
                 clipped_apr++;
               resp_oth[lane][e] <= 1'(wk_dpi_dec_in(dec, InOth, t));
+              if (wk_dpi_dec_in(dec, InSys, t) inside {-LlrMax, LlrMax}
+                  || wk_dpi_dec_in(dec, InPar, t) inside {-LlrMax, LlrMax})
+                saturated_llr++;
             end
             // The value of 11 of couple j = t/2
             step = (lane * seg_len) / 2 + int'(read_pipe[SisoRdLatency-2].pair);
@@ -438,6 +442,7 @@ module tb_siso_array;
     saturated_ext = 0;
     saturated_apr = 0;
     clipped_apr = 0;
+    saturated_llr = 0;
     stall_percent = c.stall_percent;
 
     open_decode(c);
@@ -497,6 +502,10 @@ module tb_siso_array;
       $display("ERROR K=%0d: no extrinsic reached saturation", c.k);
       case_errors++;
     end
+    if (log_map && saturated_llr == 0 && c.channel == ChanStrong) begin
+      $display("ERROR K=%0d: no saturated channel LLR was read", c.k);
+      case_errors++;
+    end
     last_worst = worst;
     timing = $sformatf(
         "%0d cycles per half-iteration (fill %0d, budget %s = %0d)",
@@ -506,7 +515,8 @@ module tb_siso_array;
         budget
     );
     counts = $sformatf(
-        "%0d saturated extrinsics written, %0d read back, %0d clipped",
+        "%0d saturated LLR reads, %0d saturated extrinsics written, %0d read back, %0d clipped",
+        saturated_llr,
         saturated_ext,
         saturated_apr,
         clipped_apr
@@ -520,11 +530,68 @@ module tb_siso_array;
     else failed++;
   endtask
 
+  // Extrinsics and decisions of every half-iteration of a case that the model's two modes
+  // give differently
+  task automatic model_mode_diffs(case_t c, code_e code, output int diffs, output int values);
+    chandle mode_dec[2];
+    bit refused;
+    diffs = 0;
+    values = 0;
+    refused = 1'b0;
+    current_k = c.k;
+    current_code = code;
+    seg_len = c.k / NumSiso;
+    for (int m = 0; m < 2; m++) begin
+      current_log_map = 1'(m);
+      open_decode(c);
+      mode_dec[m] = dec;
+      if (dec == null) refused = 1'b1;
+    end
+    dec = null;
+    if (refused) begin
+      diffs = -1;
+    end else begin
+      for (int h = 0; h < 2 * c.iterations; h++) begin
+        wk_dpi_dec_run_half(mode_dec[0], h);
+        wk_dpi_dec_run_half(mode_dec[1], h);
+        for (int t = 0; t < c.k; t++) begin
+          if (wk_dpi_dec_out(mode_dec[0], OutExt, t) != wk_dpi_dec_out(mode_dec[1], OutExt, t))
+            diffs++;
+          if (wk_dpi_dec_out(mode_dec[0], OutDec, t) != wk_dpi_dec_out(mode_dec[1], OutDec, t))
+            diffs++;
+          values += 2;
+        end
+        if (code == CodeDoubleBinary) begin
+          for (int step = 0; step < c.k / 2; step++) begin
+            if (wk_dpi_dec_out(mode_dec[0], OutExt11, step)
+                != wk_dpi_dec_out(mode_dec[1], OutExt11, step))
+              diffs++;
+            values++;
+          end
+        end
+      end
+    end
+    for (int m = 0; m < 2; m++) begin
+      if (mode_dec[m] != null) wk_dpi_dec_close(mode_dec[m]);
+    end
+  endtask
+
   // The same job in max-log, log-MAP and max-log mode on the same decoders without a reset.
   // The mode changes no clock count, so all three take the same cycles per half-iteration.
+  // The model must first decode the job differently in the two modes, or an array that kept
+  // its old mode would pass.
   task automatic run_mode_change(case_t c, code_e code);
     int worst[3];
+    int diffs;
+    int values;
     string verdict;
+    model_mode_diffs(c, code, diffs, values);
+    $display("%s mode change %sK=%0d NumSiso=%0d seed=%0d: %0d of %0d %s",
+             diffs > 0 ? "PASS" : "FAIL", code == CodeDoubleBinary ? "double-binary " : "",
+             c.k, NumSiso, c.seed, diffs, values,
+             "extrinsics and decisions differ between the modes in the model");
+    if (diffs > 0) passed++;
+    else failed++;
     for (int n = 0; n < 3; n++) begin
       run_case(c, code, 1'b0, n == 1);
       worst[n] = last_worst;
@@ -646,9 +713,10 @@ module tb_siso_array;
                          stall_percent: 0});
     end
 
-    // Log-MAP runs of both codes. The strong channel saturates the LLRs and, over six
-    // iterations, the extrinsics, and it drives the double-binary a-priori values into the
-    // clip of the mode. K=576 has a last sub-window of 4 couples or 2 pairs per decoder.
+    // Log-MAP runs of both codes. The strong channel saturates the LLRs and, over three or
+    // more iterations, the extrinsics, and it drives the double-binary a-priori values into
+    // the clip of the mode. Both builds run it at every K below for both codes. K=576 has a
+    // last sub-window of 4 couples or 2 pairs per decoder.
     if (NumSiso == 8) begin
       lm_cases.push_back('{k: 256, channel: ChanStrong, seed: 201, iterations: 6,
                          stall_percent: 15});
@@ -697,6 +765,12 @@ module tb_siso_array;
                          stall_percent: 10});
       lm_cases.push_back('{k: 8192, channel: ChanRandom, seed: 235, iterations: 3,
                          stall_percent: 0});
+      lm_cases.push_back('{k: 576, channel: ChanStrong, seed: 236, iterations: 4,
+                         stall_percent: 10});
+      lm_cases.push_back('{k: 1024, channel: ChanStrong, seed: 237, iterations: 4,
+                         stall_percent: 0});
+      lm_cases.push_back('{k: 8192, channel: ChanStrong, seed: 238, iterations: 3,
+                         stall_percent: 5});
       lm_db_cases.push_back('{k: 256, channel: ChanRandom, seed: 241, iterations: 4,
                             stall_percent: 15});
       lm_db_cases.push_back('{k: 576, channel: ChanStrong, seed: 242, iterations: 6,
@@ -707,6 +781,12 @@ module tb_siso_array;
                             stall_percent: 10});
       lm_db_cases.push_back('{k: 8192, channel: ChanRandom, seed: 245, iterations: 3,
                             stall_percent: 0});
+      lm_db_cases.push_back('{k: 256, channel: ChanStrong, seed: 246, iterations: 6,
+                            stall_percent: 15});
+      lm_db_cases.push_back('{k: 1024, channel: ChanStrong, seed: 247, iterations: 4,
+                            stall_percent: 0});
+      lm_db_cases.push_back('{k: 8192, channel: ChanStrong, seed: 248, iterations: 3,
+                            stall_percent: 5});
     end
 
     process::self().srandom(1);
