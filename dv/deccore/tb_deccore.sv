@@ -65,6 +65,7 @@ module tb_deccore;
     bit dma_error;
     bit need_cf;
     bit hold_drain;
+    bit mode_check;
   } case_t;
 
   // Job record
@@ -104,6 +105,8 @@ module tb_deccore;
     int mismatches;
     int saturated_ext;
     int clipped_apr;
+    int saturated_llr;
+    int mode_diffs;
   } job_rec_t;
 
   case_t cases[$];
@@ -222,6 +225,7 @@ module tb_deccore;
     c.dma_error = 1'b0;
     c.need_cf = 1'b0;
     c.hold_drain = 1'b0;
+    c.mode_check = 1'b0;
     cases.push_back(c);
   endfunction
 
@@ -235,6 +239,12 @@ module tb_deccore;
 
   function automatic void set_log_map();
     cases[$].log_map = 1'b1;
+  endfunction
+
+  // A job of a mode change: sent at the log-MAP scale in either mode, and decoded by the model
+  // in both modes, which must differ
+  function automatic void set_mode_check();
+    cases[$].mode_check = 1'b1;
   endfunction
 
   function automatic void set_entry(int p, int q0, int q1, int q2, int q3);
@@ -334,6 +344,7 @@ module tb_deccore;
   function automatic void add_lm_cases_n8();
     add_case("lm_k256_et", 256, 8, 1, ChanAwgn, -1.0, 211);
     set_log_map();
+    set_mode_check();
     add_case("lm_k576_et_off", 576, 3, 0, ChanAwgn, -1.0, 212);
     set_log_map();
     add_case("lm_k1024_et", 1024, 8, 1, ChanAwgn, -2.0, 213);
@@ -353,6 +364,14 @@ module tb_deccore;
     add_case("lm_k1024_limit", 1024, 3, 1, ChanAwgn, -5.0, 2300, WantLimit);
     set_log_map();
     add_case("lm_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 218);
+    set_log_map();
+    add_case("lm_k256_saturated", 256, 4, 0, ChanSaturated, 0.0, 270);
+    set_log_map();
+    add_case("lm_k576_saturated", 576, 4, 0, ChanSaturated, 0.0, 271);
+    set_log_map();
+    add_case("lm_k6144_saturated", 6144, 4, 0, ChanSaturated, 0.0, 272);
+    set_log_map();
+    add_case("lm_k8192_saturated", 8192, 3, 0, ChanSaturated, 0.0, 273);
     set_log_map();
     add_db_case("lm_db_k256_et", 256, 8, 1, ChanAwgn, -1.0, 221);
     set_log_map();
@@ -374,29 +393,47 @@ module tb_deccore;
     set_log_map();
     add_db_case("lm_db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 227);
     set_log_map();
+    add_db_case("lm_db_k256_saturated", 256, 4, 0, ChanSaturated, 0.0, 274);
+    set_log_map();
+    add_db_case("lm_db_k576_saturated", 576, 4, 0, ChanSaturated, 0.0, 275);
+    set_log_map();
+    add_db_case("lm_db_k6144_saturated", 6144, 4, 0, ChanSaturated, 0.0, 276);
+    set_log_map();
+    add_db_case("lm_db_k8192_saturated", 8192, 3, 0, ChanSaturated, 0.0, 277);
+    set_log_map();
     // Aborted in decode with reads and writes in flight, then a max-log job
     add_case("lm_k512_abort_decode", 512, 8, 0, ChanAwgn, -1.0, 228);
     set_log_map();
     cases[$].abort_at = AbortDecode;
     cases[$].abort_cycles = 150;
     add_case("ml_k512_after_lm_abort", 512, 2, 1, ChanAwgn, -1.0, 229);
+    set_mode_check();
     add_db_case("lm_db_k1024_abort_decode", 1024, 8, 0, ChanAwgn, -1.0, 230);
     set_log_map();
     cases[$].abort_at = AbortDecode;
     cases[$].abort_cycles = 170;
     add_db_case("ml_db_k1024_after_lm_abort", 1024, 3, 1, ChanAwgn, -1.0, 231);
+    set_mode_check();
     add_case("mode_k1024_bin_ml", 1024, 3, 0, ChanAwgn, -1.0, 232);
+    set_mode_check();
     add_case("mode_k1024_bin_lm", 1024, 3, 0, ChanAwgn, -1.0, 232);
     set_log_map();
+    set_mode_check();
     add_case("mode_k1024_bin_ml_again", 1024, 3, 0, ChanAwgn, -1.0, 232);
+    set_mode_check();
     add_db_case("mode_k1024_db_lm", 1024, 3, 0, ChanAwgn, -1.0, 233);
     set_log_map();
+    set_mode_check();
     add_db_case("mode_k1024_db_ml", 1024, 3, 0, ChanAwgn, -1.0, 233);
+    set_mode_check();
     add_db_case("mode_k1024_db_lm_again", 1024, 3, 0, ChanAwgn, -1.0, 233);
     set_log_map();
+    set_mode_check();
     add_case("mode_k1024_bin_lm_et", 1024, 3, 1, ChanAwgn, -2.0, 234);
     set_log_map();
+    set_mode_check();
     add_db_case("mode_k1024_db_ml_et", 1024, 3, 1, ChanAwgn, -2.0, 235);
+    set_mode_check();
     // Six-iteration decodes, whose clocks per half-iteration must equal the max-log ones
     add_case("lm_k6144_six_iter", 6144, 6, 0, ChanAwgn, -1.0, 240);
     set_log_map();
@@ -411,6 +448,7 @@ module tb_deccore;
   function automatic void add_lm_cases_n2();
     add_case("lm_n2_k256_et", 256, 6, 1, ChanAwgn, -1.0, 251);
     set_log_map();
+    set_mode_check();
     add_case("lm_n2_k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 2700, WantDecoder1);
     set_log_map();
     add_case("lm_n2_k4032_limit1", 4032, 1, 1, ChanAwgn, -1.0, 252);
@@ -423,20 +461,38 @@ module tb_deccore;
     set_log_map();
     add_db_case("lm_n2_db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 255);
     set_log_map();
+    add_case("lm_n2_k256_saturated", 256, 4, 0, ChanSaturated, 0.0, 280);
+    set_log_map();
+    add_case("lm_n2_k576_saturated", 576, 4, 0, ChanSaturated, 0.0, 281);
+    set_log_map();
+    add_case("lm_n2_k4032_saturated", 4032, 3, 0, ChanSaturated, 0.0, 282);
+    set_log_map();
+    add_db_case("lm_n2_db_k256_saturated", 256, 4, 0, ChanSaturated, 0.0, 283);
+    set_log_map();
+    add_db_case("lm_n2_db_k576_saturated", 576, 4, 0, ChanSaturated, 0.0, 284);
+    set_log_map();
+    add_db_case("lm_n2_db_k3968_saturated", 3968, 3, 0, ChanSaturated, 0.0, 285);
+    set_log_map();
     add_db_case("lm_n2_db_k3968_limit1", 3968, 1, 1, ChanAwgn, -1.0, 256);
     set_log_map();
     add_case("ml_n2_mode_k1024_bin", 1024, 2, 0, ChanAwgn, -1.0, 257);
+    set_mode_check();
     add_case("lm_n2_mode_k1024_bin", 1024, 2, 0, ChanAwgn, -1.0, 258);
     set_log_map();
+    set_mode_check();
     add_db_case("ml_n2_mode_k1024_db", 1024, 2, 1, ChanAwgn, -1.0, 259);
+    set_mode_check();
     add_db_case("lm_n2_mode_k1024_db", 1024, 2, 1, ChanAwgn, -1.0, 260);
     set_log_map();
+    set_mode_check();
     add_case("ml_n2_mode_k1024_bin_after", 1024, 2, 1, ChanAwgn, -1.0, 261);
+    set_mode_check();
     add_case("lm_n2_k512_abort_decode", 512, 8, 0, ChanAwgn, -1.0, 262);
     set_log_map();
     cases[$].abort_at = AbortDecode;
     cases[$].abort_cycles = 300;
     add_case("ml_n2_k512_after_lm_abort", 512, 2, 1, ChanAwgn, -1.0, 263);
+    set_mode_check();
     add_db_case("lm_n2_db_k512_six_iter", 512, 6, 0, ChanAwgn, -1.0, 264);
     set_log_map();
   endfunction
@@ -890,8 +946,8 @@ module tb_deccore;
     end
     case (c.channel)
       ChanAwgn:
-      wk_dpi_awgn(longint'(seed), c.snr, c.log_map ? LogMapScale : MaxLogScale, c.e, burst_bits,
-                  burst_llr);
+      wk_dpi_awgn(longint'(seed), c.snr, (c.log_map || c.mode_check) ? LogMapScale : MaxLogScale,
+                  c.e, burst_bits, burst_llr);
       ChanRandom: begin
         for (int n = 0; n < c.e; n++) begin
           burst_llr[n] = 8'(int'(lcg_next() % 63) - 31);
@@ -1055,6 +1111,14 @@ module tb_deccore;
         slot_llr[jobs[j].slot][3][m] = 8'(wk_dpi_stream_llr(c.k, cb, 3, m));
       end
     end
+    if (c.mode_check) begin
+      jobs[j].mode_diffs = model_mode_diffs(j, p, q);
+      $display("%s: %0d extrinsics and decisions differ between the modes in the model", c.name,
+               jobs[j].mode_diffs);
+      if (jobs[j].mode_diffs == 0) begin
+        job_fail(j, "the model decodes the burst alike in both modes");
+      end
+    end
     if (c.log_map) begin
       step_model[j] = wk_dpi_dec_open_mode(c.code, 1, c.k, NumSiso, p, q[0], q[1], q[2], q[3],
                                            c.max_iter, 0, cb);
@@ -1073,6 +1137,52 @@ module tb_deccore;
       job_fail(j, "the model passed the CRC of an all-zero burst");
     end
     return 1'b1;
+  endfunction
+
+  // Outputs of the half-iterations that the job runs, taken from the model in both modes over
+  // the job's own channel LLRs, that differ between the modes. An aborted job is taken over
+  // its whole limit.
+  function automatic int model_mode_diffs(int j, int p, int q[4]);
+    chandle mode_model[2];
+    int halves;
+    int diffs;
+    case_t c;
+    c = jobs[j].c;
+    halves = (c.abort_at != AbortNone) ? 2 * c.max_iter : jobs[j].exp_half_iters;
+    for (int m = 0; m < 2; m++) begin
+      mode_model[m] = wk_dpi_dec_open_mode(c.code, m, c.k, NumSiso, p, q[0], q[1], q[2], q[3],
+                                           c.max_iter, 0, cb);
+    end
+    if (mode_model[0] == null || mode_model[1] == null) begin
+      job_fail(j, "the model refused the job in one of the modes");
+      diffs = -1;
+      halves = 0;
+    end else begin
+      diffs = 0;
+    end
+    for (int h = 0; h < halves; h++) begin
+      wk_dpi_dec_run_half(mode_model[0], h);
+      wk_dpi_dec_run_half(mode_model[1], h);
+      for (int t = 0; t < c.k; t++) begin
+        if (wk_dpi_dec_out(mode_model[0], OutExt, t) != wk_dpi_dec_out(mode_model[1], OutExt, t)
+            || wk_dpi_dec_out(mode_model[0], OutDec, t)
+            != wk_dpi_dec_out(mode_model[1], OutDec, t)) begin
+          diffs++;
+        end
+      end
+      if (c.code == int'(CodeDoubleBinary)) begin
+        for (int step = 0; step < c.k / 2; step++) begin
+          if (wk_dpi_dec_out(mode_model[0], OutExt11, step)
+              != wk_dpi_dec_out(mode_model[1], OutExt11, step)) begin
+            diffs++;
+          end
+        end
+      end
+    end
+    for (int m = 0; m < 2; m++) begin
+      if (mode_model[m] != null) wk_dpi_dec_close(mode_model[m]);
+    end
+    return diffs;
   endfunction
 
   // Scheduler: table, load, start, abort
@@ -1307,6 +1417,9 @@ module tb_deccore;
         want[2] = wk_dpi_dec_in(model, InApr, t);
         want[3] = wk_dpi_dec_in(model, InOth, t);
         if (db && (want[2] >= clip_from || want[2] <= -clip_from)) jobs[j].clipped_apr++;
+        if (want[0] inside {-LlrMax, LlrMax} || want[1] inside {-LlrMax, LlrMax}) begin
+          jobs[j].saturated_llr++;
+        end
         if (got[0] != want[0] || got[1] != want[1] || got[2] != want[2]
             || (h > 0 && got[3] != want[3])) begin
           monitor_fail(j, $sformatf(
@@ -1617,8 +1730,8 @@ module tb_deccore;
     check_monitor(j);
   endfunction
 
-  // The step monitor saw every read and write, and a saturated double-binary case reached
-  // both the extrinsic limit and the a-priori clip
+  // The step monitor saw every read and write, and a saturated case read saturated LLRs and
+  // wrote saturated extrinsics, and in the double-binary code also read past the a-priori clip
   function automatic void check_monitor(int j);
     int steps;
     steps = jobs[j].num_hi * jobs[j].c.k / (2 * NumSiso);
@@ -1635,21 +1748,28 @@ module tb_deccore;
                ));
     end
     if (jobs[j].c.code == int'(CodeDoubleBinary) && jobs[j].c.channel == ChanSaturated) begin
-      $display("%s: %0d saturated extrinsics written, %0d a-priori reads past the clip",
-               jobs[j].c.name, jobs[j].saturated_ext, jobs[j].clipped_apr);
-      if (jobs[j].saturated_ext == 0 || jobs[j].clipped_apr == 0) begin
+      $display("%s: %0d saturated LLR reads, %0d saturated extrinsics written, %s",
+               jobs[j].c.name, jobs[j].saturated_llr, jobs[j].saturated_ext,
+               $sformatf("%0d a-priori reads past the clip", jobs[j].clipped_apr));
+      if (jobs[j].saturated_llr == 0 || jobs[j].saturated_ext == 0 || jobs[j].clipped_apr == 0)
+      begin
         job_fail(j, $sformatf(
-                 "%0d saturated extrinsics and %0d clipped a-priori reads",
+                 "%0d saturated LLR reads, %0d saturated extrinsics and %0d clipped a-priori reads",
+                 jobs[j].saturated_llr,
                  jobs[j].saturated_ext,
                  jobs[j].clipped_apr
                  ));
       end
     end
-    if (jobs[j].c.code == int'(CodeBinary) && jobs[j].c.channel == ChanSaturated
-        && jobs[j].c.log_map) begin
-      $display("%s: %0d saturated extrinsics written", jobs[j].c.name, jobs[j].saturated_ext);
-      if (jobs[j].saturated_ext == 0) begin
-        job_fail(j, "no saturated extrinsic");
+    if (jobs[j].c.code == int'(CodeBinary) && jobs[j].c.channel == ChanSaturated) begin
+      $display("%s: %0d saturated LLR reads, %0d saturated extrinsics written", jobs[j].c.name,
+               jobs[j].saturated_llr, jobs[j].saturated_ext);
+      if (jobs[j].saturated_llr == 0 || jobs[j].saturated_ext == 0) begin
+        job_fail(j, $sformatf(
+                 "%0d saturated LLR reads and %0d saturated extrinsics",
+                 jobs[j].saturated_llr,
+                 jobs[j].saturated_ext
+                 ));
       end
     end
     wk_dpi_dec_close(step_model[j]);
