@@ -73,17 +73,17 @@ reported as KNOWN and does not fail the run.
        codes, with eight and two decoders
    * - ``make test-siso``
      - ``tb_siso_array``
-     - 58 checks with eight decoders and 35 with two, one per job and one
+     - 60 checks with eight decoders and 43 with two, one per job and two
        per mode change: jobs of both codes in both modes at K from 256 to
        8192, random, zero, saturated and AWGN inputs, 0 to 30% stalls,
        aborts, and the same job in max-log, log-MAP and max-log mode on the
        same decoders (Log-MAP mode)
    * - ``make test-deccore``
      - ``tb_deccore``
-     - 105 cases with eight decoders and 37 with two, through the SISO
+     - 113 cases with eight decoders and 47 with two, through the SISO
        array, memories, address generator and iteration control, with every
        read and write of the SISO array against the step-level model, and
-       four checks over the whole run (109 and 41 checks). 37 and 16 of the
+       four checks over the whole run (117 and 51 checks). 45 and 26 of the
        cases belong to log-MAP mode (Log-MAP mode). Of the others, 29 and 9
        are double-binary (K=256 to 8192, stops on each decoder, saturated,
        zero and random bursts, a wrapping redundancy version, a committed
@@ -762,41 +762,65 @@ modes back to back give what fresh decodes give.
 
    The unit benches:
 
-   - ``make test-siso``: 18 log-MAP jobs with eight decoders and 10 with
+   - ``make test-siso``: 18 log-MAP jobs with eight decoders and 16 with
      two, half of each code, at K=256, 576, 1024, 6144 and 8192 over three
      to six iterations, with saturated (strong channel), random and AWGN
-     inputs at 4 units per nat, and stalls up to 15%. The second job of each
-     code is aborted inside its first half-iteration, which then runs
-     again. A strong case of more than one iteration must write saturated
-     extrinsics, and a double-binary one must also read a-priori values past
-     R_L = 55. Then, for each code,
-     the same K=1024 strong job runs in max-log, log-MAP and max-log mode on
-     the same decoders without a reset and must take the same clocks per
-     half-iteration in all three, and a log-MAP job aborted inside h=3
-     (binary, K=1024) or h=4 (double-binary, K=576) is followed by a max-log
-     job. Every job is bit-exact with the model. The largest compare span
-     that the checker sees must equal the model's for a double-binary job
-     that runs to its end, and must not exceed it otherwise, because the
-     model also counts the binary tail steps and the compares after an
-     abort. Of the 58 and 35 checks, 30 and 22 are these. The largest
-     spans reached in log-MAP mode were 471 for the binary code and 467 for
-     the double-binary code.
-   - ``make test-deccore``: 37 cases with eight decoders and 16 with two,
-     of which 31 and 12 run in log-MAP mode and the rest are max-log jobs
+     inputs at 4 units per nat, and stalls up to 15%. Both builds run a
+     strong job of each code at each of these K, over three iterations at
+     K=8192 with two decoders and four to six otherwise. The second job of
+     each code is aborted inside its first half-iteration, which then runs
+     again. A strong job must read saturated channel LLRs, one of more than
+     one iteration must write saturated extrinsics, and a double-binary one
+     must also read a-priori values past R_L = 55. Then, for each code, the
+     same K=1024 strong job runs in max-log, log-MAP and max-log mode on the
+     same decoders without a reset and must take the same clocks per
+     half-iteration in all three. Before these run, the model decodes the
+     job in both modes and must give at least one different extrinsic or
+     decision over its four iterations, so an array that kept its previous
+     mode would fail. With eight decoders 372 of 16,384 values differed for
+     the binary job and 4,943 of 20,480 for the double-binary one. A log-MAP
+     job aborted inside h=3 (binary, K=1024) or h=4 (double-binary, K=576)
+     is then followed by a max-log job. Every job is bit-exact with the
+     model. The largest compare span that the checker sees must equal the
+     model's for a double-binary job that runs to its end, and must not
+     exceed it otherwise, because the model also counts the binary tail
+     steps and the compares after an abort. Of the 60 and 43 checks, 32 and
+     30 are these. The largest spans reached in log-MAP mode were 471 for
+     the binary code and 467 for the double-binary code.
+   - ``make test-deccore``: 45 cases with eight decoders and 26 with two,
+     of which 39 and 22 run in log-MAP mode and the rest are max-log jobs
      placed between them. They cover both codes at K=256, 576, 1024, 6144 and
      8192 with early termination on and off, stops on decoder 1 and on
-     decoder 2, the iteration limit, saturated bursts at K=1024 (7,344
-     saturated binary extrinsics written, and 4,976 double-binary ones with
-     5,396 a-priori reads past R_L = 55), a log-MAP job aborted in decode
-     with reads and writes in flight followed by a max-log job of the same
-     code, the two modes alternating on K=1024 jobs of one burst for each
-     code, and six-iteration decodes at K=512 and 6144. The two-decoder build
-     adds one-iteration jobs at K=4032 and 3968. The whole-run check
-     mode_clock_count requires every six-iteration log-MAP decode to take
-     the clocks per half-iteration of a max-log decode of the same code and
-     K: 424 and 72 for the binary code and 440 and 88 for the double-binary
-     code at K=6144 and 512, and 184 at double-binary K=512 with two
-     decoders.
+     decoder 2, the iteration limit, saturated bursts, a log-MAP job aborted
+     in decode with reads and writes in flight followed by a max-log job of
+     the same code, the two modes alternating on K=1024 jobs of one burst
+     for each code, and six-iteration decodes at K=512 and 6144. The
+     two-decoder build adds one-iteration jobs at K=4032 and 3968.
+
+     Saturated log-MAP bursts of both codes run at K=256, 576 and 1024 over
+     four iterations with both builds, at K=6144 over four and K=8192 over
+     three with eight decoders, and at K=4032 (binary), 3968
+     (double-binary), 6144 and 8192 over three with two. Every saturated
+     job, in either mode, must read saturated channel LLRs and write
+     saturated extrinsics, and a double-binary one must also read a-priori
+     values past the clip of its mode (R_L = 55 in log-MAP mode). With eight decoders the binary
+     log-MAP jobs wrote 1,774 (K=256) to 43,868 (K=6144) saturated
+     extrinsics, and the double-binary ones 1,128 to 31,001 with 1,325 to
+     33,610 a-priori reads past R_L.
+
+     The jobs of a mode change (the alternating K=1024 jobs, the max-log
+     jobs after an aborted log-MAP job and the first log-MAP job after the
+     max-log ones) are sent at 4 units per nat in either mode. Before such a
+     job runs, the model decodes its burst in both modes, and the job fails
+     unless at least one extrinsic or decision of the half-iterations it runs
+     differs, so a core that kept its previous mode cannot pass. Between 549
+     and 7,485 outputs differed per job.
+
+     The whole-run check mode_clock_count requires every six-iteration
+     log-MAP decode to take the clocks per half-iteration of a max-log
+     decode of the same code and K: 424 and 72 for the binary code and 440
+     and 88 for the double-binary code at K=6144 and 512, and 184 at
+     double-binary K=512 with two decoders.
    - ``make test-sched``: one test of ``wk_sched_tb`` with 25
      descriptors. Log-MAP decodes of both codes, among them a combining
      HARQ decode that fails its CRC and writes back and a 16-iteration
