@@ -51,7 +51,8 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	lm_validation:408:8 lm_validation:409:2 lm_caps:410:8 lm_caps:411:2 \
 	lm_errors:412:8 lm_db_errors:413:8 lm_watchdog:414:8 lm_queue_reset:415:8 \
 	lm_global_reset:416:8 lm_db_queue_reset:417:8 lm_db_global_reset:418:8 \
-	lm_clocks:419:8 lm_clocks:420:2
+	lm_clocks:419:8 lm_clocks:420:2 lm_hr_output:426:8 lm_hr_record_write:427:8 \
+	lm_hr_output:428:2 lm_hr_record_write:429:2
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8 db_perf_6144:7:8 db_perf_512:8:8 \
 	db_perf_encode_6144:9:8 db_perf_encode_512:10:8 \

@@ -48,6 +48,8 @@ task run_test_lm(input string name, output bit found);
       lm_pct = 100;
       test_db_global_reset();
     end
+    "lm_hr_output": test_lm_held(HrOutput);
+    "lm_hr_record_write": test_lm_held(HrRecordWrite);
     "lm_caps": test_lm_caps();
     "lm_clocks": test_lm_clocks();
     "lm_perf_6144": test_perf(6144, 6, 1.0, 1'b0, 1'b1);
@@ -521,4 +523,112 @@ task test_lm_clocks();
     end
   end
   check(compared >= 6, $sformatf("%0d pairs of decodes compared", compared));
+endtask
+
+// Log-MAP decodes that time out after their decode, on a held decoded-output or record
+// write-back response, once in each code. Queues 1 and 2 run jobs of both modes and both codes
+// on the same client meanwhile, and queue 3 an encode, which must not wait for the held job, and
+// a log-MAP decode. After the release every queue decodes in both modes again.
+
+// A job of the held client in the given mode, a failing HARQ job for the record write-back
+function wk_top_job lm_held_job(hr_client_e client, int q, int k, bit code, int mode);
+  wk_top_packet pkt;
+  wk_top_job job;
+  int e = 2 * k;
+  if (client == HrRecordWrite) begin
+    pkt = new_packet(k, -1, code);
+    job = harq_job(q, pkt, 0, e, 4, 1'b0, 1'b0, 1'b1, snr_fail(k, e), ChanAwgn, -1, 0, mode);
+    check(job.rec_written, $sformatf("%s fails in the model", job.name()));
+  end else begin
+    job = decode_job(q, k, e, $urandom_range(3), 4, 1'b1, ChanAwgn, snr_for(k, e, 2.0),
+                     $urandom_range(31), code, mode);
+  end
+  return job;
+endfunction
+
+task test_lm_held(input hr_client_e client);
+  int wdog = WdogLimitReset;
+  bit is_write = hr_is_write(client);
+  int hold = 3 * wdog;
+  hr_setup(wdog);
+
+  // With two decoders the jobs behind take about four times as long to decode and write back,
+  // so we hold the response twice as long to keep it past the first round
+  if (num_siso != 8) hold = 6 * wdog;
+
+  for (int code = 0; code < 2; code++) begin
+    string what = {code_label(1'(code)), "log-MAP ", hr_name(client)};
+    wk_top_job held;
+    wk_top_job bystander;
+    wk_top_job behind[$];
+    wk_top_fault rule;
+    longint unsigned window_end;
+    longint unsigned drained;
+    logic [31:0] value;
+
+    held = lm_held_job(client, 0, 1088, 1'(code), 1);
+    check(held.log_map, $sformatf("%s runs in log-MAP mode", held.name()));
+    hr_expect_timeout(held, client);
+    rule = hr_hold(client, held, hold);
+    post(held);
+
+    // Queue 1 log-MAP of the other code, queue 2 max-log of the same, then the modes swapped
+    for (int n = 0; n < 2; n++) begin
+      for (int q = 1; q < 3; q++) begin
+        int mode = (q + n) % 2;
+        wk_top_job job = lm_held_job(client, q, n == 0 ? 1088 : 320, 1'((code + q) % 2), mode);
+        if (n == 0) behind.push_back(job);
+        post(job);
+      end
+    end
+    wait_fired(rule, 40_000, what);
+
+    // An encode on other clients, then a log-MAP decode of the other code without HARQ
+    bystander = encode_job(3, 320, 2 * 320, 1, 3, 9, !code);
+    post(bystander);
+    post(decode_job(3, 576, 2 * 576, 2, 4, 1'b1, ChanAwgn, snr_for(576, 1152, 2.0), 7, !code, 1));
+
+    // The held B responses stay in WR_DRAIN after the TIMEOUT record
+    wait_record_of(held, 4 * wdog + FaultBound, what);
+    reg_read(RegWrDrain, value);
+    check(cycle < rule.release_cycle && value[3:0] != 0, $sformatf(
+          "%s: WR_DRAIN reads %0d at %0d, held response released at %0d",
+          what,
+          value[3:0],
+          cycle,
+          rule.release_cycle
+          ));
+    wait_done(200_000);
+    window_end = check_held(held, rule, wdog);
+    check(record_cycle(3, bystander.index) < record_cycle(0, held.index), $sformatf(
+          "%s: %s written at %0d, after the held job's TIMEOUT at %0d",
+          what,
+          bystander.name(),
+          record_cycle(
+              3, bystander.index
+          ),
+          record_cycle(
+              0, held.index
+          )
+          ));
+    wait_released();
+    wait_bits(RegWrDrain, 32'hF, 32'h0, 8 * wdog, "WR_DRAIN back to 0", drained);
+
+    // The first round behind the held job waits at most for its window
+    foreach (behind[i]) begin
+      longint unsigned written = record_cycle(behind[i].queue, behind[i].index);
+      check(written != 0 && written < rule.release_cycle, $sformatf(
+            "%s: %s written at %0d, held response released at %0d",
+            what,
+            behind[i].name(),
+            written,
+            rule.release_cycle
+            ));
+    end
+    check_spare_id(is_write, hr_index(client), rule, window_end, what);
+
+    // Both modes and both codes on every queue once the ID is back
+    for (int q = 0; q < NumQueues; q++) post(lm_held_job(client, q, 576, 1'(q / 2), q % 2));
+    wait_done(200_000);
+  end
 endtask
