@@ -98,7 +98,7 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 120 runs with eight decoders and 23 with two (smoke, random,
+     - 122 runs with eight decoders and 25 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
@@ -710,7 +710,7 @@ written from the code definition apart from the model's, keeps every
 compare under 512 with saturated inputs, and checks that decodes of both
 modes back to back give what fresh decodes give.
 
-:Tests: ``make test-top``, 25 log-MAP runs, 19 with eight decoders and 6
+:Tests: ``make test-top``, 29 log-MAP runs, 21 with eight decoders and 8
    with two:
 
    - lm_decode and lm_db_decode, each also with two decoders: twelve log-MAP
@@ -754,6 +754,25 @@ modes back to back give what fresh decodes give.
      of 16 iterations. The global reset runs check the registers and an
      access in the first cycle after the reset, and then a new job, since
      no queue keeps running through a global reset.
+   - lm_hr_output and lm_hr_record_write, each also with two decoders: a
+     K=1088 log-MAP decode of each code in turn times out after its decode,
+     because memory holds a response of its decoded output (phase 5) or of
+     its record write-back (phase 6, a HARQ job that fails its CRC) for
+     three windows. With two decoders the response is held for six windows,
+     because the jobs behind it take about four times as long to decode and
+     write back. Queues 1 and 2 meanwhile run log-MAP and max-log jobs of
+     both codes on the same client, and queue 3 an encode and a log-MAP
+     decode without HARQ. The runs keep the checks of hr_output and
+     hr_record_write. The held job's record carries TIMEOUT, its phase and
+     the model's log-MAP half-iterations and CRC remainder (WRITES_PENDING
+     is required in phase 5) and is written within 4,000 cycles of the last
+     cycle of its window. The encode is written before that TIMEOUT, the
+     jobs posted with the held one on queues 1 and 2 are written before the
+     response is released, and the client's requests go out on its other ID
+     until then. Every other job's record and output match the model bit
+     for bit. WR_DRAIN must read non-zero once the TIMEOUT record is written
+     and return to 0 after the release, and then every queue decodes once
+     more in both modes and both codes.
 
    validation and db_k896 moved their reserved-bit case of word 0 from bit
    13, which is LOG_MAP from release 1.2, to bit 14. ``make perf`` has

@@ -84,7 +84,7 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 143 runs on fixed seeds, 120 of the full build and 23
+  (`make test-top`, 147 runs on fixed seeds, 122 of the full build and 25
   of the two-decoder build, with HARQ and encode jobs, both codes and both
   decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
