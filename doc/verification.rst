@@ -994,11 +994,12 @@ Results
 ~~~~~~~
 
 One ``make coverage`` inside the ``make ci`` of a clean clone of the release
-1.1 RTL on eight cores ran all 133 coverage runs (118 top-level, 12 unit and
-three DMA seeds), with 132 passing and db_loopback_rv12 reported as KNOWN,
-and reached every cover point. The figures below are those of release 1.1.
-The log-MAP runs of release 1.2 and the eight cover points of the mode (130
-points in all now) came later and are not counted in them.
+1.2 RTL on eight cores ran all 162 coverage runs (147 top-level, 12 unit and
+three DMA seeds), with 161 passing and db_loopback_rv12 reported as KNOWN,
+and reached every cover point. That report failed only because two
+exclusions still named the lines that release 1.2 had moved. With them moved
+to the new lines, the report of the same merged data gives the figures
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1033,7 +1034,7 @@ points in all now) came later and are not counted in them.
      - 99.4% (153/154)
    * - ``rtl/rr``
      - 100.0% (129/129)
-     - 96.9% (217/224)
+     - 96.4% (216/224)
    * - ``rtl/sb``
      - 98.2% (56/57)
      - 96.0% (121/126)
@@ -1041,20 +1042,24 @@ points in all now) came later and are not counted in them.
      - 100.0% (101/101)
      - 96.7% (178/184)
    * - ``rtl/siso``
-     - 100.0% (67/67)
-     - 100.0% (124/124)
+     - 100.0% (80/80)
+     - 100.0% (146/146)
    * - total
-     - 99.5% (943/948)
-     - 98.4% (1453/1476)
+     - 99.5% (956/961)
+     - 98.4% (1474/1498)
 
-Nineteen exclusions remove 63 points, and all 122 cover points are hit. The
-held-response runs added no cover point of their own.
+Nineteen exclusions remove 63 points, and all 130 cover points are hit. The
+SISO array gains 13 line and 22 branch points with log-MAP mode, all hit.
+Rate recovery, whose RTL did not change, has one branch fewer hit than in
+release 1.1. Its uncovered points are at the places of the table below, so
+the lost branch is one arm at one of them. We think the later timing of
+the decodes moved a fault of some run away from it, and we did not find
+which, because the list of release 1.1 was not kept.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
 
-Every cover point of release 1.1 is hit. The eight log-MAP points have not
-been through a coverage run. The encode phase has no watchdog window
+Every cover point is hit, the eight of log-MAP mode included. The encode phase has no watchdog window
 (interface specification, Errors, watchdog and fault timing), so the
 plan has no timeout point for it, and the scheduler's release of a buffer at
 the decode result was removed, because the decoder always releases the
