@@ -61,12 +61,12 @@ Missed or unmeasured targets
    * - target
      - state
    * - ``make ci`` within half an hour
-     - The clean-clone ``make ci`` of release 1.1 on eight cores ran past
-       the half-hour aim (time in the README). The proof of mutant M44 at eight
+     - The clean-clone ``make ci`` of release 1.2 on eight cores took
+       3,592 s, past the half-hour aim. The proof of mutant M44 at eight
        decoders (``make mutants-equiv-M44``, k-induction to depth 14 with
-       one solver) is the long pole: its base case alone took about half an
-       hour, so each proof now has 5,400 s before it counts as a time-out.
-       A faster engine for that miter has not been tried.
+       one solver) is the long pole, with 2,418 s in that run, so each
+       proof has 5,400 s before it counts as a time-out. A faster engine
+       for that miter has not been tried.
    * - log-MAP mode better than max-log mode at every accuracy point
      - At four of the eight points of the error-rate runs log-MAP mode
        crosses BLER 1e-2 no earlier than max-log mode: the binary code at
