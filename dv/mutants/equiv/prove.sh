@@ -2,6 +2,7 @@
 # Prove one mutant row equivalent to the design: the row's fault goes into a copy of its file
 # under the build folder, and the row's own folder holds the file list and the proof.
 set -uo pipefail
+self=$(realpath "$0")
 cd "$(dirname "$0")/../../.."
 row=$1
 table=${TABLE:-dv/mutants/mutants.tsv}
@@ -9,6 +10,14 @@ here=dv/mutants/equiv/$row
 work=${BUILD:-build}/mutants/equiv/$row
 limit=${TIMEOUT:-3600}
 
+# A part (PART=1, row given as ROW/part) proves a fact about the design alone that the row's
+# own proof leaves open. It reads no fault: a miter holds two copies of the design, and an
+# equiv.ys reads gold.f for both sides.
+if [[ -n ${PART:-} ]]; then
+  rm -rf "$work"
+  mkdir -p "$work"
+  [[ -f $here/files.f ]] || { echo "$row: no files.f in $here"; exit 1; }
+else
 entry=$(awk -F'\t' -v id="$row" '$1 == id' "$table")
 if [[ -z $entry ]]; then
   echo "$row: no row in $table"
@@ -42,6 +51,7 @@ case $mutant in
   /*) mutant_path=$mutant ;;
   *) mutant_path=$PWD/$mutant ;;
 esac
+fi
 
 # Anything short of a full proof is reported as partial and fails: a signal left unmatched,
 # or a step that the folder's by_hand file says was read by hand
@@ -52,14 +62,32 @@ fi
 if [[ -f $here/blacklist ]] && grep -q '[^[:space:]]' "$here/blacklist"; then
   partial+=("$(grep -c '[^[:space:]]' "$here/blacklist") signal(s) left unmatched")
 fi
+# The parts listed in the row's parts file must all be proved too
 verdict() {
+  local result=$1 part line failed=0
+  if [[ -z ${PART:-} && -f $here/parts ]]; then
+    for part in $(cat "$here/parts"); do
+      line=$(PART=1 TIMEOUT=$limit "$self" "$row/$part" | tail -1)
+      echo "$line"
+      case $line in
+        "$row/$part: proved"*) ;;
+        *) failed=$((failed + 1)) ;;
+      esac
+    done
+    result="$result, $(grep -c . "$here/parts") part(s) run, $failed not proved"
+    [[ $failed -eq 0 ]] || partial+=("$failed part(s) not proved")
+  fi
   if [[ ${#partial[@]} -gt 0 ]]; then
     local reasons
     reasons=$(IFS=','; echo "${partial[*]}" | sed 's/,/, /g')
-    echo "$row: NOT proved, partial proof ($reasons), the tool part $1"
+    echo "$row: NOT proved, partial proof ($reasons), the tool part $result"
     exit 1
   fi
-  echo "$row: proved equivalent, $1"
+  if [[ -n ${PART:-} ]]; then
+    echo "$row: proved, $result"
+  else
+    echo "$row: proved equivalent, $result"
+  fi
   exit 0
 }
 
@@ -74,9 +102,11 @@ fi
 # mutant_modules) take the suffix _mutant, in the faulty copy and in copies of the gold
 # files that define them, so the miter can instantiate both.
 if [[ -f $here/miter.sby ]]; then
-  modules=$(tr -s '[:space:]' ' ' < "$here/mutant_modules")
-  grep -qxF "$file" "$here/files.f" || { echo "$row: $file is not in $here/files.f"; exit 1; }
+  modules=
+  [[ -n ${PART:-} ]] || modules=$(tr -s '[:space:]' ' ' < "$here/mutant_modules")
+  [[ -n ${PART:-} ]] || grep -qxF "$file" "$here/files.f" || { echo "$row: $file is not in $here/files.f"; exit 1; }
   : > "$work/mutant.f"
+  [[ -n ${PART:-} ]] || {
   for source in $(cat "$here/files.f"); do
     from=$source
     copy=$work/gate/$(basename "$source")
@@ -98,6 +128,7 @@ if [[ -f $here/miter.sby ]]; then
     esac >> "$work/mutant.f"
   done
   grep -qxF "$mutant_path" "$work/mutant.f" || { echo "$row: $file defines none of mutant_modules"; exit 1; }
+  }
   cp "$work/gold.f" "$work/files.f"
   cp "$here/miter.sby" "$work/"
   # Tasks prove the miter, or cover that the fault's case is reached; a bounded check is none
@@ -135,16 +166,35 @@ if [[ -f $here/miter.sby ]]; then
   exit 1
 fi
 
+# A part may also be a check.ys, a Yosys script that asserts a structural fact of the design
+# (select -assert-*) and passes on a clean exit
+if [[ -n ${PART:-} && -f $here/check.ys ]]; then
+  cp "$here/check.ys" "$work/"
+  start=$(date +%s)
+  rc=0
+  ( cd "$work" && timeout "$limit" yosys -q -l check.log check.ys > /dev/null 2>&1 ) || rc=$?
+  seconds=$(($(date +%s) - start))
+  if [[ $rc -eq 0 ]]; then
+    verdict "$(grep -c -- '-assert' "$here/check.ys") structural assertion(s) held, $seconds s"
+  fi
+  echo "$row: NOT proved, check.ys failed with exit code $rc (see $work/check.log)"
+  exit 1
+fi
+
 if [[ ! -f $here/equiv.ys ]]; then
   echo "$row: NOT proved, no equiv.ys or miter.sby in $here"
   exit 1
 fi
+if [[ -n ${PART:-} ]]; then
+  : > "$work/gate.f"
+else
 if ! grep -qxF "$PWD/$file" "$work/gold.f"; then
   echo "$row: $file is not in $here/files.f"
   exit 1
 fi
 sed "s|^$PWD/$file\$|$mutant_path|" "$work/gold.f" > "$work/gate.f"
 grep -qxF "$mutant_path" "$work/gate.f" || { echo "$row: no line of $file to replace"; exit 1; }
+fi
 cp "$here/equiv.ys" "$work/"
 if [[ -f $here/blacklist ]]; then
   cp "$here/blacklist" "$work/"
