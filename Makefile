@@ -74,6 +74,7 @@ MUTANT_WAIVED := M03 M06
 # Every row leaves a result line, and a row without one fails the count below. The
 # equivalence proofs run beside the rows.
 mutants:
+	test $(words $(MUTANT_WAIVED)) -le 2
 	rm -rf $(MUTANT_BUILD)/results $(MUTANT_BUILD)/equiv/summary.txt
 	mkdir -p $(MUTANT_BUILD)/results
 	$(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) mutants-equiv \
@@ -85,12 +86,17 @@ mutants:
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer\|time-out' $(BUILD)/mutants.log) not built"
 	! grep "SURVIVED\|not build\|no longer\|time-out" $(BUILD)/mutants.log | \
 		grep -v "^\($(subst $(space),\|,$(strip $(MUTANT_WAIVED) $(MUTANT_PROOFS) $(filter M%,$(KNOWN_FAILURES))))\):"
-	status=0; for id in $(MUTANT_PROOFS); do \
+	status=0; proved=0; unproved=0; for id in $(MUTANT_PROOFS); do \
 		line=$$(grep "^$$id: " $(MUTANT_BUILD)/equiv/summary.txt 2>/dev/null | tail -1 || true); \
-		case "$$line" in "$$id: proved equivalent"*) continue;; esac; \
+		case "$$line" in "$$id: proved equivalent"*) proved=$$((proved + 1)); continue;; esac; \
+		unproved=$$((unproved + 1)); \
 		echo "mutants: $$id unproved: $${line:-no proof result} ($(MUTANT_BUILD)/equiv)"; \
 		case " $(KNOWN_FAILURES) " in *" $$id "*) echo "mutants: $$id is a known failure";; *) status=1;; esac; \
-	done; exit $$status
+	done; \
+	echo "mutants: $$(grep -c "^M" $(BUILD)/mutants.log) rows, $$(grep -c 'killed by' $(BUILD)/mutants.log) killed," \
+		"$$proved proved equivalent, $(words $(MUTANT_WAIVED)) waived ($(strip $(MUTANT_WAIVED)))," \
+		"$$unproved unproved"; \
+	exit $$status
 
 mutant-%:
 	mkdir -p $(MUTANT_BUILD)/results
