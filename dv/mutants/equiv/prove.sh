@@ -62,12 +62,27 @@ fi
 if [[ -f $here/blacklist ]] && grep -q '[^[:space:]]' "$here/blacklist"; then
   partial+=("$(grep -c '[^[:space:]]' "$here/blacklist") signal(s) left unmatched")
 fi
-# The parts listed in the row's parts file must all be proved too
+# The parts listed in the row's parts file must all be proved too. They run beside the row's
+# own proof, each leaving its result line next to its folder, and stop with the script.
+if [[ -z ${PART:-} && -f $here/parts ]]; then
+  stop_tree() {
+    local child
+    for child in $(pgrep -P "$1"); do
+      stop_tree "$child"
+    done
+    kill "$1" 2> /dev/null
+  }
+  trap 'for job in $(jobs -p); do stop_tree "$job"; done' EXIT
+  for part in $(cat "$here/parts"); do
+    PART=1 TIMEOUT=$limit "$self" "$row/$part" > "$work/$part.txt" 2>&1 &
+  done
+fi
 verdict() {
   local result=$1 part line failed=0
   if [[ -z ${PART:-} && -f $here/parts ]]; then
+    wait
     for part in $(cat "$here/parts"); do
-      line=$(PART=1 TIMEOUT=$limit "$self" "$row/$part" | tail -1)
+      line=$(tail -1 "$work/$part.txt")
       echo "$line"
       case $line in
         "$row/$part: proved"*) ;;
