@@ -189,8 +189,9 @@ if [[ -n ${PART:-} && -f $here/check.ys ]]; then
   rc=0
   ( cd "$work" && timeout "$limit" yosys -q -l check.log check.ys > /dev/null 2>&1 ) || rc=$?
   seconds=$(($(date +%s) - start))
-  if [[ $rc -eq 0 ]]; then
-    verdict "$(grep -c -- '-assert' "$here/check.ys") structural assertion(s) held, $seconds s"
+  asserts=$(grep -cE '^[[:space:]]*select[[:space:]].*-assert' "$here/check.ys")
+  if [[ $rc -eq 0 && $asserts -gt 0 ]]; then
+    verdict "$asserts structural assertion(s) held, $seconds s"
   fi
   echo "$row: NOT proved, check.ys failed with exit code $rc (see $work/check.log)"
   exit 1
