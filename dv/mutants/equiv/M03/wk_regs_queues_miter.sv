@@ -385,7 +385,8 @@ module wk_regs_queues_miter
     end
   end
 
-  // Both copies power up alike, the page register included, and start in reset
+  // Both copies power up alike, the page register included, and start in reset. Equal
+  // power-up state is the premise of the comparison, so the fault shows only through its reset.
   logic init = 1'b1;
 
   always_ff @(posedge clk) begin
