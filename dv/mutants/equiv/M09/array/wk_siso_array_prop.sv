@@ -100,8 +100,9 @@ module wk_siso_array_prop
       assume (!rst_n);
     end
     // Sound because wk_fec joins the array and the iteration control by these signals alone,
-    // and the part iter_order proves ok of the iteration control for any hi_done.
-    if (rst_n) begin
+    // and the part iter_order proves ok of the iteration control in every cycle after the
+    // first, for any hi_done.
+    if (!init) begin
       assume (ok);
     end
   end
@@ -249,6 +250,62 @@ module wk_siso_array_prop
         end else begin
           assert (!u_array.hi_done_q && !stored_run);
         end
+      end
+    end
+  end
+
+  // The same three properties in the form in which wk_siso_bound_miter assumes them. Its
+  // time zero is the first cycle after the first reset, where every entry counts as stored.
+  // It has no reset of its own, and its set-up mark is the cycle after hi_start.
+  logic started_q = 1'b0;
+  logic miter_setup;
+  logic miter_hold_q;
+  logic miter_hold;
+  logic miter_hold_next;
+  logic [1:0][1:0] miter_stored_q;
+
+  assign miter_setup = hi_start_q;
+  assign miter_hold = miter_hold_q && !miter_setup;
+  assign miter_hold_next = miter_hold || (alpha_wr && !stall);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      started_q <= 1'b1;
+    end
+    if (!started_q && !rst_n) begin
+      miter_hold_q <= 1'b0;
+      miter_stored_q <= '1;
+    end else begin
+      miter_hold_q <= miter_hold_next;
+      miter_stored_q[bound_code][bound_bank] <= miter_hold_next;
+    end
+  end
+
+  always_comb begin
+    if (started_q && !miter_setup) begin
+      m_bound_setup : assert ({bound_code, bound_bank, bound_first_iter} == bound_q);
+    end
+    if (started_q && miter_hold) begin
+      m_alpha_hold : assert (alpha_end == alpha_end_q);
+    end
+    if ((started_q || rst_n) && !bound_first_iter) begin
+      m_alpha_stored : assert (miter_stored_q[bound_code][!bound_bank]);
+    end
+
+    // The miter's tracking covers the checker's, which a reset clears
+    if (started_q) begin
+      if (alpha_hold_q) begin
+        assert (miter_hold_q && setup_q == hi_start_q);
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (alpha_stored_q[c][b]) begin
+            assert (miter_stored_q[c][b]);
+          end
+        end
+      end
+      if (miter_hold && !alpha_hold) begin
+        assert (!u_array.run_q && !u_array.start_pending_q && tag_valid == '0);
       end
     end
   end

@@ -138,8 +138,9 @@ module wk_iter_order_prop
   assign settling = (u_ctrl.state == SeqSettle);
 
   always_comb begin
-    if (!init && rst_n) begin
-      assert (ok);
+    // The order holds in reset cycles too, because the array loads its set-up in them
+    if (!init) begin
+      a_order : assert (ok);
 
       // Invariants: the monitor holds the sequencer's half-iteration, finished once it
       // settles, and nothing is outstanding outside a run unless an abort is on its way
