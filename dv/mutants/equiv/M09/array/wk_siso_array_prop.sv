@@ -174,7 +174,6 @@ module wk_siso_array_prop
   logic idle;
   logic pred_code;
   logic pred_bank;
-  logic [NumSiso-1:0] unused_lane;
 
   assign outstanding = last_valid_q && !done_q;
   assign idle = !u_array.start_pending_q && !u_array.run_q && !u_array.hi_done_q;
