@@ -1,10 +1,13 @@
 [tasks]
-prove
+n8
+n2
 reach
 
 [options]
-prove: mode prove
-prove: depth 4
+n8: mode prove
+n8: depth 4
+n2: mode prove
+n2: depth 4
 reach: mode cover
 reach: depth 60
 
@@ -12,7 +15,9 @@ reach: depth 60
 smtbmc yices
 
 [script]
-read_slang -F files.f -F mutant.f --top wk_iter_order_prop
+n8: read_slang -F files.f -F mutant.f --top wk_iter_order_prop -G NumSiso=8
+reach: read_slang -F files.f -F mutant.f --top wk_iter_order_prop -G NumSiso=8
+n2: read_slang -F files.f -F mutant.f --top wk_iter_order_prop -G NumSiso=2
 prep -top wk_iter_order_prop
 
 [files]
