@@ -15,4 +15,4 @@ rtl/sched/wk_sched_enc.sv
 rtl/sched/wk_sched_wb.sv
 rtl/sched/wk_sched_select.sv
 rtl/sched/wk_sched.sv
-dv/mutants/equiv/M41/wk_sched_ports.sv
+dv/mutants/equiv/M41/wk_sched_miter.sv
