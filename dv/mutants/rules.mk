@@ -1,21 +1,16 @@
 # Equivalence proofs of mutant rows that survive their tests (dv/mutants/README.rst)
-MUTANT_PROOFS := M09 M41 M42 M43 M44 M47 M51
-# Rows proved at the sizes of the formal proofs, with the package copy of make formal
-MUTANT_PROOFS_FORMAL_PKG := M41
+MUTANT_PROOFS := M03 M06 M09 M41 M42 M43 M44 M47 M51
 MUTANT_PROOF_TIMEOUT ?= 5400
 
 .PHONY: mutants-equiv
 
-# The scheduler (M41) is compared at the sizes of its formal proofs (four contexts), from the
-# package copy that make formal writes. Each row is a target of its own, so the proofs run side
-# by side under the job server, and a row always leaves its result line for the summary.
+# Each row is a target of its own, so the proofs run side by side under the job server, and a
+# row always leaves its result line for the summary.
 MUTANT_EQUIV_BUILD = $(BUILD)/mutants/equiv
 
-mutants-equiv-%: $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv
+mutants-equiv-%:
 	mkdir -p $(MUTANT_EQUIV_BUILD)
-	pkg=; \
-	case " $(MUTANT_PROOFS_FORMAL_PKG) " in *" $* "*) pkg=$(abspath $(FORMAL_BUILD)/sched_pkg/wk_pkg.sv);; esac; \
-	BUILD=$(CURDIR)/$(BUILD) TIMEOUT=$(MUTANT_PROOF_TIMEOUT) PKG=$$pkg \
+	BUILD=$(CURDIR)/$(BUILD) TIMEOUT=$(MUTANT_PROOF_TIMEOUT) \
 	  dv/mutants/equiv/prove.sh $* > $(MUTANT_EQUIV_BUILD)/$*.txt 2>&1 || true
 	cat $(MUTANT_EQUIV_BUILD)/$*.txt
 

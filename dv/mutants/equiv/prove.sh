@@ -107,11 +107,6 @@ verdict() {
 }
 
 sed "s|^|$PWD/|" "$here/files.f" > "$work/gold.f"
-if [[ -n ${PKG:-} ]]; then
-  # A package copy with smaller sizes, as the formal proofs of the same unit use
-  sed -i "s|^$PWD/rtl/pkg/wk_pkg.sv\$|$PKG|" "$work/gold.f"
-  grep -qxF "$PKG" "$work/gold.f" || { echo "$row: no package line to replace"; exit 1; }
-fi
 
 # A miter holds the design and the mutant side by side. The mutant's modules (listed in
 # mutant_modules) take the suffix _mutant, in the faulty copy and in copies of the gold
