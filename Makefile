@@ -22,7 +22,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 MODEL_SRC := $(filter-out %_main.c,$(wildcard dv/model/wk_*.c))
 
 # Checks that fail today and are listed in doc/known_issues.rst; they still run and are reported
-KNOWN_FAILURES := r56_rv3_alone db_loopback_rv12 M41
+KNOWN_FAILURES := r56_rv3_alone db_loopback_rv12
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -66,10 +66,10 @@ sub_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(1))
 MUTANT_JOBS ?= $(NPROC)
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_IDS = $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
-# Survivors shown equivalent by hand, with the reason in dv/mutants/README.rst. A survivor
-# in MUTANT_PROOFS (dv/mutants/rules.mk) passes only when its equivalence proof is full, and
+# Survivors waived with a reason in dv/mutants/README.rst, at most two. A survivor in
+# MUTANT_PROOFS (dv/mutants/rules.mk) passes only when its equivalence proof is full, and
 # one whose proof is partial or fails stays unproved (a known failure if listed as one).
-MUTANT_WAIVED := M03 M06
+MUTANT_WAIVED :=
 
 # Every row leaves a result line, and a row without one fails the count below. The
 # equivalence proofs run beside the rows.
