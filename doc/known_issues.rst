@@ -43,14 +43,6 @@ Failing checks
        enters, which has not been tried. Bursts that carry the systematic
        bits decode (db_loopback).
 
-   * - ``M41`` (``make mutants-equiv``)
-     - The equivalence proof of this mutant row is partial, so the row is
-       reported as unproved. It leaves 23 signals of the scheduler unmatched
-       (the picks and the start payloads), and that the decoder, write-back
-       and encoder ignore their start payloads while ``start_valid`` is low
-       was read in their RTL and not proved (dv/mutants/README.rst). The
-       tool part proves every matched bit at four contexts.
-
 Missed or unmeasured targets
 ----------------------------
 
@@ -235,15 +227,18 @@ Weaknesses
        reaches 503 at R = 56 and 511 at R = 58, under 512. A closer proof
        could allow a larger clip, and the max-log clip of 58 is not
        available to log-MAP jobs until then.
-   * - assumptions of the M09 proof
-     - The equivalence proof of mutant row M09 holds the boundary unit alone
-       and assumes three properties of the rest of the SISO array: code,
-       bank and first-iteration flag change only at a set-up, the
-       segment-end alpha holds from its store to the next set-up, and a
-       half-iteration after the first reads only alphas stored whole. They
-       are assertions of the SISO checker, checked in simulation and not
-       proved, and the boundary RAMs are replaced by a stub with one free
-       read answer per decoder (dv/mutants/README.rst).
+   * - mutant proofs
+     - The miters of M03, M06, M41 and M47 list the registers they compare
+       by hand, so a change of those units needs the list updated (a missing
+       register makes the induction fail, never pass). M03, M06 and M41 close
+       only with bitwuzla, and yices and the pdr engine gave no verdict
+       within minutes. The parts of M41 for the iteration control and the
+       encoder compare every register bit and port bit but no other wire,
+       and the encoder's RAMs and the SISO decoders in the M09 array part
+       are stubs (dv/mutants/README.rst gives why each is sound). The
+       structural checks rest on the names that the Yosys SystemVerilog
+       frontend gives interface nets when it keeps the hierarchy. A failing
+       run of the M41 iteration-control part needs about 5.5 GB.
    * - mutants equivalent by elaboration
      - Three proved rows (M42, M43, M51) are equivalent because elaboration
        gives the same logic, so they add nothing to the tests.

@@ -15,15 +15,16 @@ assertions.
 
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
 proved formally, and the DMA reads and writes and the scheduler's buffer
-ownership to a bound (see Formal proofs). Fifty one-line RTL faults are run
-against the tests (``make mutants``), ten of them on lines of the
-double-binary code. Of the fifty, 41 are killed, 2 are waived as equivalent by
-reading, and 6 survivors are proved equivalent (``make mutants-equiv``): M42,
-M43 and M51 by matching the two copies with Yosys, and M09, M44 and M47 by
-SymbiYosys miters that hold the design and the mutant side by side and prove
-every output equal by k-induction. The proof of M41 leaves signals unmatched
-and one step to a reading, so M41 counts as unproved and is listed in the
-known issues. ``make coverage``
+ownership to a bound (see Formal proofs). Fifty-one one-line RTL faults are
+run against the tests (``make mutants``), ten of them on lines of the
+double-binary code. Of the 51, 42 are killed and the other 9 are proved
+equivalent by tools (``make mutants-equiv``), so none is waived: M42, M43 and
+M51 by matching the two copies with Yosys, and M03, M06, M09, M41, M44 and
+M47 by SymbiYosys miters that hold the design and the mutant side by side and
+prove every output equal by induction. Where the fault's effect leaves its
+unit (M03, M09 and M41), further proofs and structural checks of the block
+show that the rest of the block cannot see it (dv/mutants/README.rst).
+``make coverage``
 measures line and branch coverage over the same runs as ``make test``
 together with the cover points of this plan.
 

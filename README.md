@@ -110,8 +110,7 @@ The encoder reads the job's table entry for its interleaved pass.
 What fails, is missed or is weak is listed in `doc/known_issues.rst`: among
 others the 4,000-cycle fault figures, which hold for the full build and not
 for the two-decoder layout build, the rate-5/6 burst of redundancy version 3
-alone, which does not decode, mutant M41, whose equivalence proof is only
-partial, and jobs held back while several held responses fill the shared
+alone, which does not decode, and jobs held back while several held responses fill the shared
 outstanding budget, which wait for memory to answer.
 
 ## Double-binary tail-biting code
@@ -200,7 +199,7 @@ are in `syn/README.rst`.
 | log-MAP mode against floating-point log-MAP at BLER 1e-2, the same four points, binary code (max-log mode beside) | 0.2 dB | 0.111, 0.197, 0.038 and 0.103 dB (0.991, 3.341, 0.904 and 3.147 dB against 1.043, 3.328, 0.949 and 3.142 dB) | `make ber MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.146, 0.101, 0.123 and 0.147 dB (1.124, 3.008, 1.079 and 2.768 dB against 1.129, 3.011, 1.078 and 2.753 dB) | `make ber CODE=db MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/ | 90% | 99.5% and 98.4%, 130 of 130 cover points | `make coverage` |
-| mutants killed | every row, at most 2 waived | 41 of 50 killed, 2 waived as equivalent, 6 proved equivalent (M09, M42, M43, M44, M47, M51) and 1 unproved, its proof partial (M41, known issues) | `make mutants`, `make mutants-equiv` |
+| mutants killed | every row, at most 2 waived | 42 of 51 killed, the other 9 proved equivalent by tools (M03, M06, M09, M41, M42, M43, M44, M47, M51), none waived | `make mutants`, `make mutants-equiv` |
 | `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 3,592 s, missed (known issues) | `make ci` (through `.ci/run`) |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
