@@ -94,7 +94,7 @@ mutants:
 		case " $(KNOWN_FAILURES) " in *" $$id "*) echo "mutants: $$id is a known failure";; *) status=1;; esac; \
 	done; \
 	echo "mutants: $$(grep -c "^M" $(BUILD)/mutants.log) rows, $$(grep -c 'killed by' $(BUILD)/mutants.log) killed," \
-		"$$proved proved equivalent, $(words $(MUTANT_WAIVED)) waived ($(strip $(MUTANT_WAIVED)))," \
+		"$$proved proved equivalent, $(words $(MUTANT_WAIVED)) waived$(if $(MUTANT_WAIVED), ($(strip $(MUTANT_WAIVED))))," \
 		"$$unproved unproved"; \
 	exit $$status
 
