@@ -53,10 +53,11 @@ Missed or unmeasured targets
    * - target
      - state
    * - ``make ci`` within half an hour
-     - The clean-clone ``make ci`` of release 1.2 on eight cores took
-       3,592 s, past the half-hour aim. The proof of mutant M44 at eight
-       decoders (``make mutants-equiv-M44``, k-induction to depth 14 with
-       one solver) is the long pole, with 2,418 s in that run, so each
+     - The clean-clone ``make ci`` with every mutant row proved or killed
+       took 2,762 s on eight cores, past the half-hour aim. The proof of
+       mutant M44 at eight decoders (``make mutants-equiv-M44``, k-induction
+       to depth 14 with one solver) is the long pole, with 2,441 s in that
+       run, and the M41 iteration-control part takes 1,051 s, so each
        proof has 5,400 s before it counts as a time-out. A faster engine
        for that miter has not been tried.
    * - log-MAP mode better than max-log mode at every accuracy point
