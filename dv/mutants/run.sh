@@ -53,6 +53,9 @@ open(path, "w").write("\n".join(lines))' "$tree/$file"
     echo "$id: killed by $test"
     killed=$((killed + 1))
   fi
+  # The copy's build folder (about half a gigabyte) goes once the row has its verdict; its
+  # test log stays. Kept, the whole table would need some 25 GB of disk.
+  rm -rf "$tree/build"
 done < "$table"
 echo "$killed killed, $survived survived, $broken not built"
 [[ $survived -eq 0 && $broken -eq 0 ]]
