@@ -52,11 +52,17 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	lm_errors:412:8 lm_db_errors:413:8 lm_watchdog:414:8 lm_queue_reset:415:8 \
 	lm_global_reset:416:8 lm_db_queue_reset:417:8 lm_db_global_reset:418:8 \
 	lm_clocks:419:8 lm_clocks:420:2 lm_hr_output:426:8 lm_hr_record_write:427:8 \
-	lm_hr_output:428:2 lm_hr_record_write:429:2
+	lm_hr_output:428:2 lm_hr_record_write:429:2 \
+	lm_abort_watchdog:431:8 lm_abort_watchdog:432:2 lm_abort_global_reset:433:8 \
+	lm_abort_global_reset:434:2 lm_random_kept:435:8 lm_random_kept_errors:436:8 \
+	lm_random_kept_errors:437:8 lm_random_kept:438:2
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8 db_perf_6144:7:8 db_perf_512:8:8 \
 	db_perf_encode_6144:9:8 db_perf_encode_512:10:8 \
-	lm_perf_6144:11:8 lm_perf_512:12:8 lm_db_perf_6144:13:8 lm_db_perf_512:14:8
+	lm_perf_6144:11:8 lm_perf_512:12:8 lm_db_perf_6144:13:8 lm_db_perf_512:14:8 \
+	perf_measure_6144:15:2 perf_measure_512:16:2 db_perf_measure_6144:17:2 \
+	db_perf_measure_512:18:2 lm_perf_measure_6144:19:2 lm_perf_measure_512:20:2 \
+	lm_db_perf_measure_6144:21:2 lm_db_perf_measure_512:22:2
 
 .PHONY: test-top perf top-build
 
@@ -104,5 +110,5 @@ endef
 test-top: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
 	$(call top_run,$(TOP_CI_RUNS))
 
-perf: $(TOP_BUILD)/obj8/Vtb_top
+perf: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
 	$(call top_run,$(TOP_PERF_RUNS))

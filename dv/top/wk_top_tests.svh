@@ -35,6 +35,7 @@ task run_test(input string name);
       if (!found) run_test_held(name, found);
       if (!found) run_test_gate(name, found);
       if (!found) run_test_lm(name, found);
+      if (!found) run_test_lm2(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -50,6 +51,7 @@ endtask
 `include "wk_top_tests_held.svh"
 `include "wk_top_tests_gate.svh"
 `include "wk_top_tests_lm.svh"
+`include "wk_top_tests_lm2.svh"
 
 // Common tasks
 
