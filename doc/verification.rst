@@ -132,8 +132,9 @@ reported as KNOWN and does not fail the run.
 
 ``make test`` also repeats some tests in the second simulator (see the tools
 README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144
-and 512 in both decoder modes, with write-backs and with encodes beside, and
-encode throughput),
+and 512 in both decoder modes, with write-backs and with encodes beside,
+encode throughput, and decode throughput of the two-decoder build without a
+target),
 ``make perf-enc``, ``make test-deccore-long``, ``make ber`` (fixed point against floating
 point and the metric span search), ``make model`` (the protocol models),
 ``make formal``, ``make mutants`` and ``make coverage``.
@@ -404,8 +405,9 @@ Queue reset and global reset
    decode), errors (the reset clears ERROR) and global_reset (reset under
    traffic, access in the first cycle after it), their runs with log-MAP
    decodes of both codes (lm_queue_reset, lm_db_queue_reset,
-   lm_global_reset, lm_db_global_reset), cover_fetch (a reset while
-   the queue's descriptor read is held) and cover_reset (resets with records
+   lm_global_reset, lm_db_global_reset), the log-MAP resets timed from the
+   probe (lm_abort_queue_reset, lm_abort_global_reset), cover_fetch (a reset
+   while the queue's descriptor read is held) and cover_reset (resets with records
    waiting on a full ring, with one job loaded and one staged behind a long
    decode, and while a load waits on a held LLR response), the abort runs
    (abort_record_read: a reset while the record address is computed, two
@@ -712,7 +714,7 @@ written from the code definition apart from the model's, keeps every
 compare under 512 with saturated inputs, and checks that decodes of both
 modes back to back give what fresh decodes give.
 
-:Tests: ``make test-top``, 29 log-MAP runs, 21 with eight decoders and 8
+:Tests: ``make test-top``, 39 log-MAP runs, 27 with eight decoders and 12
    with two:
 
    - lm_decode and lm_db_decode, each also with two decoders: twelve log-MAP
@@ -728,6 +730,17 @@ modes back to back give what fresh decodes give.
      modes and both codes on all four queues with HARQ and encode jobs,
      backpressure and responses reordered across IDs, and in
      lm_random_errors injected errors with the 4,000-cycle rule.
+   - lm_random_kept (also with two decoders) and lm_random_kept_errors
+     (seeds 436 and 437): the same traffic and faults, but every HARQ
+     process keeps the mode of its first job for the whole run, and so one
+     burst scale, as the interface specification asks of log-MAP bursts. A
+     valid record that a log-MAP process finds at its start is built at 4
+     units per nat too. HARQ jobs make up 40% of the jobs instead of 25%.
+     The run fails unless every HARQ job ran in its process's mode and at
+     least one log-MAP process combined. lm_random_kept_errors is not run
+     with two decoders, because the 4,000-cycle rule holds for the full
+     build only (seed 438 there ended a K=6144 record-write error 9,176
+     cycles after the fault).
    - lm_harq_ir and lm_db_harq_ir: the four redundancy versions of one
      process in log-MAP mode, each written record compared byte for byte
      before the next job reads it, then a K=256 process that starts with
@@ -775,11 +788,45 @@ modes back to back give what fresh decodes give.
      for bit. WR_DRAIN must read non-zero once the TIMEOUT record is written
      and return to 0 after the release, and then every queue decodes once
      more in both modes and both codes.
+   - lm_abort_watchdog, also with two decoders: for each code, a K=1088
+     log-MAP job whose first decoded-output response is held and a K=1088
+     log-MAP job whose second LLR burst is held, while a K=6144 log-MAP
+     decode of six iterations runs on the decoders. WDOG_LIMIT stays at
+     50,000 while the holds stand. Once the probe has shown the long decode
+     start and both held responses have been due for 1,000 cycles, we lower
+     it to 400, so both jobs end with TIMEOUT (phase 5 with WRITES_PENDING,
+     and phase 3) at once, about 1,085 cycles into the long decode. The
+     probe must show the scheduler's decoder abort of the held job while the
+     long decode still runs, exactly once. Both records must come within 4,000 cycles
+     of the write (full build), WR_DRAIN must read non-zero until the
+     release and 0 after it, and the long decode and the jobs of both modes
+     and codes on every queue afterwards match the model bit for bit.
+   - lm_abort_global_reset, also with two decoders: for each code, a global
+     reset 1,000 cycles after the probe shows a K=6144 log-MAP decode
+     start, with jobs of both modes and codes queued behind it. The decode
+     must still run at the reset. The run then checks the register reset
+     values, an access in the first cycle after the reset and IDLE, and a
+     K=6144 log-MAP decode of the same code and a K=1088 one of the other
+     code, each followed by the max-log decode of its own burst, all bit
+     for bit.
+   - lm_abort_queue_reset, also with two decoders: for each code, a reset
+     of queue 0 written 1,000 cycles after the probe shows its K=6144
+     log-MAP decode start, with a max-log job behind it on the queue and
+     jobs of both modes and codes on queues 1 and 2. The probe must show
+     the decoder abort of that job while its own decode runs, exactly once.
+     The run keeps the checks of db_queue_reset (the reset within 4,000
+     cycles in the full build, no record of queue 0 after it, WR_DRAIN at
+     0) and then decodes a K=6144 burst of the same code in both modes on
+     the queue.
 
    validation and db_k896 moved their reserved-bit case of word 0 from bit
    13, which is LOG_MAP from release 1.2, to bit 14. ``make perf`` has
    lm_perf_6144, lm_perf_512, lm_db_perf_6144 and lm_db_perf_512, set up as
-   the max-log runs beside them.
+   the max-log runs beside them. With two decoders it has the same eight
+   decodes as the perf_measure runs (perf_measure_6144, perf_measure_512
+   and the db\_, lm\_ and lm_db\_ runs of the same names), which check every
+   record and print the rate but have no target, because the requirements'
+   throughput targets are for the full build.
 
    The unit benches:
 
@@ -885,7 +932,12 @@ modes back to back give what fresh decodes give.
      code 10.
 
    They were added after the coverage run of the Results below, so no run
-   has measured them yet.
+   of the whole suite has measured them yet. The coverage build of eight
+   decoders ran lm_abort_watchdog and lm_abort_queue_reset alone at seeds
+   431, 439 and 441, and each run counted ``cp_lm_abort`` twice, once per
+   code. lm_abort_global_reset (seeds 433 and 441) counted it never,
+   because the point is off while ``rst_n`` is low, and counted
+   ``cp_global_reset_busy`` twice.
 
 Design review
 -------------
@@ -954,7 +1006,8 @@ that the top-level runs reach the case as well.
      - none
    * - LM-4
      - ``make perf`` (lm_perf_6144, lm_perf_512, lm_db_perf_6144,
-       lm_db_perf_512 beside the max-log runs), ``make test-top`` lm_clocks
+       lm_db_perf_512 beside the max-log runs, and the perf_measure runs of
+       both modes with two decoders), ``make test-top`` lm_clocks
      - none
    * - LM-5
      - ``make test-siso`` (log-MAP jobs of both codes, mode changes),

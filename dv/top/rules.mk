@@ -55,7 +55,8 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	lm_hr_output:428:2 lm_hr_record_write:429:2 \
 	lm_abort_watchdog:431:8 lm_abort_watchdog:432:2 lm_abort_global_reset:433:8 \
 	lm_abort_global_reset:434:2 lm_random_kept:435:8 lm_random_kept_errors:436:8 \
-	lm_random_kept_errors:437:8 lm_random_kept:438:2
+	lm_random_kept_errors:437:8 lm_random_kept:438:2 lm_abort_queue_reset:439:8 \
+	lm_abort_queue_reset:440:2
 TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512:4:8 \
 	perf_decode_encode:5:8 perf_harq:6:8 db_perf_6144:7:8 db_perf_512:8:8 \
 	db_perf_encode_6144:9:8 db_perf_encode_512:10:8 \

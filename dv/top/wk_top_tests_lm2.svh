@@ -6,6 +6,7 @@ task run_test_lm2(input string name, output bit found);
   case (name)
     "lm_abort_watchdog": test_lm_abort_watchdog();
     "lm_abort_global_reset": test_lm_abort_global_reset();
+    "lm_abort_queue_reset": test_lm_abort_queue_reset();
     "lm_random_kept": begin
       hr_reorder_on();
       lm_pct = 50;
@@ -287,6 +288,90 @@ task test_lm_abort_global_reset();
     job = decode_job(2, 1088, 2 * 1088, 2, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 1.5), 4,
                      1'(!code), 1);
     twin = mode_twin(job, 2);
+    post(job);
+    post(twin);
+    wait_done(300_000);
+  end
+endtask
+
+// A reset of the queue whose K=6144 log-MAP decode runs, 1,000 cycles into the decode, once in
+// each code. A max-log job waits behind it on the same queue, and the other queues run jobs of
+// both modes and codes.
+
+task test_lm_abort_queue_reset();
+  bus_setup(20, 10, 5, 2);
+  block_enable();
+  for (int q = 0; q < 3; q++) queue_setup(q, 8);
+  service_on = 1'b1;
+  if (!probe_ok()) return;
+  fork
+    decoder_monitor();
+  join_none
+
+  for (int code = 0; code < 2; code++) begin
+    string what = {code_label(1'(code)), "log-MAP queue reset"};
+    int e = ncb(6144, 1'(code));
+    int victim_ctx;
+    int first_abort;
+    int found = 0;
+    longint unsigned reset_cycle;
+    longint unsigned seen;
+    wk_top_job victim;
+    wk_top_job job;
+    wk_top_job twin;
+
+    victim = decode_job(0, 6144, e, 0, 6, 1'b0, ChanAwgn, snr_for(6144, e, 1.0), 7, 1'(code), 1);
+    post(victim);
+    post(decode_job(0, 1088, 2 * 1088, 1, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), 2,
+                    1'(code), 0));
+    for (int n = 0; n < 2; n++) begin
+      post(decode_job(1, 1088, 2 * 1088, n, 4, 1'b1, ChanAwgn, snr_for(1088, 2176, 2.0), n,
+                      1'(code), n % 2));
+      post(decode_job(2, 320, 2 * 320, n, 4, 1'b1, ChanAwgn, snr_for(320, 640, 2.0), 9 + n,
+                      1'(!code), 1 - n % 2));
+    end
+    wait_decode_start(0, decode_ctx.size(), 100_000, what, victim_ctx);
+    repeat (MidDecode) @(posedge vif.clk);
+
+    check(decoding_ctx == victim_ctx && victim_ctx >= 0, $sformatf(
+          "%s: %s still decodes at the reset (context %0d)", what, victim.name(), decoding_ctx));
+    first_abort = decoder_aborts.size();
+    queue_polled[0] = 1'b0;
+    reg_write(qreg(0, QrCtrl), 32'h3);
+    reset_cycle = lite.aw_cycle;
+    note($sformatf("%s: reset written at %0d, %0d cycles into the decode of %s", what,
+                   reset_cycle, reset_cycle - decoding_since, victim.name()));
+    wait_bits(qreg(0, QrStatus), 32'hC, 32'h4, 50_000, "queue 0 reset done", seen);
+    if (num_siso == 8) begin
+      check(seen <= reset_cycle + longint'(FaultBound), $sformatf(
+            "%s: queue 0 reset took %0d cycles", what, seen - reset_cycle));
+    end
+    note($sformatf("%s: queue 0 reset took about %0d cycles", what, seen - reset_cycle));
+    check(records_written_since(0, reset_cycle) == 0, $sformatf(
+          "%s: %0d records of queue 0 written after its reset", what,
+          records_written_since(0, reset_cycle)));
+    read_check(RegWrDrain, 32'hF, 32'h0, "WR_DRAIN after a reset with no output write open");
+
+    // The decoder abort must meet the victim's own decode
+    for (int i = first_abort; i < decoder_aborts.size(); i++) begin
+      decoder_abort_t event_seen = decoder_aborts[i];
+      note($sformatf(
+           "%s: decoder abort of context %0d (queue %0d) at %0d, context %0d decoding for %0d",
+           what, event_seen.ctx, event_seen.qid, event_seen.cycle, event_seen.running,
+           event_seen.into));
+      if (event_seen.ctx == victim_ctx && event_seen.running == victim_ctx) found++;
+    end
+    check(found == 1, $sformatf(
+          "%s: %0d decoder aborts met the victim's own log-MAP decode", what, found));
+
+    // The queue runs again, in both modes
+    reg_write(qreg(0, QrStatus), 32'h4);
+    reg_write(qreg(0, QrIntCause), 32'hF);
+    queue_cleared(0);
+    reg_write(qreg(0, QrCtrl), 32'h1);
+    queue_polled[0] = 1'b1;
+    job = decode_job(0, 6144, e, 2, 6, 1'b0, ChanAwgn, snr_for(6144, e, 1.0), 8, 1'(code), 1);
+    twin = mode_twin(job, 0);
     post(job);
     post(twin);
     wait_done(300_000);
