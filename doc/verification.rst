@@ -826,7 +826,29 @@ modes back to back give what fresh decodes give.
    decodes as the perf_measure runs (perf_measure_6144, perf_measure_512
    and the db\_, lm\_ and lm_db\_ runs of the same names), which check every
    record and print the rate but have no target, because the requirements'
-   throughput targets are for the full build.
+   throughput targets are for the full build. They measured these decoded
+   bits per clock (``make perf``), with six iterations, early termination
+   off and 80 cycles of read latency as at eight decoders:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 40 30 30
+
+      * - code and K
+        - max-log mode
+        - log-MAP mode
+      * - binary, K=6144
+        - 0.301
+        - 0.301
+      * - binary, K=512
+        - 0.239
+        - 0.239
+      * - double-binary, K=6144
+        - 0.298
+        - 0.298
+      * - double-binary, K=512
+        - 0.220
+        - 0.219
 
    The unit benches:
 
