@@ -739,8 +739,8 @@ modes back to back give what fresh decodes give.
      The run fails unless every HARQ job ran in its process's mode and at
      least one log-MAP process combined. lm_random_kept_errors is not run
      with two decoders, because the 4,000-cycle rule holds for the full
-     build only (seed 438 there ended a K=6144 record-write error 9,176
-     cycles after the fault).
+     build only. There, seeds 438 and 443 ended a record-write error of a
+     K=6144 and a K=8192 job 9,176 and 12,269 cycles after the fault.
    - lm_harq_ir and lm_db_harq_ir: the four redundancy versions of one
      process in log-MAP mode, each written record compared byte for byte
      before the next job reads it, then a K=256 process that starts with
