@@ -97,7 +97,7 @@ task wait_decode_start(input int q, input int seen, input int limit, input strin
 endtask
 
 // A log-MAP job in its decoded output and another in its LLR read, both held, end with TIMEOUT
-// while a long log-MAP decode of the same code runs. We keep the watchdog at its top value
+// while a long log-MAP decode of the same code runs. We keep the watchdog window long
 // while the holds stand and lower it once the long decode is well under way, so the two
 // windows expire one cycle after the write reaches them and not at a time set by the bus.
 
