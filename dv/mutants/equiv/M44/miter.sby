@@ -5,9 +5,9 @@ reach
 
 [options]
 n8: mode prove
-n8: depth 14
+n8: depth 2
 n2: mode prove
-n2: depth 14
+n2: depth 2
 reach: mode cover
 reach: depth 24
 

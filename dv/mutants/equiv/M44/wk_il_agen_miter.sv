@@ -53,9 +53,14 @@ module wk_il_agen_miter
 );
   localparam int SegShift = $clog2(NumSiso);
   localparam int OffWidth = $clog2(KMax / NumSiso);
+  localparam logic [1:0] WalkIdle = 2'd0;
   localparam logic [1:0] WalkRun = 2'd2;
+  localparam logic [2:0] SetupIdle = 3'd0;
   localparam logic [2:0] SetupDivide = 3'd1;
   localparam logic [2:0] SetupDouble = 3'd2;
+  localparam logic [2:0] SetupNegate = 3'd3;
+  localparam logic [2:0] SetupFinish = 3'd4;
+  localparam int SegWidth = (NumSiso > 1) ? $clog2(NumSiso) : 1;
 
   typedef struct packed {
     logic commit_busy;
@@ -224,6 +229,18 @@ module wk_il_agen_miter
       (u_gold.cache_k <= KWidth'(KMax)) && (KWidth'(u_gold.cache_entry.p) >= KWidth'(1)) &&
       (KWidth'(u_gold.cache_entry.p) < cache_n);
 
+  // Set-up of a segment of 32. P is split into a segment and an offset below 32, and the
+  // doublings then shift that pair left, so 32P ends as the segment P mod NumSiso at offset 0.
+  logic short_setup;
+  logic [KWidth-1:0] p_rest;
+  logic [SegWidth+4:0] p_pos;
+  logic [SegWidth+4:0] doubled_pos;
+
+  assign short_setup = (u_gold.u_setup.len == 32);
+  assign p_rest = u_gold.u_setup.remainder[4];
+  assign p_pos = {u_gold.u_setup.quotient[4], p_rest[4:0]};
+  assign doubled_pos = {u_gold.u_setup.doubled.seg, u_gold.u_setup.doubled.off[4:0]};
+
   // Both copies power up alike and start in reset
   logic init = 1'b1;
 
@@ -239,13 +256,32 @@ module wk_il_agen_miter
     end else begin
       assert (same_state);
       if (u_gold.cache_valid) assert (setup_matches_cache && cache_legal);
-      // Counts of the set-up's steps, so that every ready follows a start within the depth
+      // Counts of the set-up's steps
       if (u_gold.u_setup.state == SetupDivide) assert (u_gold.u_setup.count <= 3'(SegShift - 1));
       if (u_gold.u_setup.state == SetupDouble) assert (u_gold.u_setup.count <= 3'd4);
+      if (u_gold.u_setup.state == SetupNegate || u_gold.u_setup.state == SetupFinish) begin
+        assert (u_gold.u_setup.count == 3'd5);
+      end
+      // Steps of a set-up with segments of 32
+      if (short_setup && u_gold.u_setup.state != SetupIdle) begin
+        assert (p_rest[SegWidth-1:0] == u_gold.u_setup.entry_p_low);
+      end
+      if (short_setup && u_gold.u_setup.state == SetupDivide) begin
+        assert (p_rest < (KWidth'(32) << (u_gold.u_setup.count + 3'd1)));
+      end
+      if (short_setup && u_gold.u_setup.state inside {SetupDouble, SetupNegate, SetupFinish}) begin
+        assert (p_rest < KWidth'(32));
+      end
+      if (short_setup && u_gold.u_setup.state inside {SetupDouble, SetupNegate, SetupFinish} &&
+          u_gold.u_setup.count != 3'd0) begin
+        assert (u_gold.u_setup.doubled.off < 32);
+        assert (doubled_pos == (SegWidth + 5)'(p_pos << u_gold.u_setup.count));
+      end
       // A segment of 32 positions or couples
       if (u_gold.u_setup.ready && u_gold.u_setup.len == 32) begin
         assert (u_gold.u_setup.top_start == u_gold.u_setup.last_start);
       end
+      if (u_gold.u_rd_walk.state != WalkIdle) assert (u_gold.cache_valid);
       if (u_gold.u_rd_walk.state == WalkRun && u_gold.hi_interleaved) begin
         assert (`SAME(u_rd_walk.base));
       end
