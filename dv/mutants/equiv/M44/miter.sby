@@ -10,6 +10,7 @@ n2: mode prove
 n2: depth 2
 reach: mode cover
 reach: depth 24
+reach: vcd_sim on
 
 [engines]
 smtbmc bitwuzla
