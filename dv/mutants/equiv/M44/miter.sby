@@ -5,11 +5,12 @@ reach
 
 [options]
 n8: mode prove
-n8: depth 14
+n8: depth 2
 n2: mode prove
-n2: depth 14
+n2: depth 2
 reach: mode cover
 reach: depth 24
+reach: vcd_sim on
 
 [engines]
 smtbmc bitwuzla
