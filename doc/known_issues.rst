@@ -76,7 +76,9 @@ Missed or unmeasured targets
        cycles, and an LLR read error of a K=8192 job behind a long decode was
        seen to complete its record 5,904 cycles after the fault (top-level
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
-       outside CI). The full build adds 3,381 cycles for the repeated walk
+       outside CI). lm_random_kept_errors with two decoders, also outside
+       CI, misses the rule at seeds 438 and 443 of eight tried (a
+       DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
 
 Weaknesses
@@ -204,23 +206,34 @@ Weaknesses
        code (K/16 + 56), where release 1.1 left two clocks (``make
        test-deccore``). Another stage in the SISO array would miss both.
    * - burst scales within a HARQ process
-     - The random top-level runs draw the mode of each job, and its burst
-       follows the mode's scale (4 units per nat in log-MAP mode, 2 in
-       max-log mode), so one process can combine bursts of both scales. The
-       results stay bit-exact against the model, but a user would keep one
-       scale per process, as the interface specification asks for log-MAP
-       bursts. lm_harq_ir and lm_db_harq_ir keep one scale throughout.
+     - lm_random_mixed and lm_random_errors draw the mode of each job, and
+       its burst follows the mode's scale (4 units per nat in log-MAP mode, 2
+       in max-log mode), so one process can combine bursts of both scales.
+       The results stay bit-exact against the model. lm_random_kept and
+       lm_random_kept_errors keep one mode and scale per process, as the
+       interface specification asks for log-MAP bursts (``make test-top``).
+       The testbench builds a preset record at the max-log scale even for a
+       log-MAP process, which only matters where a process refuses it.
    * - log-MAP abort coverage
-     - ``cp_lm_abort`` is hit twice in the log-MAP runs, once each by the
-       queue resets of lm_queue_reset and lm_db_queue_reset, which depend on
-       the reset landing in mid-decode. The watchdog and global-reset runs
-       under log-MAP traffic check their jobs but never reach the point.
+     - ``cp_lm_abort`` counts a decoder abort while a decoder works in
+       log-MAP mode. lm_abort_watchdog and lm_abort_queue_reset time their
+       abort from the probe 1,000 cycles into a K=6144 log-MAP decode of each
+       code, and a coverage build of those runs alone at eight decoders hit
+       the point twice per run. No watchdog can stop a job in its decode
+       phase, so the watchdog run stops a job in its output drain while
+       another log-MAP job decodes. A global reset never reaches the point,
+       which is off while reset is asserted; lm_abort_global_reset checks
+       through the probe that a decode runs when the reset comes. The point
+       cannot tell an abort of the decoding job from one of a job in its
+       output drain.
    * - clocks of the two modes
      - lm_clocks shows equal clocks for a log-MAP and a max-log decode of the
        same burst from the decoder's start handshake to the release of its
-       input buffer. The whole-job figures of both modes come from ``make
-       perf`` at eight decoders only. Log-MAP throughput at two decoders was
-       not measured.
+       input buffer. ``make perf`` measures whole jobs of both modes at eight
+       decoders against the targets, and at two decoders without a target:
+       0.301 and 0.239 decoded bits per clock in both modes (binary, K=6144
+       and 512), 0.298 in both modes and 0.220 against 0.219
+       (double-binary, max-log against log-MAP).
    * - double-binary log-MAP clip
      - The span proof of log-MAP mode bounds the correction by 3 per step,
        which gives R_L = 55 (``make span-logmap``). No clip above 55 was
