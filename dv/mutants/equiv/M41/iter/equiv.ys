@@ -76,6 +76,13 @@ endmodule
 EOT
 hierarchy -top equiv
 flatten
+
+# Merge cells of the two sides that have the same type and the same inputs, before the solver
+# sees them. Such a merge changes no function, and it folds the write logic of the output
+# store's 8,192 flops into one copy, which otherwise takes most of the run. The $equiv cells
+# are left out, so every matched bit keeps its own cell and is proved below.
+opt_merge t:$equiv %n
+
 equiv_simple
 equiv_induct
 equiv_status -assert
