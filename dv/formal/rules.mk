@@ -54,6 +54,14 @@ FORMAL_SVA_FLAGS := $(subst -j $(NPROC),-j $(FORMAL_SVA_JOBS) --build-jobs $(FOR
 UNIT_TESTS += test-formal-sva
 .PHONY: formal test-formal-sva
 
+# Start order, longest first by the task times of a make ci. It only orders the start: a
+# task missing here starts last, and a name that is no task is dropped.
+FORMAL_ORDER := dma:bmc_two dma_wr:client_one dma:bmc_one dma_wr:client_two dma_wr:data_one \
+	dma_wr:bus_two dma_wr:bus_one dma:cover_two sched:bmc_full sched:bmc_short dma_wr:cover_two \
+	cpl_slots:prove_ring_s4 sched:cover_short fifo:prove_d4 cpl_slots:prove_s4 queue_arb:prove_w3 \
+	cpl_slots:prove_s2 fifo:prove_d2 cpl_slots:cover_s4 queue_arb:cover_w3 fifo:cover_d2 fifo:cover_d4
+FORMAL_START = $(filter $(FORMAL_TASKS),$(FORMAL_ORDER)) $(filter-out $(FORMAL_ORDER),$(FORMAL_TASKS))
+
 # Every task runs, side by side under make -j, even when another one fails. Each leaves
 # one result line, and the summary lists them in FORMAL_TASKS order with a task that left
 # none as MISSING. TMPDIR is kept short because ABC can hang on a long one.
@@ -62,7 +70,7 @@ formal:
 	rm -rf $(FORMAL_BUILD)/results
 	mkdir -p $(FORMAL_BUILD)/results
 	$(MAKE) --no-print-directory -k $(call sub_jobs,$(FORMAL_JOBS)) \
-		$(addprefix formal-task-,$(subst :,.,$(FORMAL_TASKS))) || true
+		$(addprefix formal-task-,$(subst :,.,$(FORMAL_START))) || true
 	@status=0; passed=0; failed=0; \
 	printf '%-24s %-8s %s\n' task result seconds > $(FORMAL_BUILD)/summary.txt; \
 	for entry in $(subst :,.,$(FORMAL_TASKS)); do \
