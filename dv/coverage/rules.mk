@@ -5,7 +5,7 @@ COV_DIR := dv/coverage
 COV_MIN ?= 90
 COV_TIMEOUT ?= 1200
 COV_JOBS ?= 2
-COV_TOP_JOBS ?= $(NPROC)
+COV_TOP_JOBS ?= 4
 COV_EXCLUDE := $(COV_DIR)/exclusions.txt
 COV_POINTS := $(COV_DIR)/wk_cov_points.sv
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -45,10 +45,22 @@ $(COV_BUILD)/rr_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_rr) -GNumSiso=$*)
 $(COV_BUILD)/siso_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_siso) -GNumSiso=$*)
-# The top level heads the longest chain of make ci, so its builds compile in more pieces
-$(COV_BUILD)/top_n%/Vtb: COV_JOBS = $(COV_TOP_JOBS)
-$(COV_BUILD)/top_n%/Vtb: $(COV_DEPS)
-	$(call cov_verilate,$(COV_SRC_top) -GNumSiso=$*)
+# The top level heads the longest chain of make ci. Both widths build side by side from one
+# job slot, each compiling COV_TOP_JOBS files at once outside the job server. Under the busy
+# server of make ci they shared one slot and compiled one file at a time, so the eight-decoder
+# build took 15 minutes and the two-decoder build started five minutes late.
+$(COV_BUILD)/top_n8/Vtb $(COV_BUILD)/top_n2/Vtb: COV_JOBS = $(COV_TOP_JOBS)
+$(COV_BUILD)/top_n8/Vtb $(COV_BUILD)/top_n2/Vtb &: $(COV_DEPS)
+	status=0; \
+	for decoders in 8 2; do \
+		( mkdir -p $(COV_BUILD)/top_n$$decoders && MAKEFLAGS= $(VERILATOR) $(COV_FLAGS) \
+			--Mdir $(COV_BUILD)/top_n$$decoders -o Vtb $(COV_SRC_top) -GNumSiso=$$decoders \
+			> $(COV_BUILD)/top_n$$decoders/build.log 2>&1 || \
+			{ tail -n 40 $(COV_BUILD)/top_n$$decoders/build.log; exit 1; } ) & \
+		pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	exit $$status
 $(COV_BUILD)/dma/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_dma))
 $(COV_BUILD)/sva/Vtb: $(COV_DEPS)
@@ -70,6 +82,22 @@ COV_ARGS_siso_n2 = +verilator+error+limit+10000
 COV_UNIT_RUNS := deccore_n8 deccore_n2 sva il_n8 il_n2 smoke regs sched rr_n8 rr_n2 siso_n8 siso_n2
 COV_TOP_RUNS = $(addprefix top_,$(subst :,_,$(TOP_CI_RUNS)))
 COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS) $(addprefix dma_,$(DMA_SEEDS))
+
+# Start order, longest first. A unit run costs little beside its build, so the units go by
+# the size of their generated C++. The top runs named here took 10 s or more of CPU each.
+# These lists only order the start: a run missing here starts after the named ones, and a
+# name that is no run is dropped.
+COV_UNIT_FIRST := deccore_n8 siso_n8 sva deccore_n2 siso_n2 il_n8 il_n2 dma_1 dma_2 dma_3 \
+	rr_n8 rr_n2
+COV_TOP_FIRST := top_encode_order_random_78_8 top_encode_order_random_77_8 \
+	top_lm_random_mixed_423_2 top_lm_clocks_420_2 top_random_21_2 top_lm_db_decode_404_2 \
+	top_lm_random_mixed_421_8 top_db_random_mixed_11_8 top_lm_decode_403_2 \
+	top_config_wdog_lowered_101_8 top_random_16_8 top_lm_clocks_419_8 \
+	top_hr_random_reorder_320_2 top_hr_random_reorder_317_8 top_lm_random_errors_425_8 \
+	top_lm_random_mixed_422_8 top_random_errors_24_8 top_lm_random_errors_424_8 \
+	top_hr_random_reorder_314_8 top_config_wdog_lowered_106_2 top_random_12_8 \
+	top_db_random_errors_23_8
+cov_start = $(filter $(1),$(2)) $(filter-out $(2),$(1))
 
 # Tests whose every run is a coverage run above with the same arguments and a pass check at
 # least as strict, so CI takes their verdict from the coverage stage instead of building and
@@ -134,10 +162,11 @@ cov-runs:
 	$(MAKE) --no-print-directory -k $(call sub_jobs,$(NPROC)) cov-runs-top cov-runs-units
 
 cov-runs-top:
-	$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(COV_TOP_RUNS))
+	$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(call cov_start,$(COV_TOP_RUNS),$(COV_TOP_FIRST)))
 
 cov-runs-units:
-	$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(filter-out $(COV_TOP_RUNS),$(COV_RUNS)))
+	$(MAKE) --no-print-directory -k \
+		$(addprefix cov-run-,$(call cov_start,$(filter-out $(COV_TOP_RUNS),$(COV_RUNS)),$(COV_UNIT_FIRST)))
 
 # Every run must leave a result and a coverage file, or the report fails. A KNOWN run needs no
 # coverage file.
