@@ -991,6 +991,14 @@ values that no bijective entry produces, and branches that end in a
 ``return`` inside a function, which the simulator does not count although the
 function's counts show they run.
 
+The two top-level builds start together and compile four files each outside
+the job server of ``make ci``, because they otherwise shared one slot with
+the other stages and the eight-decoder build took 15 minutes. Runs start
+longest first (``COV_UNIT_FIRST`` and ``COV_TOP_FIRST`` in
+``dv/coverage/rules.mk``), and ``make formal`` starts its tasks the same way
+(``FORMAL_ORDER``). These lists set only the start order, so a run or task
+that they miss still runs.
+
 Results
 ~~~~~~~
 
