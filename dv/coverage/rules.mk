@@ -123,9 +123,10 @@ cov-run-dma_%: $(COV_BUILD)/dma/Vtb | $(COV_BUILD)/runs
 		line=1; else line=0; fi; \
 	$(call cov_result,dma_$*,"$$rc" = 0 -a $$line = 1,exit $$rc$(comma) pass line $$line)
 
-# Top runs are top_NAME_SEED_DECODERS, and test names contain underscores. Each run waits
-# only for the build of its own width. A failing test named in KNOWN_FAILURES is reported as
-# KNOWN, as make test-top does, and the simulator writes no coverage file for it.
+# Top runs are top_NAME_SEED_DECODERS, and test names contain underscores. The two widths
+# come from one recipe, so every top run waits for both builds. A failing test named in
+# KNOWN_FAILURES is reported as KNOWN, as make test-top does, and the simulator writes no
+# coverage file for it.
 define cov_top_run
 	@name=$$(echo $(1) | sed -E 's/_[0-9]+_[0-9]+$$//'); \
 	seed=$$(echo $(1) | sed -E 's/.*_([0-9]+)_[0-9]+$$/\1/'); \
