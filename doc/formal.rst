@@ -12,7 +12,7 @@ written again as concurrent assertions in checker modules that are bound to the
 units, so they also run in simulation.
 
 ``make formal`` runs every task below, prints one line per task and fails
-unless each one ends in PASS. A task that times out (600 s each) or cannot
+unless each one ends in PASS. A task that times out (1,200 s each) or cannot
 run counts as a failure. ``make ci`` runs it.
 
 Results
