@@ -36,25 +36,43 @@ n = int(os.environ["LINE"]) - 1
 lines[n] = lines[n].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))' "$tree/$file"
   # A test target with several runs may stop at its first failing run (WK_STOP_ON_FAIL)
-  WK_STOP_ON_FAIL=1 timeout 1800 make -C "$tree" BUILD=build "$test" > "$tree/test.log" 2>&1
+  TIMEFORMAT="%R %U %S"
+  { time WK_STOP_ON_FAIL=1 timeout 1800 make -C "$tree" BUILD=build "$test" \
+      > "$tree/test.log" 2>&1; } 2> "$tree/time.txt"
   rc=$?
+  read -r wall user kernel < "$tree/time.txt"
+
+  # Keep the run logs that a bench writes into its build folder (test-dma, test-enc), because
+  # test-dma reports its failed checks only there. Build logs stay out: their warnings quote
+  # source lines that can hold the words searched for below.
+  mkdir -p "$tree/runs"
+  if [[ -d $tree/build ]]; then
+    (cd "$tree/build" && find . -name '*.log' ! -name build.log -print0 |
+      xargs -0 -r cp --parents -t ../runs)
+  fi
+
+  spent=$(awk -v wall="$wall" -v user="$user" -v kernel="$kernel" \
+    'BEGIN { printf "%.0f s, %.0f CPU-s", wall, user + kernel }')
   if [[ $rc -eq 0 ]]; then
-    echo "$id: SURVIVED ($test)"
+    echo "$id: SURVIVED ($test, $spent)"
     survived=$((survived + 1))
   elif [[ $rc -eq 124 ]]; then
     echo "$id: time-out after 1800 s, no verdict (see $tree/test.log)"
     broken=$((broken + 1))
-  elif ! grep -qE "passed, [0-9]+ failed|Assertion failed|%Fatal|watchdog|FAIL|^ERROR: |^wk_model: error" "$tree/test.log"; then
-    # No test ran to a verdict: the copy did not build. A failed check (ERROR) or a model
-    # that stops on an input it rejects ends a run before its count of passed checks.
+  elif ! grep -rqE "passed, [1-9][0-9]* failed|Assertion failed|%Fatal|watchdog|FAIL|^ERROR: |^wk_model: error" \
+      "$tree/test.log" "$tree/runs"; then
+    # No test failed: the copy did not build. A count of passed checks with none failed is
+    # no evidence, because a bench that builds one width at a time can pass the first and
+    # then fail to build the next. A failed check (ERROR) or a model that stops on an input
+    # it rejects ends a run before its count.
     echo "$id: does not build (see $tree/test.log)"
     broken=$((broken + 1))
   else
-    echo "$id: killed by $test"
+    echo "$id: killed by $test ($spent)"
     killed=$((killed + 1))
   fi
   # The copy's build folder (about half a gigabyte) goes once the row has its verdict; its
-  # test log stays. Kept, the whole table would need some 25 GB of disk.
+  # test and run logs stay. Kept, the whole table would need some 25 GB of disk.
   rm -rf "$tree/build"
 done < "$table"
 echo "$killed killed, $survived survived, $broken not built"
