@@ -20,10 +20,15 @@ $(DECCORE_BUILD)/n%/Vtb_deccore: $(DECCORE_DEPS)
 .PHONY: test-deccore test-deccore-long
 UNIT_TESTS += test-deccore
 
-# Both widths run even when the first one fails, each with its run time
-test-deccore: $(DECCORE_BUILD)/n8/Vtb_deccore $(DECCORE_BUILD)/n2/Vtb_deccore
+# Both widths run even when the first one fails, each with its run time. A mutant copy
+# (WK_STOP_ON_FAIL) builds the second width only after the first has passed.
+test-deccore: $(DECCORE_BUILD)/n8/Vtb_deccore $(if $(WK_STOP_ON_FAIL),,$(DECCORE_BUILD)/n2/Vtb_deccore)
 	status=0; \
 	for n in 8 2; do \
+		if [ -n "$$WK_STOP_ON_FAIL" ]; then \
+			[ $$status -eq 0 ] || break; \
+			$(MAKE) --no-print-directory $(DECCORE_BUILD)/n$$n/Vtb_deccore || exit 1; \
+		fi; \
 		SECONDS=0; \
 		$(DECCORE_BUILD)/n$$n/Vtb_deccore +verilator+seed+1 +known=$(WK_KNOWN) \
 			| tee $(DECCORE_BUILD)/n$$n.log || status=1; \

@@ -19,9 +19,15 @@ $(SB_BUILD)/sb%/Vtb_sb: $(SB_TB_DEPS)
 	$(VERILATOR) $(SB_SIM_FLAGS) --top-module tb_sb -GNumSiso=$* --Mdir $(SB_BUILD)/sb$* \
 		-o Vtb_sb -LDFLAGS -lm $(SB_TB_SRC) $(MODEL_SRC)
 
-# Both builds run even when the first fails
-test-sb: $(SB_BUILD)/sb8/Vtb_sb $(SB_BUILD)/sb2/Vtb_sb
+# Both builds run even when the first fails. A mutant copy (WK_STOP_ON_FAIL) builds the
+# second only after the first has passed.
+test-sb: $(SB_BUILD)/sb8/Vtb_sb $(if $(WK_STOP_ON_FAIL),,$(SB_BUILD)/sb2/Vtb_sb)
 	status=0; \
-	$(SB_BUILD)/sb8/Vtb_sb || status=1; \
-	$(SB_BUILD)/sb2/Vtb_sb || status=1; \
+	for n in 8 2; do \
+		if [ -n "$$WK_STOP_ON_FAIL" ]; then \
+			[ $$status -eq 0 ] || break; \
+			$(MAKE) --no-print-directory $(SB_BUILD)/sb$$n/Vtb_sb || exit 1; \
+		fi; \
+		$(SB_BUILD)/sb$$n/Vtb_sb || status=1; \
+	done; \
 	exit $$status

@@ -31,10 +31,17 @@ $(SCHED_BUILD)/rr%/Vwk_rr_tb: $(RR_TB_DEPS)
 	$(VERILATOR) $(SCHED_SIM_FLAGS) --top-module wk_rr_tb -GNumSiso=$* --Mdir $(SCHED_BUILD)/rr$* \
 		-o Vwk_rr_tb -LDFLAGS -lm $(RR_TB_SRC) $(MODEL_SRC)
 
-# Every test runs even when an earlier one fails
-test-sched: $(SCHED_BUILD)/sched/Vwk_sched_tb $(SCHED_BUILD)/rr8/Vwk_rr_tb $(SCHED_BUILD)/rr2/Vwk_rr_tb
+# Every test runs even when an earlier one fails. A mutant copy (WK_STOP_ON_FAIL) builds
+# each bench only after the one before has passed.
+SCHED_BENCHES := sched/Vwk_sched_tb rr8/Vwk_rr_tb rr2/Vwk_rr_tb
+
+test-sched: $(addprefix $(SCHED_BUILD)/,$(if $(WK_STOP_ON_FAIL),$(firstword $(SCHED_BENCHES)),$(SCHED_BENCHES)))
 	status=0; \
-	$(SCHED_BUILD)/sched/Vwk_sched_tb || status=1; \
-	$(SCHED_BUILD)/rr8/Vwk_rr_tb || status=1; \
-	$(SCHED_BUILD)/rr2/Vwk_rr_tb || status=1; \
+	for bench in $(SCHED_BENCHES); do \
+		if [ -n "$$WK_STOP_ON_FAIL" ]; then \
+			[ $$status -eq 0 ] || break; \
+			$(MAKE) --no-print-directory $(SCHED_BUILD)/$$bench || exit 1; \
+		fi; \
+		$(SCHED_BUILD)/$$bench || status=1; \
+	done; \
 	exit $$status

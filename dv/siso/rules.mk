@@ -17,10 +17,15 @@ $(BUILD)/siso/n%/Vtb_siso_array: $(SISO_TB_DEPS)
 		--Mdir $(BUILD)/siso/n$* -o Vtb_siso_array -LDFLAGS -lm \
 		$(SISO_TB_SRC) $(MODEL_SRC)
 
-# Both builds run even when the first fails, each with its run time
-test-siso: $(BUILD)/siso/n8/Vtb_siso_array $(BUILD)/siso/n2/Vtb_siso_array
+# Both builds run even when the first fails, each with its run time. A mutant copy
+# (WK_STOP_ON_FAIL) builds the second width only after the first has passed.
+test-siso: $(BUILD)/siso/n8/Vtb_siso_array $(if $(WK_STOP_ON_FAIL),,$(BUILD)/siso/n2/Vtb_siso_array)
 	status=0; \
 	for n in 8 2; do \
+		if [ -n "$$WK_STOP_ON_FAIL" ]; then \
+			[ $$status -eq 0 ] || break; \
+			$(MAKE) --no-print-directory $(BUILD)/siso/n$$n/Vtb_siso_array || exit 1; \
+		fi; \
 		SECONDS=0; \
 		$(BUILD)/siso/n$$n/Vtb_siso_array +verilator+error+limit+10000 || status=1; \
 		echo "test-siso NumSiso=$$n: $$SECONDS s"; \
