@@ -71,19 +71,35 @@ MUTANT_IDS = $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
 # one whose proof is partial or fails stays unproved (a known failure if listed as one).
 MUTANT_WAIVED :=
 
+# Start order: the two longest proofs of the last clean-clone run, the other proofs, then
+# the rows. The rows take turns by test target, the target with the costliest build first,
+# and within a target survivors go first because they run every bench of it. Taking turns
+# keeps apart the rows of test-deccore and test-il, whose builds each run eight compilers.
+# A row whose target is not listed goes last in its turn.
+MUTANT_LONG_PROOFS := M44 M41
+MUTANT_TARGET_ORDER := test-deccore test-siso test-enc test-sb test-sched test-il test-dma test-regs
+MUTANT_ORDER = $(shell awk -F'\t' -v targets="$(MUTANT_TARGET_ORDER)" -v proofs=" $(MUTANT_PROOFS) " \
+	'NR > 1 { rank = split(targets, names, " ") + 1; for (i in names) if (names[i] == $$8) rank = i; \
+	print rank, (index(proofs, " " $$1 " ") ? 0 : 1), $$1 }' dv/mutants/mutants.tsv | \
+	sort -k1,1n -k2,2n -k3,3 | awk '{ print turn[$$1]++, $$1, $$3 }' | \
+	sort -k1,1n -k2,2n | cut -d" " -f3)
+
 # Every row leaves a result line, and a row without one fails the count below. The
 # equivalence proofs run beside the rows.
 mutants:
 	test $(words $(MUTANT_WAIVED)) -le 2
 	rm -rf $(MUTANT_BUILD)/results $(MUTANT_BUILD)/equiv/summary.txt
 	mkdir -p $(MUTANT_BUILD)/results
-	$(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) mutants-equiv \
-		$(addprefix mutant-,$(MUTANT_IDS)) || true
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) \
+		$(addprefix mutants-equiv-,$(filter $(MUTANT_PROOFS),$(MUTANT_LONG_PROOFS))) mutants-equiv \
+		$(addprefix mutant-,$(MUTANT_ORDER)) || true
 	for id in $(MUTANT_IDS); do cat $(MUTANT_BUILD)/results/$$id.txt 2>/dev/null || true; done \
 		> $(BUILD)/mutants.raw
 	grep "^M" $(BUILD)/mutants.raw | sort | tee $(BUILD)/mutants.log
 	test $$(grep -c "^M" $(BUILD)/mutants.log) -eq $$(tail -n +2 dv/mutants/mutants.tsv | wc -l)
 	@echo "$$(grep -c 'killed by' $(BUILD)/mutants.log) killed, $$(grep -c SURVIVED $(BUILD)/mutants.log) survived, $$(grep -c 'not build\|no longer\|time-out' $(BUILD)/mutants.log) not built"
+	@awk 'match($$0, /[0-9]+ CPU-s/) { cpu += substr($$0, RSTART) } \
+		END { printf "mutants: rows took %d CPU-s in all\n", cpu }' $(BUILD)/mutants.log
 	! grep "SURVIVED\|not build\|no longer\|time-out" $(BUILD)/mutants.log | \
 		grep -v "^\($(subst $(space),\|,$(strip $(MUTANT_WAIVED) $(MUTANT_PROOFS) $(filter M%,$(KNOWN_FAILURES))))\):"
 	status=0; proved=0; unproved=0; for id in $(MUTANT_PROOFS); do \
@@ -115,7 +131,7 @@ ci:
 	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-stages || status=$$?; \
 	echo "ci took $$(( $$(date +%s) - start )) s"; exit $$status
 
-ci-stages: coverage mutants formal $(CI_TESTS) lint elab
+ci-stages: mutants coverage formal $(CI_TESTS) lint elab
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_CFG) -f $(RTL_F) --top-module $(TOP)
