@@ -138,6 +138,34 @@ encode throughput),
 point and the metric span search), ``make model`` (the protocol models),
 ``make formal``, ``make mutants`` and ``make coverage``.
 
+Run time
+~~~~~~~~
+
+A mutant row of ``make mutants`` costs about as much as the build of its
+unit bench. In ``make mutant-M20`` with an empty compiler cache, for
+example, the decoder-core bench at eight decoders took 132 s to build and
+14 s to run, and the one at two decoders 49 s and 3 s. ccache supplies the
+model, the simulator's run-time library and the benches that the fault does
+not reach, but nothing else, because a fault changes the bench's generated
+headers and with them every file of it.
+
+Every mutant copy sets WK_STOP_ON_FAIL. test-siso, test-deccore, test-sb and
+test-sched then build a bench only after the one before it has passed, as
+test-il already did, and test-enc and test-dma stop at their first failing
+run. A killed row therefore stops at its first failing bench, while a
+surviving row still builds and runs all of them. A row is killed only when a
+check failed, in its test log or in the run logs that its bench wrote, and
+those logs are kept when the copy's build folder is removed. Each verdict
+line ends with the row's wall time and CPU time, and the stage ends with the
+CPU time of all rows.
+
+The stage asks for the proofs of M44 and M41 first, since they were the
+longest of the last clean-clone run, then for the other proofs and the rows.
+The rows take turns by test target, the target with the costliest build
+first and its survivors ahead of its killed rows, which keeps the rows of
+test-deccore and test-il apart because their builds run eight compilers
+each.
+
 Scoreboards
 ~~~~~~~~~~~
 
