@@ -156,7 +156,9 @@ test-il already did, and test-enc and test-dma stop at their first failing
 run. A killed row therefore stops at its first failing bench, while a
 surviving row still builds and runs all of them. A row is killed only when a
 check failed, in its test log or in the run logs that its bench wrote, and
-those logs are kept when the copy's build folder is removed. Each verdict
+those logs are kept when the copy's build folder is removed. A run of
+test-enc or test-dma that hits its own wall-clock limit is reported as a
+time-out, and a row whose only failure is such a time-out has no verdict. Each verdict
 line ends with the row's wall time and CPU time, and the stage ends with the
 CPU time of all rows.
 

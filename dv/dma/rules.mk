@@ -18,8 +18,9 @@ test-dma: $(DMA_BUILD)/obj/tb_dma
 	for seed in $(DMA_SEEDS); do \
 		echo "tb_dma seed $$seed"; \
 		timeout 120 $(DMA_BUILD)/obj/tb_dma +verilator+seed+$$seed +verilator+error+limit+1000 \
-			> $(DMA_BUILD)/seed$$seed.log 2>&1; status=$$?; \
+			> $(DMA_BUILD)/seed$$seed.log 2>&1 && status=0 || status=$$?; \
 		grep -v '^- ' $(DMA_BUILD)/seed$$seed.log | tail -n 12; \
+		if [ $$status -eq 124 ]; then echo "TIME-OUT tb_dma seed $$seed after 120 s"; exit 1; fi; \
 		if [ $$status -ne 0 ]; then echo "tb_dma seed $$seed exited with $$status"; exit 1; fi; \
 		tail -n 20 $(DMA_BUILD)/seed$$seed.log | grep -Eq '^[0-9]+ passed, 0 failed$$' \
 			|| { echo "tb_dma seed $$seed: no passing result line"; exit 1; }; \

@@ -20,7 +20,8 @@ $(ENC_BUILD)/obj/tb_enc: $(ENC_TB_FILES) $(MODEL_SRC) $(wildcard dv/model/*.h)
 		$(ENC_TB_FILES) $(MODEL_SRC) > $(ENC_BUILD)/build.log 2>&1 \
 		|| { tail -n 40 $(ENC_BUILD)/build.log; exit 1; }
 
-# Runs are TEST:SEED; a run passes only on its own result line with no failure
+# Runs are TEST:SEED; a run passes only on its own result line with no failure. A run that
+# hits the wall-clock limit is reported as a time-out, which is no failed check.
 define enc_run
 	@status=0; for run in $(1); do \
 		IFS=: read -r name seed <<< "$$run"; \
@@ -30,6 +31,9 @@ define enc_run
 		grep -E '^perf ' $$log || true; \
 		if [ $$rc = 0 ] && grep -qE "^$$name: [0-9]+ passed, 0 failed$$" $$log; then \
 			echo "PASS enc $$name seed $$seed"; \
+		elif [ $$rc = 124 ]; then \
+			status=1; echo "TIME-OUT enc $$name seed $$seed after 600 s ($$log)"; \
+			if [ -n "$$WK_STOP_ON_FAIL" ]; then break; fi; \
 		else \
 			status=1; echo "FAIL enc $$name seed $$seed ($$log)"; \
 			grep -m 5 ERROR $$log || tail -n 5 $$log; \

@@ -59,17 +59,20 @@ open(path, "w").write("\n".join(lines))' "$tree/$file"
   elif [[ $rc -eq 124 ]]; then
     echo "$id: time-out after 1800 s, no verdict (see $tree/test.log)"
     broken=$((broken + 1))
-  elif ! grep -rqE "passed, [1-9][0-9]* failed|Assertion failed|%Fatal|watchdog|FAIL|^ERROR: |^wk_model: error" \
+  elif grep -rqE "passed, [1-9][0-9]* failed|Assertion failed|%Fatal|watchdog|FAIL|^ERROR: |^wk_model: error" \
       "$tree/test.log" "$tree/runs"; then
-    # No test failed: the copy did not build. A count of passed checks with none failed is
-    # no evidence, because a bench that builds one width at a time can pass the first and
-    # then fail to build the next. A failed check (ERROR) or a model that stops on an input
-    # it rejects ends a run before its count.
-    echo "$id: does not build (see $tree/test.log)"
-    broken=$((broken + 1))
-  else
+    # A failed check (ERROR) or a model that stops on an input it rejects ends a run before
+    # its count. A count of passed checks with none failed is no evidence, because a bench
+    # that builds one width at a time can pass the first and then fail to build the next.
     echo "$id: killed by $test ($spent)"
     killed=$((killed + 1))
+  elif grep -qE "^TIME-OUT " "$tree/test.log"; then
+    # A run hit its own wall-clock limit with no check failed
+    echo "$id: time-out of a run of $test, no verdict (see $tree/test.log)"
+    broken=$((broken + 1))
+  else
+    echo "$id: does not build (see $tree/test.log)"
+    broken=$((broken + 1))
   fi
   # The copy's build folder (about half a gigabyte) goes once the row has its verdict; its
   # test and run logs stay. Kept, the whole table would need some 25 GB of disk.
