@@ -44,6 +44,9 @@ TOP_CI_RUNS := smoke:1:8 random:11:8 random:12:8 random:15:8 random:16:8 corner:
 	hr_reserve_write:310:8 hr_reserve_read:311:8 hr_wdog_off:312:8 hr_completion_reset:313:8 \
 	hr_random_reorder:314:8 hr_random_reorder_errors:315:8 harq_dr3_held_fetch:316:8 \
 	hr_random_reorder:317:8 hr_output:318:2 hr_two_held:319:2 hr_random_reorder:320:2 \
+	hr_two_record_writes:321:8 hr_two_record_writes:322:8 hr_two_record_writes:323:8 \
+	hr_two_record_writes:324:2 hr_two_held_writeback:325:8 hr_two_held_writeback:326:8 \
+	hr_two_held_writeback:327:2 hr_two_held_llr:328:8 hr_two_held_llr:329:8 hr_two_held_llr:330:2 \
 	lm_decode:401:8 lm_db_decode:402:8 lm_decode:403:2 lm_db_decode:404:2 \
 	lm_random_mixed:421:8 lm_random_mixed:422:8 lm_random_mixed:423:2 \
 	lm_random_errors:424:8 lm_random_errors:425:8 \

@@ -33,6 +33,7 @@ task run_test(input string name);
       if (!found) run_test_config(name, found);
       if (!found) run_test_db(name, found);
       if (!found) run_test_held(name, found);
+      if (!found) run_test_held2(name, found);
       if (!found) run_test_gate(name, found);
       if (!found) run_test_lm(name, found);
       check(found, {"unknown test ", name});
@@ -48,6 +49,7 @@ endtask
 `include "wk_top_tests_config.svh"
 `include "wk_top_tests_db.svh"
 `include "wk_top_tests_held.svh"
+`include "wk_top_tests_held2.svh"
 `include "wk_top_tests_gate.svh"
 `include "wk_top_tests_lm.svh"
 
