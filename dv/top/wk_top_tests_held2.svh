@@ -37,18 +37,22 @@ function wk_top_fault held2_hold(hr_client_e client, wk_top_job job);
 endfunction
 
 // Two jobs stopped in turn on one client, each by its own window with its response held. The
-// second goes out on the other ID once the first has ended and is held there as well.
+// second is posted once the first is held, waits for it without counting, goes out on the
+// other ID once the first has ended and is held there as well.
 task held2_stop_pair(input hr_client_e client, input wk_top_packet pkt[2], input int wdog,
                      output wk_top_job held[2], output wk_top_fault rule[2],
                      output longint unsigned window_end[2]);
   string what = hr_name(client);
+  longint unsigned second_out;
   for (int i = 0; i < 2; i++) begin
     held[i] = held2_job(client, i, pkt[i]);
     hr_expect_timeout(held[i], client);
     rule[i] = held2_hold(client, held[i]);
     post(held[i]);
     wait_fired(rule[i], 60_000, $sformatf("%s %0d", what, i));
-    wait_record_of(held[i], 40_000, $sformatf("%s %0d", what, i));
+  end
+  for (int i = 0; i < 2; i++) begin
+    wait_record_of(held[i], 60_000, $sformatf("%s %0d", what, i));
     window_end[i] = check_held(held[i], rule[i], wdog);
     check(record_cycle(held[i].queue, held[i].index) >= window_end[i], $sformatf(
           "%s: TIMEOUT written at %0d, its window cannot end before %0d",
@@ -77,10 +81,12 @@ task held2_stop_pair(input hr_client_e client, input wk_top_packet pkt[2], input
             client
         ) + 1
         ));
-  check(rule[1].fire_cycle + OrderSlack > window_end[0], $sformatf(
-        "%s: second held burst out at %0d, before the first job's window ended at %0d",
+  second_out = rule[1].is_write ? first_aw(rule[1].lo, rule[1].hi, held[1].posted_cycle) :
+      first_read(rule[1].lo, rule[1].hi, held[1].posted_cycle);
+  check(second_out != 0 && second_out + OrderSlack > window_end[0], $sformatf(
+        "%s: second job's first burst out at %0d, before the first job's window ended at %0d",
         what,
-        rule[1].fire_cycle,
+        second_out,
         window_end[0]
         ));
 endtask
@@ -106,7 +112,7 @@ function void check_in_turn(wk_top_job behind[$], longint unsigned held_end,
   end
 endfunction
 
-// No burst of the client touched the range between two cycles
+// Bursts that touched a range between two cycles
 function int bursts_between(bit is_write, addr_t lo, addr_t hi, longint unsigned from,
                             longint unsigned to);
   int count = 0;
@@ -179,12 +185,12 @@ task test_hr_two_record_writes();
   hr_setup(wdog);
   check_reserve = 1'b1;
   foreach (pkt[i]) begin
-    pkt[i] = new_packet(i < 2 ? HeldK : BehindK);
-    preset_record(pkt[i], RecValid, snr_fail(pkt[i].k, ncb(pkt[i].k)));
+    pkt[i] = new_packet(i < 2 ? HeldK : BehindK, -1, 1'(i % 2));
+    preset_record(pkt[i], RecValid, snr_fail(pkt[i].k, ncb(pkt[i].k, pkt[i].code)));
   end
   pair = '{pkt[0], pkt[1]};
 
-  // A on queue 0, then B on queue 1
+  // A on queue 0, then B of the double-binary code on queue 1
   held2_stop_pair(HrRecordWrite, pair, wdog, held, rule, window_end);
   foreach (pair[i]) begin
     check(record_state(pair[i]) == wk_model_dpi_pkg::RecordCrc, $sformatf(
@@ -292,7 +298,8 @@ endtask
 
 // Two held responses on one client, three jobs behind them that end with TIMEOUT in turn,
 // and jobs of other clients that go on meanwhile. Once the first response is released, a
-// new job takes the released ID while the other response is still held.
+// new job takes the released ID while the other response is still held. With record writes
+// held, the queue of the later release is reset before the first one.
 
 task test_hr_two_held_behind(input hr_client_e client);
   int wdog = WdogLimitReset;
@@ -311,11 +318,14 @@ task test_hr_two_held_behind(input hr_client_e client);
   longint unsigned seen;
   int first = $urandom_range(1);
   int used;
+  int reset_queue;
+  longint unsigned reset_start;
+  logic [31:0] value;
   hr_setup(wdog);
   check_reserve = 1'b1;
   foreach (pkt[i]) begin
-    pkt[i] = new_packet(i < 2 ? HeldK : BehindK);
-    if (is_write) preset_record(pkt[i], RecValid, snr_fail(pkt[i].k, ncb(pkt[i].k)));
+    pkt[i] = new_packet(i < 2 ? HeldK : BehindK, -1, 1'(i % 2));
+    if (is_write) preset_record(pkt[i], RecValid, snr_fail(pkt[i].k, ncb(pkt[i].k, pkt[i].code)));
   end
   pair = '{pkt[0], pkt[1]};
   held2_stop_pair(client, pair, wdog, held, rule, window_end);
@@ -380,6 +390,15 @@ task test_hr_two_held_behind(input hr_client_e client);
   check(!rule[0].released && !rule[1].released, $sformatf(
         "%s: responses still held after the jobs behind", what));
 
+  // The context of a stopped write-back holds its queue's reset until its record writes are
+  // answered, so we reset the queue whose response stays held longer
+  if (is_write) begin
+    reset_queue = held[1-first].queue;
+    queue_polled[reset_queue] = 1'b0;
+    reg_write(qreg(reset_queue, QrCtrl), 32'h2);
+    reset_start = lite.aw_cycle;
+  end
+
   // The released ID serves a new job while the other stays held
   rule[first].release_hold();
   repeat (200) @(posedge vif.clk);
@@ -406,9 +425,40 @@ task test_hr_two_held_behind(input hr_client_e client);
         rule[1-first].held_id
         ));
   check(!rule[1-first].released, $sformatf("%s: new job done with one response still held", what));
+  if (is_write) begin
+    reg_read(qreg(reset_queue, QrStatus), value);
+    check(value[3] && !value[2], $sformatf(
+          "queue %0d reset from %0d: STATUS %08h with a record write of %s still held",
+          reset_queue,
+          reset_start,
+          value,
+          held[1-first].name()
+          ));
+  end
 
   // Both released, every queue uses the client again and the held processes combine
   rule[1-first].release_hold();
+  if (is_write) begin
+    wait_bits(qreg(reset_queue, QrStatus), 32'hC, 32'h4, 40_000, $sformatf(
+              "queue %0d reset done", reset_queue), seen);
+    note($sformatf("queue %0d: reset written at %0d, RESET_DONE seen %0d cycles after the release",
+                   reset_queue, reset_start, seen - rule[1-first].release_cycle));
+    check(seen <= rule[1-first].release_cycle + FaultBound, $sformatf(
+          "queue %0d: RESET_DONE seen at %0d, last held response released at %0d",
+          reset_queue,
+          seen,
+          rule[1-first].release_cycle
+          ));
+    read_check(qreg(reset_queue, QrDqHead), 32'hFFF, 0, "DQ_HEAD cleared by the reset");
+    read_check(qreg(reset_queue, QrCqProd), 32'hFFF, 0, "CQ_PROD cleared by the reset");
+    check(records_written_since(reset_queue, reset_start) == 0, $sformatf(
+          "queue %0d wrote a record after its reset", reset_queue));
+    queue_cleared(reset_queue);
+    reg_write(qreg(reset_queue, QrStatus), 32'h4);
+    reg_write(qreg(reset_queue, QrIntCause), 32'hF);
+    reg_write(qreg(reset_queue, QrCtrl), 32'h1);
+    queue_polled[reset_queue] = 1'b1;
+  end
   wait_bits(RegWrDrain, 32'hF, 32'h0, 10 * wdog, "WR_DRAIN back to 0", seen);
   for (int q = 0; q < NumQueues; q++) post(hr_job(client, q, 576, 1'(q % 2)));
   if (is_write) begin
