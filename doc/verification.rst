@@ -339,6 +339,27 @@ model as in the other runs, with jobs of both codes in every run.
      until released and C (queue 2) follows them, with encodes on queue 3.
      A's release brings two more jobs, B's a last pair. Also with two
      decoders.
+   - hr_two_record_writes (seeds 321 to 323, and 324 with two decoders):
+     the write-backs of processes A (queue 0) and B (queue 1, double-binary)
+     at K=1088 are stopped in turn by their windows, each with its second
+     record burst held until released, so both record write IDs are
+     retired. B is posted once A's response is held. A
+     write-back of process C (queue 2, K=256), the next combining jobs of A
+     and B, two descriptors that validation refuses and a K=256 decode on
+     queue 3 follow. One held response is released a window after C's
+     record and the other three windows later, and the seed picks which
+     goes first. Then every process writes back and combines once more.
+   - hr_two_held_writeback (seeds 325 and 326, and 327 with two decoders)
+     and hr_two_held_llr (seeds 328 and 329, and 330 with two decoders): two
+     held responses on the record write client, as above, or on the LLR read
+     client (the first LLR burst of two K=256 decodes), and three K=256 jobs
+     of both codes behind them on queues 0 to 2 that need the client.
+     hr_two_held_llr
+     also runs three encodes on queue 3. Once the jobs behind have ended,
+     the seed picks one response to release, a new job of the client runs
+     while the other is still held, and then a round on every queue
+     follows. hr_two_held_writeback resets the queue of the response
+     released last just before the first release.
    - hr_reserve_write holds a K=8192 decoded output and then the encoded
      output of a K=8192 encode at rate 1/3, and hr_reserve_read the payload
      read of a K=8192 encode and then the LLR read of a K=8192 decode at rate
@@ -390,8 +411,28 @@ model as in the other runs, with jobs of both codes in every run.
    hr_wdog_off checks that the encodes finish and the held job waits while
    the response is held, that the held job and the one behind finish
    exactly after the release, and the refused descriptors' records. The
-   memory model's ``check_reserve`` is on in the reserve runs and in the
-   second part of hr_wdog_off.
+   hr_two_record_writes, hr_two_held_writeback and hr_two_held_llr check
+   both held jobs as above and that the second one is held on the client's
+   other ID. Every job behind ends with TIMEOUT in the client's phase. The
+   first one's record comes no earlier than one window after the second
+   held job's window can end and within 4,000 cycles of one window after
+   that job's record, and each later one a window after the one before
+   (200 cycles early at most, 4,000 late at most). Their requests never
+   reach the port, and their HARQ records stay byte for byte as they were.
+   Both stopped write-backs leave records that fail their CRC-32, and
+   WR_DRAIN is not 0 while their writes are held. hr_two_record_writes
+   checks that the next jobs of A and B read nothing until both responses
+   are released, that the refused descriptors have their records within
+   4,000 cycles of being posted, and that the K=256 decode waits past the
+   first release only when the held bursts filled the write budget. The
+   other two check that the encodes finish before the last job behind, and
+   that the new job after the first release uses the released ID alone.
+   hr_two_held_writeback checks that the reset is still busy while its
+   queue's stopped write-back has a response held, that RESET_DONE follows
+   within 4,000 cycles of that response, and that the queue wrote no record
+   after the reset (units description, Scheduler).
+   The memory model's ``check_reserve`` is on in the reserve runs, in the
+   second part of hr_wdog_off and in these three runs.
 :Cover points: none of their own. The coverage figures below were measured
    before these runs were added.
 
