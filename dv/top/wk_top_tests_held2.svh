@@ -160,7 +160,7 @@ endfunction
 // Write-backs of processes A and B are stopped in turn with a record write response held on
 // each ID. A write-back of process C then finds both IDs retired and ends with TIMEOUT a
 // window later, and the next jobs of A and B wait in the interlock until neither ID is
-// retired. The release order follows the seed. Refused descriptors go on meanwhile, and a
+// retired, while the next job of C does not. The release order follows the seed. Refused descriptors go on meanwhile, and a
 // plain decode whose output finds the write budget full waits for the first release.
 
 task test_hr_two_record_writes();
@@ -174,6 +174,7 @@ task test_hr_two_record_writes();
   wk_top_job refused;
   wk_top_job behind[$];
   wk_top_job plain;
+  wk_top_job next_refused;
   wk_top_job next_job[2];
   wk_top_job invalid[$];
   logic [7:0] kept[];
@@ -240,11 +241,26 @@ task test_hr_two_record_writes();
           ));
   end
 
+  // C's write-back issued no record write, so C's process is not held and its next job loads
+  // while both responses are held. Its output then waits for room in the write budget.
+  next_refused = harq_job(2, pkt[2], 1, 2 * BehindK, 4, 1'b1, 1'b1, 1'b0,
+                          snr_pass(BehindK, 2 * BehindK));
+  post(next_refused);
+
   // Both processes wait for as long as either ID is retired
-  repeat (wdog) @(posedge vif.clk);
+  repeat (2 * wdog) @(posedge vif.clk);
   rule[first].release_hold();
   first_release = rule[first].release_cycle;
   note($sformatf("released the held record write of %s first", held[first].name()));
+  seen = first_read(next_refused.rec_addr, next_refused.rec_addr + addr_t'(next_refused.rec_bytes),
+                    next_refused.posted_cycle);
+  check(seen != 0 && seen < first_release, $sformatf(
+        "%s: no record read from its post at %0d to the first release at %0d, although %s put no record write on AXI",
+        next_refused.name(),
+        next_refused.posted_cycle,
+        first_release,
+        refused.name()
+        ));
   repeat (3 * wdog) @(posedge vif.clk);
   foreach (next_job[i]) begin
     check(record_cycle(i, next_job[i].index) == 0 && bursts_between(
@@ -269,6 +285,26 @@ task test_hr_two_record_writes();
           last_release
           ));
   end
+
+  note($sformatf(
+       "%s: record read at %0d, LLR read at %0d, %s LLR read at %0d, releases at %0d and %0d",
+       next_refused.name(),
+       first_read(
+           next_refused.rec_addr,
+           next_refused.rec_addr + addr_t'(next_refused.rec_bytes),
+           next_refused.posted_cycle
+       ),
+       first_read(
+           next_refused.in_addr, next_refused.in_addr + addr_t'(next_refused.e),
+           next_refused.posted_cycle
+       ),
+       plain.name(),
+       first_read(
+           plain.in_addr, plain.in_addr + addr_t'(plain.e), plain.posted_cycle
+       ),
+       first_release,
+       last_release
+       ));
 
   // The plain decode waits only for a full write budget
   seen = record_cycle(3, plain.index);
