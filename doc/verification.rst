@@ -346,7 +346,7 @@ model as in the other runs, with jobs of both codes in every run.
      retired. B is posted once A's response is held. A
      write-back of process C (queue 2, K=256), the next combining jobs of A
      and B, two descriptors that validation refuses and a K=256 decode on
-     queue 3 follow. One held response is released a window after C's
+     queue 3 follow, and the next combining job of C once C has ended. One held response is released a window after C's
      record and the other three windows later, and the seed picks which
      goes first. Then every process writes back and combines once more.
    - hr_two_held_writeback (seeds 325 and 326, and 327 with two decoders)
@@ -422,7 +422,9 @@ model as in the other runs, with jobs of both codes in every run.
    Both stopped write-backs leave records that fail their CRC-32, and
    WR_DRAIN is not 0 while their writes are held. hr_two_record_writes
    checks that the next jobs of A and B read nothing until both responses
-   are released, that the refused descriptors have their records within
+   are released, that the next job of C reads its record before the first
+   release, because C put no record write on AXI (interface specification,
+   HARQ records), that the refused descriptors have their records within
    4,000 cycles of being posted, and that the K=256 decode waits past the
    first release only when the held bursts filled the write budget. The
    other two check that the encodes finish before the last job behind, and
