@@ -343,23 +343,23 @@ model as in the other runs, with jobs of both codes in every run.
      the write-backs of processes A (queue 0) and B (queue 1, double-binary)
      at K=1088 are stopped in turn by their windows, each with its second
      record burst held until released, so both record write IDs are
-     retired. B is posted once A's response is held. A
-     write-back of process C (queue 2, K=256), the next combining jobs of A
-     and B, two descriptors that validation refuses and a K=256 decode on
-     queue 3 follow, and the next combining job of C once C has ended. One held response is released a window after C's
-     record and the other three windows later, and the seed picks which
-     goes first. Then every process writes back and combines once more.
+     retired. B is posted once A's response is held. A write-back of
+     process C (queue 2, K=256), the next combining jobs of A and B, two
+     descriptors that validation refuses and a K=256 decode on queue 3
+     follow, and the next combining job of C once C has ended. One held
+     response is released two windows after C's record and the other three
+     windows later, and the seed picks which goes first. Then every process
+     writes back and combines once more.
    - hr_two_held_writeback (seeds 325 and 326, and 327 with two decoders)
      and hr_two_held_llr (seeds 328 and 329, and 330 with two decoders): two
      held responses on the record write client, as above, or on the LLR read
      client (the first LLR burst of two K=256 decodes), and three K=256 jobs
      of both codes behind them on queues 0 to 2 that need the client.
-     hr_two_held_llr
-     also runs three encodes on queue 3. Once the jobs behind have ended,
-     the seed picks one response to release, a new job of the client runs
-     while the other is still held, and then a round on every queue
-     follows. hr_two_held_writeback resets the queue of the response
-     released last just before the first release.
+     hr_two_held_llr also runs three encodes on queue 3. Once the jobs
+     behind have ended, the seed picks one response to release, a new job
+     of the client runs while the other is still held, and then a round on
+     every queue follows. hr_two_held_writeback resets the queue of the
+     response released last just before the first release.
    - hr_reserve_write holds a K=8192 decoded output and then the encoded
      output of a K=8192 encode at rate 1/3, and hr_reserve_read the payload
      read of a K=8192 encode and then the LLR read of a K=8192 decode at rate
@@ -410,7 +410,7 @@ model as in the other runs, with jobs of both codes in every run.
    its own transfers and its decode left.
    hr_wdog_off checks that the encodes finish and the held job waits while
    the response is held, that the held job and the one behind finish
-   exactly after the release, and the refused descriptors' records. The
+   exactly after the release, and the refused descriptors' records.
    hr_two_record_writes, hr_two_held_writeback and hr_two_held_llr check
    both held jobs as above and that the second one is held on the client's
    other ID. Every job behind ends with TIMEOUT in the client's phase. The
