@@ -213,9 +213,11 @@ unit writes no header, stops its read-out, withdraws a record write request
 that the client has not taken and aborts one that it has. It pulses ``done``
 as soon as the read-out has ended and the record write client is idle, even
 when bursts of the aborted request still wait for their responses on a
-retired AXI ID. ``retired`` is high while the record write client has a
-retired ID, and the scheduler uses it to keep the process interlock of the
-stopped job held (see the scheduler below). ``waiting`` is high while the
+retired AXI ID. ``issued`` goes high once the client has taken a record write
+request of the running write-back and stays high until its ``done``.
+``retired`` is high while the record write client has a retired ID. The
+scheduler uses both to keep the process interlock of the stopped job held
+(see the scheduler below). ``waiting`` is high while the
 unit waits on its record writes with bursts outstanding, or while the client
 refuses its request because both IDs are retired.
 
@@ -324,11 +326,13 @@ the record is handed over once both are over. A job stopped by an error or a
 reset skips a write-back that has not started and aborts one that has. The
 aborted write-back ends as soon as the record write client is idle, so the
 next write-back, of any process, starts on the client's other AXI ID. When
-``wb.retired`` is high at the aborted write-back's ``done``, some of its
-record writes still wait for their responses, and the scheduler sets the
-context's record-write hold (``ctx_rec_hold``). The context then stays in
-use, holding the process interlock and its queue's reset, until
-``wb.retired`` falls. A write-back that ends normally sets no hold.
+``wb.issued`` and ``wb.retired`` are both high at the aborted write-back's
+``done``, some of its record writes may still wait for their responses, and
+the scheduler sets the context's record-write hold (``ctx_rec_hold``). The
+context then stays in use, holding the process interlock and its queue's
+reset, until ``wb.retired`` falls. A write-back that ends normally sets no
+hold, and neither does a stopped one whose requests the client never took,
+because it put no record write on AXI.
 
 The record write client shows only whether any of its two IDs is retired,
 not which one. When two write-backs are aborted in turn with responses held
@@ -338,7 +342,8 @@ process may then wait for the other process's held responses as well. This
 is an interlock wait, which no window counts, as for any job behind the
 interlock. Jobs of other processes are not held, and the next write-back
 is refused while both IDs are retired, so its window counts and ends it with
-TIMEOUT WDOG_LIMIT cycles later.
+TIMEOUT WDOG_LIMIT cycles later. That write-back issued nothing, so the next
+job of its process does not wait for the held responses.
 
 The process interlock is checked in staging. A decode job with COMBINE or
 HARQ set is not offered to the loader while an older context (in fetch

@@ -15,6 +15,7 @@ interface wk_wb_if;
   logic abort;
   logic busy;
   logic waiting;
+  logic issued;
   logic retired;
 
   modport sched(
@@ -28,6 +29,7 @@ interface wk_wb_if;
       output abort,
       input busy,
       input waiting,
+      input issued,
       input retired
   );
 
@@ -42,6 +44,7 @@ interface wk_wb_if;
       input abort,
       output busy,
       output waiting,
+      output issued,
       output retired
   );
 endinterface

@@ -239,6 +239,7 @@ module wk_sb_write
       wb.released <= 1'b0;
       wb.done <= 1'b0;
       wb.done_status <= StatusOk;
+      wb.issued <= 1'b0;
       ro_accepted <= 1'b0;
       ro_ended <= 1'b0;
       released_sent <= 1'b0;
@@ -278,6 +279,7 @@ module wk_sb_write
       // withdraws one that was not, which the client refuses while both IDs are retired.
       if (rec_wr.req_valid && rec_wr.req_ready) begin
         rec_wr.req_valid <= 1'b0;
+        wb.issued <= 1'b1;
         if (stopping) begin
           rec_wr.abort <= 1'b1;
         end
@@ -293,6 +295,7 @@ module wk_sb_write
 
       case (state)
         WbIdle: begin
+          wb.issued <= 1'b0;
           ro_accepted <= 1'b0;
           ro_ended <= 1'b0;
           released_sent <= 1'b0;
@@ -345,7 +348,8 @@ module wk_sb_write
         end
         WbAbort: begin
           // We end once the client is idle. Writes left on a retired ID are reported on
-          // wb.retired, and the scheduler holds the process interlock until they are answered.
+          // wb.retired, and when wb.issued shows that we had a request taken, the scheduler
+          // holds the process interlock until they are answered.
           drain_wait <= 1'b0;
           if (!ro_accepted && !sb.ro_valid) begin
             ro_ended <= 1'b1;

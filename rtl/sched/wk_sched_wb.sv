@@ -1,8 +1,8 @@
 // Write-back dispatch of the scheduler. We start the oldest pending write-back, one at a
 // time, stop it with its job or on its own watchdog, and keep the process interlock of a
-// stopped write-back held while its record writes still wait on a retired AXI ID. The
-// record write client only shows whether any of its IDs is retired, so every hold clears
-// together once none is.
+// stopped write-back held while its record writes still wait on a retired AXI ID. A
+// write-back that had no request taken by the client sets no hold. The record write client
+// only shows whether any of its IDs is retired, so every hold clears together once none is.
 module wk_sched_wb
   import wk_pkg::*;
 (
@@ -95,7 +95,7 @@ module wk_sched_wb
   always_ff @(posedge clk) begin
     if (!rst_n || !wb.retired) begin
       ctx_rec_hold <= '0;
-    end else if (active && wb.done && abort_sent) begin
+    end else if (active && wb.done && abort_sent && wb.issued) begin
       ctx_rec_hold[ctx] <= 1'b1;
     end
   end
