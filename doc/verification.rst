@@ -61,11 +61,11 @@ reported as KNOWN and does not fail the run.
    * - ``make test-sched``
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
-       results, watchdog in each phase, long decode, HARQ interlock, queue
-       reset, double-binary validation, lookup bank and flow, log-MAP
-       validation and the mode handed to the units), and rate recovery of
-       both codes against the model's de-rate-matching and combining with
-       eight and two decoders
+       results, watchdog in each phase, long decode, HARQ interlock, a
+       refused write-back that holds no process, queue reset, double-binary
+       validation, lookup bank and flow, log-MAP validation and the mode
+       handed to the units), and rate recovery of both codes against the
+       model's de-rate-matching and combining with eight and two decoders
    * - ``make test-il``
      - ``tb_il``
      - defaults of both table banks, 300 binary and 320 double-binary
@@ -112,8 +112,9 @@ reported as KNOWN and does not fail the run.
        functions with eight and two decoders: combining loads, refused
        headers and CRC-32 mismatches, record read and write errors, aborts in
        every phase, write-backs compared byte for byte, a header held by the
-       memory, read-out ahead of a load, double-binary records and records
-       of the other code refused
+       memory, a write-back whose every request the client refuses,
+       read-out ahead of a load, double-binary records and records of the
+       other code refused
    * - ``make test-enc``
      - ``tb_enc``
      - the encoder with the DMA against a random AXI memory, bit for bit
@@ -630,7 +631,11 @@ HARQ
    over its record), ``cp_read_error_record``, ``cp_write_error_record``,
    ``cp_timeout_record_read``, ``cp_timeout_record_write``.
 :Checks: ``wk_sched_own_sva`` (``a_wb_hold``, ``a_wb_readout``,
-   ``a_interlock_pair``) and the scheduler proofs of ``make formal``.
+   ``a_interlock_pair``), ``a_rec_hold_issued`` in ``wk_sched_checker`` (a
+   stopped write-back that had no record write taken by the client sets no
+   hold), ``a_issued_view`` in ``wk_softbuf_checker`` (at ``done``,
+   ``wb.issued`` shows whether the client took a request of the write-back)
+   and the scheduler proofs of ``make formal``.
 
 Input buffers and job contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

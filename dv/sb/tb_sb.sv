@@ -19,6 +19,7 @@ module tb_sb;
   int   cycle = 0;
   int   passed = 0;
   int   failed = 0;
+  bit   wb_issued;
 
   always #1 clk = !clk;
 
@@ -311,6 +312,7 @@ module tb_sb;
     end
     wb.abort <= 1'b0;
     status = wb.done_status;
+    wb_issued = wb.issued;
     cycles = cycle - start_cycle;
     repeat (4) @(posedge clk);
   endtask
@@ -666,10 +668,19 @@ module tb_sb;
       load_and_check(other, 1'b1, "pid 63", result);
       u_wr_dma.hold_retired = 1'b1;
       run_wb(job, 1'b0, 300, status, cycles, released_at);
-      check(rec_wr.abandoned && wb.retired && cycles < 400, $sformatf(
+      check(rec_wr.abandoned && wb.retired && wb_issued && cycles < 400, $sformatf(
             "aborted write-back ends with its responses held, after %0d cycles", cycles));
       wb_and_check(other, 1'b1, "write-back behind a held record write", cycles);
       check(rec_wr.abandoned && wb.retired, "the held responses are still outstanding");
+
+      // The client refuses every request, as with both IDs retired. The stopped write-back
+      // then shows that it issued nothing, so the scheduler holds no process for it.
+      u_wr_dma.refuse = 1'b1;
+      run_wb(other, 1'b1, 120, status, cycles, released_at);
+      check(!wb_issued && wb.retired && !rec_wr.busy && released_at >= 0 && cycles < 200,
+            $sformatf("refused write-back ends after %0d cycles, issued %0d, released at %0d",
+                      cycles, wb_issued, released_at));
+      u_wr_dma.refuse = 1'b0;
       u_wr_dma.hold_retired = 1'b0;
       while (rec_wr.abandoned) @(posedge clk);
       check(!wb.retired, "retired view falls with the last late response");

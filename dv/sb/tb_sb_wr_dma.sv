@@ -16,6 +16,7 @@ module tb_sb_wr_dma
   int abandon_cycles = 60;
   bit hold_responses = 1'b0;
   bit hold_retired = 1'b0;
+  bit refuse = 1'b0;
   int requests = 0;
 
   longint addr;
@@ -27,7 +28,7 @@ module tb_sb_wr_dma
   bit data_in;
   bit ready_ok;
 
-  assign port.req_ready = rst_n && !active;
+  assign port.req_ready = rst_n && !active && !refuse;
   assign port.busy = active;
   assign port.dat_ready = active && !data_in && ready_ok;
   assign port.abandoned = (abandon_left > 0);

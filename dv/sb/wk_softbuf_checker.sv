@@ -46,6 +46,16 @@ module wk_softbuf_checker
   a_retired_view :
   assert property (@(posedge clk) disable iff (!rst_n) wb.retired == rec_wr.abandoned);
 
+  // At done, wb.issued tells whether the client took any request of this write-back
+  logic taken_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n || (wb.start_valid && wb.start_ready)) taken_seen <= 1'b0;
+    else if (rec_wr.req_valid && rec_wr.req_ready) taken_seen <= 1'b1;
+  end
+
+  a_issued_view :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> wb.issued == taken_seen);
+
   // Read-out request held until taken, and word stream held until taken
   // A read-out request is withdrawn only by an abort of its write-back
   logic wb_aborted;

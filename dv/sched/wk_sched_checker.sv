@@ -25,6 +25,7 @@ module wk_sched_checker
     input logic                      wb_buf_sel,
     input logic                      wb_released,
     input logic                      wb_done,
+    input logic                      wb_issued,
     input logic                      enc_start_valid,
     input logic                      enc_start_ready,
     input job_t                      enc_job,
@@ -49,6 +50,7 @@ module wk_sched_checker
     input logic [  NumCtx-1:0]                 ctx_abort_enc,
     input logic [  NumCtx-1:0]                 ctx_wb_need,
     input logic [  NumCtx-1:0]                 ctx_wb_busy,
+    input logic [  NumCtx-1:0]                 ctx_rec_hold,
     input logic [  NumCtx-1:0][    NumCtx-1:0] older,
     input logic [ NumBufs-1:0][           2:0] buf_state,
     input logic [CtxWidth-1:0]                 cpl_ctx,
@@ -255,6 +257,11 @@ module wk_sched_checker
 
   a_wb_busy_ctx :
   assert property (@(posedge clk) disable iff (!rst_n) wb_active |-> ctx_wb_busy[wb_ctx]);
+
+  // A write-back that had no record write taken by the client leaves its process free
+  a_rec_hold_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_active && wb_done && !wb_issued |=> !ctx_rec_hold[$past(wb_ctx)]);
 
   // Encode results, in any order between the encoder's two payload buffers
   a_enc_result_running :

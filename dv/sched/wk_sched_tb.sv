@@ -74,6 +74,7 @@ module wk_sched_tb;
     int wb_cycles;
     bit wb_error;
     bit wb_stall;
+    bit wb_refused;
     int enc_cycles;
     bit enc_stall;
     phase_e enc_phase;
@@ -566,6 +567,7 @@ module wk_sched_tb;
     p.wb_cycles = 300;
     p.wb_error = 1'b0;
     p.wb_stall = 1'b0;
+    p.wb_refused = 1'b0;
     p.enc_cycles = 400;
     p.enc_stall = 1'b0;
     p.enc_phase = PhaseEncode;
@@ -597,6 +599,7 @@ module wk_sched_tb;
   bit wb_active = 1'b0;
   bit wb_read_out;
   bit wb_aborting;
+  bit wb_issued;
   int wb_left;
   job_t wb_job;
   bit wb_buf;
@@ -609,13 +612,15 @@ module wk_sched_tb;
 
   assign wb.start_ready = rst_n && !wb_active;
   assign wb.busy = wb_active;
+  assign wb.issued = wb_issued;
   assign wb.retired = (wb_retired_left > 0);
 
-  // An aborted write-back leaves record writes on a retired ID for a while after its done
+  // An aborted write-back leaves record writes on a retired ID for a while after its done,
+  // unless the client refused all of them
   always @(posedge clk) begin
     if (!rst_n) begin
       wb_retired_left <= 0;
-    end else if (wb_active && wb.abort) begin
+    end else if (wb_active && wb.abort && wb_issued) begin
       wb_retired_left <= 400;
       wb_retired_tag <= int'(wb_job.tag);
     end else if (wb_retired_left > 0) begin
@@ -630,6 +635,7 @@ module wk_sched_tb;
     wb.waiting <= 1'b0;
     if (!rst_n) begin
       wb_active <= 1'b0;
+      wb_issued <= 1'b0;
     end else if (wb.start_valid && wb.start_ready) begin
       int tag;
       tag = int'(wb.job.tag);
@@ -640,6 +646,7 @@ module wk_sched_tb;
       wb_active <= 1'b1;
       wb_read_out <= 1'b1;
       wb_aborting <= 1'b0;
+      wb_issued <= !plan[tag].wb_refused;
       wb_job <= wb.job;
       check(wb.job.code == code_e'(tag_code[tag]), $sformatf("code of the write-back of tag %0d",
             tag));
@@ -658,6 +665,11 @@ module wk_sched_tb;
           wb_read_out <= 1'b0;
           buffer_tag[wb_buf] = -1;
         end
+      end else if (p.wb_refused && !wb_aborting) begin
+        // The client refuses the request, so the read-out never starts
+        wb.waiting <= 1'b1;
+        if (!stall_start.exists(key(int'(wb_job.qid), int'(wb_job.index))))
+          stall_start[key(int'(wb_job.qid), int'(wb_job.index))] = cycle + 1;
       end else if (wb_left > 0) begin
         wb_left <= wb_left - 1;
       end else if (wb_read_out) begin
@@ -1416,6 +1428,36 @@ module wk_sched_tb;
     check(wb_started.exists(813) && wb_done_cycle.exists(811) && wb_retired_end.exists(811
           ) && wb_started[813] > wb_done_cycle[811] && wb_started[813] < wb_retired_end[811],
           "the write-back of another process starts while the retired record writes wait");
+
+    // A write-back refused while those of another process are held sets no hold, so the
+    // next job of its process loads before the held writes are answered
+    p = crc_failed(200);
+    p.wb_stall = 1'b1;
+    d = make_decode(814, 1024, 3000, 0);
+    d.pid = 8'd96;
+    d.harq = 1'b1;
+    post(1, d, p);
+    p = crc_failed(200);
+    p.wb_stall = 1'b1;
+    p.wb_refused = 1'b1;
+    d = make_decode(815, 1024, 3000, 0);
+    d.pid = 8'd97;
+    d.harq = 1'b1;
+    post(2, d, p);
+    d = make_decode(816, 1024, 3000, 0);
+    d.pid = 8'd97;
+    d.combine = 1'b1;
+    post(3, d, good(100));
+    wait_all();
+    check_all_done("refused write-back");
+    $display("refused write-back: 814 done %0d, held until %0d, 815 done %0d, 816 load %0d",
+             wb_done_cycle[814], wb_retired_end[814], wb_done_cycle[815], loads_started[816]);
+    check(wb_done_cycle.exists(815) && wb_retired_end.exists(814) &&
+          wb_done_cycle[815] < wb_retired_end[814],
+          "the refused write-back ends while the record writes of another process are held");
+    check(loads_started.exists(816) && loads_started[816] > wb_done_cycle[815] &&
+          loads_started[816] < wb_retired_end[814],
+          "the next job of a refused write-back's process loads before those writes are answered");
 
     // Queue reset during a write-back: no record, the abort goes out and the reset waits
     qctl.cfg.wdog_limit = 16'd2000;

@@ -53,6 +53,7 @@ module wk_sched_formal
     input logic       wb_end,
     input logic [7:0] wb_status,
     input logic       wb_waiting,
+    input logic       wb_issued,
     input logic       wb_retired,
 
     // Encoder
@@ -316,6 +317,7 @@ module wk_sched_formal
   assign wb.done_status = status_e'(wb_status);
   assign wb.busy = wb_busy;
   assign wb.waiting = wb_waiting && wb_busy;
+  assign wb.issued = wb_issued;
   assign wb.retired = wb_retired;
 
   // Encoder: two payload buffers, results in any order, abort of one context at a time
