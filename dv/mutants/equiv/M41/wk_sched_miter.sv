@@ -69,6 +69,7 @@ module wk_sched_miter
     input status_e wb_done_status,
     input logic    wb_busy,
     input logic    wb_waiting,
+    input logic    wb_issued,
     input logic    wb_retired,
 
     // Encoder
@@ -227,6 +228,7 @@ module wk_sched_miter
   assign wb_gold.done_status = wb_done_status;
   assign wb_gold.busy = wb_busy;
   assign wb_gold.waiting = wb_waiting;
+  assign wb_gold.issued = wb_issued;
   assign wb_gold.retired = wb_retired;
 
   assign enc_gold.start_ready = enc_start_ready;
@@ -297,6 +299,7 @@ module wk_sched_miter
   assign wb_mutant.done_status = wb_done_status;
   assign wb_mutant.busy = wb_busy;
   assign wb_mutant.waiting = wb_waiting;
+  assign wb_mutant.issued = wb_issued;
   assign wb_mutant.retired = wb_retired;
 
   assign enc_mutant.start_ready = enc_start_ready;

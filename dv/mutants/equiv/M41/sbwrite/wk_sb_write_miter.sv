@@ -45,6 +45,7 @@ module wk_sb_write_miter
     status_e done_status;
     logic busy;
     logic waiting;
+    logic issued;
     logic retired;
     logic ro_valid;
     logic ro_buf;
@@ -134,6 +135,7 @@ module wk_sb_write_miter
       done_status: wb_plain.done_status,
       busy: wb_plain.busy,
       waiting: wb_plain.waiting,
+      issued: wb_plain.issued,
       retired: wb_plain.retired,
       ro_valid: sb_plain.ro_valid,
       ro_buf: sb_plain.ro_buf,
@@ -158,6 +160,7 @@ module wk_sb_write_miter
       done_status: wb_replaced.done_status,
       busy: wb_replaced.busy,
       waiting: wb_replaced.waiting,
+      issued: wb_replaced.issued,
       retired: wb_replaced.retired,
       ro_valid: sb_replaced.ro_valid,
       ro_buf: sb_replaced.ro_buf,
@@ -207,7 +210,7 @@ module wk_sb_write_miter
       (u_plain.u_addr.addr == u_replaced.u_addr.addr) &&
       (wb_plain.released == wb_replaced.released) && (wb_plain.done == wb_replaced.done) &&
       (wb_plain.done_status == wb_replaced.done_status) &&
-      (sb_plain.ro_valid == sb_replaced.ro_valid) &&
+      (wb_plain.issued == wb_replaced.issued) && (sb_plain.ro_valid == sb_replaced.ro_valid) &&
       (sb_plain.ro_abort == sb_replaced.ro_abort) &&
       (wr_plain.req_valid == wr_replaced.req_valid) &&
       (wr_plain.req_addr == wr_replaced.req_addr) &&
