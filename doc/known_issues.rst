@@ -147,32 +147,28 @@ Weaknesses
        within its 1,200 s budget on a loaded machine, and the rerun proved
        it in 26 s. The cause of the first result is not known.
    * - a held record write response and the next write-back
-     - An aborted write-back now ends once the record write client is idle,
-       and the scheduler holds only the stopped job's process until its
-       retired record writes are answered, so the next write-back of another
-       process starts on the spare ID. The record write client shows only
-       whether either ID is retired, so when two write-backs are aborted in
-       turn with both IDs held, both processes stay held until neither ID is
-       retired. The next job of either process may then wait, in the
-       interlock and without a window, for the other process's late
-       responses. The scheduler and soft-buffer benches show the aborted
-       write-back ending with its responses held and the next one running
-       (``make test-sched``, ``make test-sb``), and the top-level run
-       hr_record_write shows the next write-back, of another process, going
-       out on the spare ID while the held response stands (``make
-       test-top``). No run stops two write-backs in turn.
+     - An aborted write-back ends once the record write client is idle, and
+       the scheduler holds the stopped job's process until its retired record
+       writes are answered, so the next write-back of another process starts
+       on the spare ID. The record write client shows only whether either ID
+       is retired, so when two write-backs are aborted in turn with both IDs
+       held, both processes stay held until neither ID is retired, and the
+       next job of either may wait, in the interlock and without a window, for
+       the other's late responses (``make test-top``, hr_two_record_writes).
+       A write-back whose requests the client never took sets no hold, and
+       hr_two_record_writes shows the next job of such a process loading while
+       both responses are held. A request that the client took but that was
+       stopped before any write reached memory still counts as issued.
    * - jobs behind a request that both AXI IDs refuse
      - Rate recovery, the record read, the output drain and the write-back
-       now withdraw a request that the client has not taken when its job is
+       withdraw a request that the client has not taken when its job is
        aborted, as the descriptor fetch and the encoder's engines do, and
-       their checkers assert that only a stopped job's request is
-       withdrawn. For the record read, the top-level run abort_record_read
-       shows each job behind ending in turn with TIMEOUT, WDOG_LIMIT cycles
-       apart, and the client serving again once the held responses are in.
-       For the output drain, hr_two_held holds two decoded outputs and ends
-       the job behind them with TIMEOUT. For the LLR read and the write-back,
-       no run holds two responses on one client, so the same outcome rests
-       on reading the units and on the assertions.
+       their checkers assert that only a stopped job's request is withdrawn.
+       abort_record_read, hr_two_held (output drain), hr_two_held_llr and
+       hr_two_held_writeback hold two responses on one client and show the
+       jobs behind ending in turn with TIMEOUT, WDOG_LIMIT cycles apart, and
+       the client serving again once the held responses are in (``make
+       test-top``).
    * - a held record write and the next load
      - Rate recovery reads the buffer out for a write-back and loads jobs,
        one at a time. A read-out that stalls behind held record writes of its
