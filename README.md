@@ -86,7 +86,7 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 147 runs on fixed seeds, 122 of the full build and 25
+  (`make test-top`, 167 runs on fixed seeds, 135 of the full build and 32
   of the two-decoder build, with HARQ and encode jobs, both codes and both
   decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
@@ -169,7 +169,12 @@ outstanding budget, which wait for memory to answer.
 
 Every figure below names the make target that measured it, and every one
 was measured on the release 1.2 RTL and reference model, except the rows
-that name release 1.1. The layouts ran beside other jobs, and their times
+that name release 1.1 and the last three. Since release 1.2 the RTL changed
+only in the hold of a stopped write-back's process (one flag from the
+soft-buffer write-back to the scheduler). Throughput, synthesis, layout,
+gate-level and error-rate runs were not repeated after that change; the
+coverage, mutant and `make ci` rows come from a clean-clone `make ci` on
+main. The layouts ran beside other jobs, and their times
 are in `syn/README.rst`.
 
 | figure | target | measured | make target |
