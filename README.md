@@ -95,7 +95,9 @@ The encoder reads the job's table entry for its interleaved pass.
   watchdog does not count while it waits behind another live job's request,
   and a completion write held for WDOG_LIMIT cycles puts its queue in ERROR.
   Tested at the top with a held response on each of the eight clients, two
-  held on one client, held completion writes, the kept bursts, WDOG_LIMIT
+  held on one client (output drain, LLR read, write-back payload, and two
+  write-backs stopped in turn with both record write IDs held), held
+  completion writes, the kept bursts, WDOG_LIMIT
   at 0 and responses reordered across IDs in random traffic of both codes
   (`make test-top`, the hr_* runs), and in the DMA, register and
   soft-buffer benches (`make test-dma`, `make test-regs`, `make test-sb`).
