@@ -249,6 +249,21 @@ Weaknesses
        structural checks rest on the names that the Yosys SystemVerilog
        frontend gives interface nets when it keeps the hierarchy. A failing
        run of the M41 iteration-control part needs about 5.5 GB.
+   * - jobs outside the job server of make ci
+     - Some stages start more processes than the job slots they hold. The two
+       top-level coverage builds compile four files each, a mutant proof
+       starts all of its parts beside its own SymbiYosys run (M41 about
+       seven processes), and the rows of test-deccore and test-il build with
+       eight compilers. On a loaded machine the formal task dma:bmc_two took
+       886 s against its 1,200 s limit, which would fail make ci. Found while
+       timing make ci on a machine shared with other jobs.
+   * - write-back hold rule
+     - The rule that a write-back with no record write taken sets no hold is
+       checked by assertions in the scheduler and soft-buffer checkers and by
+       hr_two_record_writes, but not proved: the scheduler's formal harness
+       drives the new signal freely. The soft-buffer bench shows the refusal
+       with a record write model that refuses every request, not with two
+       retired IDs.
    * - mutants equivalent by elaboration
      - Three proved rows (M42, M43, M51) are equivalent because elaboration
        gives the same logic, so they add nothing to the tests.
