@@ -248,7 +248,10 @@ Weaknesses
        are stubs (dv/mutants/README.rst gives why each is sound). The
        structural checks rest on the names that the Yosys SystemVerilog
        frontend gives interface nets when it keeps the hierarchy. A failing
-       run of the M41 iteration-control part needs about 5.5 GB.
+       run of the M41 iteration-control part keeps trying its unproven bits.
+       One deliberate fault failed it after 168 s and 2.8 GB, and two others
+       gave no verdict within ten minutes, so a real failure may end only at
+       the proof's time-out.
    * - jobs outside the job server of make ci
      - Some stages start more processes than the job slots they hold. The two
        top-level coverage builds compile four files each, a mutant proof
