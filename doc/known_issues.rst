@@ -52,14 +52,6 @@ Missed or unmeasured targets
 
    * - target
      - state
-   * - ``make ci`` within half an hour
-     - The clean-clone ``make ci`` with every mutant row proved or killed
-       took 2,762 s on eight cores, past the half-hour aim. The proof of
-       mutant M44 at eight decoders (``make mutants-equiv-M44``, k-induction
-       to depth 14 with one solver) is the long pole, with 2,441 s in that
-       run, and the M41 iteration-control part takes 1,051 s, so each
-       proof has 5,400 s before it counts as a time-out. A faster engine
-       for that miter has not been tried.
    * - log-MAP mode better than max-log mode at every accuracy point
      - At four of the eight points of the error-rate runs log-MAP mode
        crosses BLER 1e-2 no earlier than max-log mode: the binary code at

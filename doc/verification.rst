@@ -1155,13 +1155,10 @@ that they miss still runs.
 Results
 ~~~~~~~
 
-One ``make coverage`` inside the ``make ci`` of a clean clone of the release
-1.2 RTL on eight cores ran all 162 coverage runs (147 top-level, 12 unit and
-three DMA seeds), with 161 passing and db_loopback_rv12 reported as KNOWN,
-and reached every cover point. That report failed only because two
-exclusions still named the lines that release 1.2 had moved. With them moved
-to the new lines, the report of the same merged data gives the figures
-below.
+One ``make coverage`` inside the ``make ci`` of a clean clone of main on
+eight cores ran all 182 coverage runs (167 top-level, 12 unit and three DMA
+seeds), with 181 passing and db_loopback_rv12 reported as KNOWN, and reached
+every cover point. Its report gives the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1196,10 +1193,10 @@ below.
      - 99.4% (153/154)
    * - ``rtl/rr``
      - 100.0% (129/129)
-     - 96.4% (216/224)
+     - 97.8% (219/224)
    * - ``rtl/sb``
      - 98.2% (56/57)
-     - 96.0% (121/126)
+     - 96.8% (122/126)
    * - ``rtl/sched``
      - 100.0% (101/101)
      - 96.7% (178/184)
@@ -1208,15 +1205,12 @@ below.
      - 100.0% (146/146)
    * - total
      - 99.5% (956/961)
-     - 98.4% (1474/1498)
+     - 98.7% (1478/1498)
 
-Nineteen exclusions remove 63 points, and all 130 cover points are hit. The
-SISO array gains 13 line and 22 branch points with log-MAP mode, all hit.
-Rate recovery, whose RTL did not change, has one branch fewer hit than in
-release 1.1. Its uncovered points are at the places of the table below, so
-the lost branch is one arm at one of them. We think the later timing of
-the decodes moved a fault of some run away from it, and we did not find
-which, because the list of release 1.1 was not kept.
+Nineteen exclusions remove 63 points, and all 130 cover points are hit.
+Four more branches are hit than in release 1.2, among them the held LLR
+request of rate recovery (hr_two_held_llr) and the chunk cut at a column
+end in the walk.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
@@ -1244,7 +1238,7 @@ of the RTL rather than a proof. The others are not shown unreachable.
        has a decoder abort outstanding
      - A decoder release that arrives after the scheduler has sent the job's
        decoder abort and before ``abort_done``.
-   * - ``wk_sched.sv`` write-back start held
+   * - ``wk_sched_wb.sv`` write-back start held
      - Unreachable because ``start_valid`` is raised only while no write-back
        is active, and the write unit then always sits in WbIdle, which it
        leaves only on a start and reenters in the edge that raises ``done``.
@@ -1274,12 +1268,9 @@ of the RTL rather than a proof. The others are not shown unreachable.
      - A load that gets a second LLR error beat, or a record read error that
        arrives after an LLR read error or in the cycle after an abort of the
        load, before the reader has its abort.
-   * - ``wk_rate_recovery.sv`` LLR request held
-     - An LLR request while both ID slots of the read client are retired,
-       which takes two aborted loads in a row with bursts still on AXI.
-   * - ``wk_rr_walk.sv`` chunk cut at a column end
-     - A chunk that the end of a sub-block column cuts shorter than both the
-       chunk width and the rest of its segment.
+   * - ``wk_sb_read.sv`` record read request taken as its abort arrives
+     - A record read request that the client takes in the cycle the load's
+       abort reaches the reader.
    * - ``wk_sb_write.sv`` header request held in WbHdrReq
      - A header write that the record write client refuses, which takes both
        of its ID slots retired by aborted writes whose responses are still
