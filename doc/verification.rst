@@ -1209,7 +1209,7 @@ every cover point. Its report gives the figures below.
 
 Nineteen exclusions remove 63 points, and all 130 cover points are hit.
 Four more branches are hit than in release 1.2, among them the held LLR
-request of rate recovery (hr_two_held_llr) and the chunk cut at a column
+request of rate recovery and the chunk cut at a column
 end in the walk.
 
 Cover points not hit
