@@ -159,9 +159,9 @@ surviving row still builds and runs all of them. A row is killed only when a
 check failed, in its test log or in the run logs that its bench wrote, and
 those logs are kept when the copy's build folder is removed. A run of
 test-enc or test-dma that hits its own wall-clock limit is reported as a
-time-out, and a row whose only failure is such a time-out has no verdict. Each verdict
-line ends with the row's wall time and CPU time, and the stage ends with the
-CPU time of all rows.
+time-out, and a row whose only failure is such a time-out has no verdict.
+Each verdict line ends with the row's wall time and CPU time, and the stage
+ends with the CPU time of all rows.
 
 The stage asks for the proofs of M44 and M41 first, since they were the
 longest of the last clean-clone run, then for the other proofs and the rows.
@@ -169,6 +169,10 @@ The rows take turns by test target, the target with the costliest build
 first and its survivors ahead of its killed rows, which keeps the rows of
 test-deccore and test-il apart because their builds run eight compilers
 each.
+
+The clean-clone ``make ci`` on main (``.ci/run``, eight cores, empty HOME)
+took 1,040 s. Its coverage stage took 992 s, the mutant rows 2,925 CPU-s in
+all, and the longest proofs were M44 (221 s) and M41 (170 s).
 
 Scoreboards
 ~~~~~~~~~~~
