@@ -171,12 +171,14 @@ outstanding budget, which wait for memory to answer.
 
 Every figure below names the make target that measured it, and every one
 was measured on the release 1.2 RTL and reference model, except the rows
-that name release 1.1 and the last three. Since release 1.2 the RTL changed
+that name release 1.1 and those named below. Since release 1.2 the RTL changed
 only in the hold of a stopped write-back's process (one flag from the
-soft-buffer write-back to the scheduler). Throughput, synthesis, layout,
-gate-level and error-rate runs were not repeated after that change; the
+soft-buffer write-back to the scheduler). After that change `make perf`
+gave the same figures, `make synth` was run again for its two rows (the
+add-compare-select loop kept its +655 ps), and the
 coverage, mutant and `make ci` rows come from a clean-clone `make ci` on
-main. The layouts ran beside other jobs, and their times
+main; the other synthesis, layout, gate-level and error-rate runs were not
+repeated. The layouts ran beside other jobs, and their times
 are in `syn/README.rst`.
 
 | figure | target | measured | make target |
@@ -193,7 +195,7 @@ are in `syn/README.rst`.
 | clocks per half-iteration, K=6144, both modes | K/16 + 40 = 424 | 424 | `make test-deccore` |
 | clocks per double-binary half-iteration, K=6144, both modes | K/16 + 56 = 440 | 440 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +334 ps | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +300 ps | `make synth` |
 | the same for the add-compare-select loop with the log-MAP correction, full size | 0 or more | +655 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +860 / +1,466 ps, +61 / +12 ps | `make pnr PNR_UNIT=siso2` |
 | DMA, placed and routed, release 1.1 (its RTL did not change): setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
