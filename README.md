@@ -175,10 +175,12 @@ that name release 1.1 and those named below. Since release 1.2 the RTL changed
 only in the hold of a stopped write-back's process (one flag from the
 soft-buffer write-back to the scheduler). After that change `make perf`
 gave the same figures, `make synth` was run again for its two rows (the
-add-compare-select loop kept its +655 ps), and the
-coverage, mutant and `make ci` rows come from a clean-clone `make ci` on
-main; the other synthesis, layout, gate-level and error-rate runs were not
-repeated. The layouts ran beside other jobs, and their times
+add-compare-select loop kept its +655 ps), the whole block at two decoders
+was laid out and proved equal again (`make pnr PNR_UNIT=fec2`), `make
+gate-top` gave the same gate_smoke figures, and the coverage, mutant and
+`make ci` rows come from a clean-clone `make ci` on main. The SISO array
+and DMA layouts, the log-MAP gate-level run and the error-rate runs were
+not repeated. The layouts ran beside other jobs, and their times
 are in `syn/README.rst`.
 
 | figure | target | measured | make target |
@@ -199,8 +201,8 @@ are in `syn/README.rst`.
 | the same for the add-compare-select loop with the log-MAP correction, full size | 0 or more | +655 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +860 / +1,466 ps, +61 / +12 ps | `make pnr PNR_UNIT=siso2` |
 | DMA, placed and routed, release 1.1 (its RTL did not change): setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
-| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +318 / +801 ps, +11 / +10 ps, 0 | `make pnr PNR_UNIT=fec2` |
-| routed SISO array and whole block at two decoders, and DMA (release 1.1), proved equal to their RTL | proof | proved, all three (40 s, 37 s and 409 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
+| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +425 / +886 ps, +25 / +10 ps, 0 | `make pnr PNR_UNIT=fec2` |
+| routed SISO array and whole block at two decoders, and DMA (release 1.1), proved equal to their RTL | proof | proved, all three (40 s, 37 s and 195 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
 | synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 41 of 41 checks), 0 of 26,740 cycles | `make gate-top` |
 | the same with log-MAP decodes of both codes changing mode within a process | pass, 0 | pass (lm_harq_mode_change, 185 of 185 checks), 0 of 104,346 cycles | `make gate-top GATE_RUN=lm_harq_mode_change:1` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
