@@ -171,8 +171,9 @@ test-deccore and test-il apart because their builds run eight compilers
 each.
 
 The clean-clone ``make ci`` on main (``.ci/run``, eight cores, empty HOME)
-took 1,040 s. Its coverage stage took 992 s, the mutant rows 2,925 CPU-s in
-all, and the longest proofs were M44 (221 s) and M41 (170 s).
+took 957 s. Its coverage stage took 937 s, the mutant rows 2,774 CPU-s in
+all, and the longest proofs were M44 (221 s) and M41 (170 s). An earlier
+run of the same RTL took 1,040 s.
 
 Scoreboards
 ~~~~~~~~~~~

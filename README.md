@@ -211,7 +211,7 @@ are in `syn/README.rst`.
 | the same for the double-binary code | 0.2 dB | 0.146, 0.101, 0.123 and 0.147 dB (1.124, 3.008, 1.079 and 2.768 dB against 1.129, 3.011, 1.078 and 2.753 dB) | `make ber CODE=db MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/ | 90% | 99.5% and 98.7%, 130 of 130 cover points | `make coverage` |
 | mutants killed | every row, at most 2 waived | 42 of 51 killed, the other 9 proved equivalent by tools (M03, M06, M09, M41, M42, M43, M44, M47, M51), none waived | `make mutants`, `make mutants-equiv` |
-| `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 1,040 s | `make ci` (through `.ci/run`) |
+| `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 957 s | `make ci` (through `.ci/run`) |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
