@@ -92,9 +92,10 @@ offset   name           access  reset       fields
 0x000    ID             RO      0x57464543  block identifier ("WFEC")
 0x004    CAPS           RO      see text    [7:0] number of decoders, [11:8] number of
                                             queues (4), [12] LOG_MAP: decode jobs take
-                                            the log-MAP option, [15:13] zero, [23:16]
-                                            K_MAX/64 (128), [27:24] minor version (2),
-                                            [31:28] major version (1)
+                                            the log-MAP option, [13] SOFT_OUT: decode
+                                            jobs take the soft-output export, [15:14]
+                                            zero, [23:16] K_MAX/64 (128), [27:24] minor
+                                            version (3), [31:28] major version (1)
 0x008    CTRL           RW      0           [0] ENABLE: descriptors are fetched only while set
 0x00C    STATUS         RO      0x1         [0] IDLE: no job and no unwritten record
                                             anywhere in the block, [1] TBL_BUSY: a table
@@ -120,11 +121,11 @@ offset   name           access  reset       fields
                                             for their B response
 =======  =============  ======  ==========  ==================================================
 
-The version field names release 1.2, so CAPS reads 0x12801408 in the full
-build and 0x12801402 in the two-decoder build. Up to release 1.1 the queue
+The version field names release 1.3, so CAPS reads 0x13803408 in the full
+build and 0x13803402 in the two-decoder build. Up to release 1.1 the queue
 count took [15:8], whose upper four bits were zero; from release 1.2 software
-reads the count from [11:8] and LOG_MAP from [12]. IDLE does not wait for
-WR_DRAIN.
+reads the count from [11:8] and LOG_MAP from [12], and from release 1.3
+SOFT_OUT from [13]. IDLE does not wait for WR_DRAIN.
 
 The interleaver table resets to the default table. A commit copies the staged
 P and Q into the validator, which sets BUSY for up to 40 cycles while it
@@ -259,6 +260,7 @@ word   bits     field        meaning
 0      11       EARLY_TERM   decode: early termination on
 0      12       CODE         0 binary code, 1 double-binary tail-biting code
 0      13       LOG_MAP      decode: 0 max-log-MAP, 1 log-MAP correction
+0      14       EXPORT       decode: write the soft output to SOFT_ADDR
 0      20:16    MAX_ITER     decode: iteration limit, 1 to 16
 0      27:24    RV           redundancy version, 0 to 3
 1      13:0     K            block size in bits, 256 to 8192, multiple of 64
@@ -270,15 +272,21 @@ word   bits     field        meaning
 5      15:0     IN_ADDR      bits 47:32
 6      31:0     OUT_ADDR     output buffer, bits 31:0 (any byte alignment)
 7      15:0     OUT_ADDR     bits 47:32
+8      31:0     SOFT_ADDR    decode with EXPORT: soft output, bits 31:0 (any byte
+                             alignment)
+9      15:0     SOFT_ADDR    bits 47:32
 =====  =======  ===========  ===================================================
 
-All other bits, including words 8 to 15, are reserved and must be zero. An
-encode job ignores NDI, EARLY_TERM, MAX_ITER, PID and SEQ, which may hold any
-value, while its COMBINE and HARQ must be clear (field code 6) and so must its
-LOG_MAP (field code 10). A decode job
-reads E signed LLR bytes from IN_ADDR and writes (K-24)/8 payload
-bytes to OUT_ADDR. An encode job reads (K-24)/8 payload bytes from IN_ADDR and
-writes ceil(E/8) bytes of rate-matched bits to OUT_ADDR.
+All other bits, including words 10 to 15, are reserved and must be zero.
+Words 8 and 9 are SOFT_ADDR only in a decode job with EXPORT set, and are
+reserved otherwise, so a descriptor written for release 1.2 is checked exactly
+as before. An encode job ignores NDI, EARLY_TERM, MAX_ITER, PID and SEQ, which
+may hold any value, while its COMBINE and HARQ must be clear (field code 6),
+and so must its LOG_MAP (field code 10) and its EXPORT (field code 11). A
+decode job reads E signed LLR bytes from IN_ADDR and writes (K-24)/8 payload
+bytes to OUT_ADDR, and with EXPORT set also E signed bytes to SOFT_ADDR
+(Soft-output export). An encode job reads (K-24)/8 payload bytes from IN_ADDR
+and writes ceil(E/8) bytes of rate-matched bits to OUT_ADDR.
 
 Validation checks the fields in the order of the field codes below and reports
 the first one that fails. A job that fails validation moves no data. Only a
@@ -296,10 +304,12 @@ code  field        fails when
 6     HARQ         COMBINE or HARQ set on an encode job, or set on a decode job while
                    SB_STRIDE is below 32768
 7     RESERVED     a reserved bit is set
-8     ADDRESS      an input or output buffer runs past 2^48 - 1
+8     ADDRESS      an input or output buffer runs past 2^48 - 1, or the soft output
+                   of a decode job with EXPORT (SOFT_ADDR + E - 1) does
 9     CIRCULATION  double-binary job whose K is a multiple of 448, which has no
                    circulation state
 10    LOG_MAP      LOG_MAP set on an encode job
+11    EXPORT       EXPORT set on an encode job
 ====  ===========  ===================================================================
 
 LOG_MAP selects the max operation of one decode job's decoders (code
@@ -359,16 +369,16 @@ phase  name                phase  name
 2      record read         7      encoded output
 3      LLR read            8      decode
 4      payload read        9      encode
-5      decoded output
+5      decoded output      10     soft output
 =====  ==================  =====  ==================
 
 A descriptor whose read fails or times out ends with DMA_READ_ERROR or
 TIMEOUT, phase 1, and TAG 0, since its TAG was never read. Every other record
 carries the descriptor's TAG. DETAIL is zero for OK, CRC_FAIL and
 TABLE_INVALID. HALF_ITERS and CRC_REM are zero for jobs that did not decode.
-For a DMA error or a timeout in the decoded-output or record-write phase the
-record still carries the decode's HALF_ITERS, CRC_REM, CRC_PASS and
-IL_CONFLICT. Apart from WRITES_PENDING, FLAGS are zero for encode jobs and for
+For a DMA error or a timeout in the decoded-output, record-write or
+soft-output phase, or in the LLR read of an export's read-out, the record
+still carries the decode's HALF_ITERS, CRC_REM, CRC_PASS and IL_CONFLICT. Apart from WRITES_PENDING, FLAGS are zero for encode jobs and for
 decode jobs that ended before their decode started. SB_DISCARDED is reported
 only by a job whose load completed, and WRITES_PENDING only with TIMEOUT.
 
@@ -439,11 +449,121 @@ out of the job's input buffer before that buffer takes another load, so the
 next job that loads into it may start its reads while the record writes are
 still on AXI. That job is never one of the same process with COMBINE or HARQ
 set, because the interlock holds it until the record writes have their
-responses. When a record write fails, the job ends with DMA_WRITE_ERROR,
-phase 6, once its decoded output is complete, unless the decoded output fails
+responses. When a record write fails, the write-back stops at that first
+error response and issues no further record burst, and the job ends with
+DMA_WRITE_ERROR, phase 6, once its decoded output is complete and the record
+bursts already issued have their responses, unless the decoded output fails
 as well, in which case DETAIL is 5 whichever failed first. When the decoded
 output fails, the write-back is stopped and the job ends with
-DMA_WRITE_ERROR, phase 5, once its record writes have their responses.
+DMA_WRITE_ERROR, phase 5, once its record writes have their responses. A job
+that also exports follows the same rules for its soft output (Soft-output
+export).
+
+Soft-output export
+------------------
+
+A decode job with EXPORT set hands the demapper its soft knowledge of every
+position of its burst, so that a receiver with a higher-order constellation
+can iterate between its demapper and the decoder. After the decode, the job
+writes E signed bytes to SOFT_ADDR in burst order. Byte j belongs to the
+burst's LLR byte j, which lies at circular-buffer position
+p = (k0 + j) mod Ncb (code definition, Rate matching), and it holds the
+extrinsic LLR of that coded bit: its a-posteriori LLR less the burst's own
+LLR at that position, saturated to [-31, 31]. The byte is in the units of the
+burst's LLRs, so the demapper can take it back as its a-priori input without
+rescaling. EXPORT works for both codes and in both decoder modes, and the
+soft output is written whatever the CRC result, also when the job writes its
+HARQ record back.
+
+Exactly, with B[j] the burst byte j after the saturation on entry, C[p] the
+LLR that the decoder read at p (the combined LLR when the job combines,
+otherwise B[j]) and X[p] the code extrinsic of position p from the code
+definition (Soft-output export), byte j is
+
+    S[j] = sat31(X[p] + C[p] - B[j])
+
+and S[j] = 0 at the twelve tail positions of the binary code
+(p >= 3K). X[p] is itself saturated to [-31, 31]: it is the a-posteriori LLR
+less C[p], taken from decoder 1's last half-iteration for systematic and
+parity-1 positions and from decoder 2's last half-iteration for parity-2
+positions. Without combining, C[p] = B[j] and S[j] = X[p].
+
+The definition against the burst's own LLR matters when the job combines. A
+position with a stored LLR of 12 and a burst LLR of 4 decodes from C = 16.
+With X = 6 its a-posteriori LLR is 22, and the byte is sat31(6 + 16 - 4) =
+18, the information that the other transmissions and the code give about the
+bit, not 6. With a stored LLR of 25 and a burst LLR of 20 the combined LLR
+saturates at 31, so software could not add the stored value back exactly.
+With X = 9 the byte is sat31(9 + 31 - 20) = 20. A job whose record is refused
+(SB_DISCARDED), or whose walk is repeated after a CRC-32 mismatch, decodes
+from the burst alone, so there C = B and S = X.
+
+The early stop does not mix half-iterations. Every half-iteration runs to its
+end, including the natural half-iteration h+1 after which a stop on decoder 2
+at h is taken, so after such a stop systematic and parity-1 bytes come from
+h+1 and parity-2 bytes from h. After a stop on decoder 1 at h they come from
+h and h-1, and at the limit from the last two half-iterations.
+
+The soft output is written by a read-out of the job's input buffer after its
+output pass, which walks the circular buffer from position 0 once, as a
+write-back does (HARQ records), and serves a write-back of the same job in
+the same walk. The walk writes the burst in two pieces, in this order: the
+wrapped piece (bytes Ncb - k0 to E - 1, positions 0 to k0 + E - Ncb - 1) when
+the burst wraps, and then the unwrapped piece (bytes 0 to Ncb - k0 - 1, or 0
+to E - 1 when the burst does not wrap). Within a piece the bursts go out in
+address order. For example, a binary job with K=256 (Ncb=780), rv=3 (k0=585)
+and E=308 first writes bytes 195 to 307 at SOFT_ADDR + 195 from positions 0
+to 112, and then bytes 0 to 194 at SOFT_ADDR from positions 585 to 779, of
+which bytes 183 to 194 are the tail positions 768 to 779 and are 0. A job
+that combines and exports reads its burst again during the read-out, through
+the LLR read client and in the same two pieces as its load, because the
+buffer holds only C. It does so whenever COMBINE is set, also after a refused
+record, where the bytes come out the same.
+
+The completion record of an export job is written only after every B
+response of its decoded output and of its soft output, and changes in
+nothing else. A job without EXPORT writes and reads exactly what it did
+before. The HARQ interlock does not wait for a soft output: a job that writes
+its record back releases the interlock when the record writes have their
+responses, as before. The job's input buffer takes the next load once the
+read-out has ended.
+
+Errors and stops in the read-out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every write client, the soft output and the record write-back among them,
+reports an error to its job at the first error response of its request. From
+then on it issues no further burst of that request, and the request ends once
+every burst already issued has its response. The read-out stops at the first
+error of either write client or of the burst's read, so a job that exports,
+writes back, or both, ends within a few hundred cycles of the fault at any K.
+
+=========================================  =====================================
+fault in the read-out                      job ends with
+=========================================  =====================================
+error response on a soft-output write      DMA_WRITE_ERROR, phase 10
+error response on a record write           DMA_WRITE_ERROR, phase 6
+error response on the burst read           DMA_READ_ERROR, phase 3
+error on the decoded output                DMA_WRITE_ERROR, phase 5
+watchdog expiry                            TIMEOUT, phase of the wait (below)
+=========================================  =====================================
+
+When several of these meet in one job, the first row of the table that
+applies gives the status, except that an error on the decoded output always
+gives phase 5 (HARQ records). Each of them stops the soft output and the
+write-back together, and the record of an error is written once every write
+of the job has its response. A TIMEOUT reports phase 6 when the job waited on
+a record write in the last counted cycle, otherwise phase 10 when it waited
+on a soft-output write, otherwise phase 3. A TIMEOUT in phase 10 carries
+WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the soft output
+has been requested.
+
+A watchdog expiry, a queue reset and a global reset stop the read-out like
+any other phase: no further soft-output or record byte is written, the
+soft-output bursts already on AXI are completed or drained and counted in
+WR_DRAIN, and a record torn by the stop is refused by the next job of the
+process. Firmware must not reuse the soft-output buffer of a stopped job
+until WR_DRAIN reads 0.
 
 Errors, watchdog and fault timing
 ---------------------------------
@@ -468,7 +588,8 @@ have no watchdog window, and phases 8 and 9 never appear in a record.
 A TIMEOUT record does not wait for the job's outstanding write responses. A
 TIMEOUT in the decoded-output or encoded-output phase carries WRITES_PENDING,
 and so does a TIMEOUT in the record-write phase that cuts the decoded output
-short. Firmware must then not reuse any buffer of that job until WR_DRAIN
+short, and so does a TIMEOUT of the read-out as the soft-output export
+gives it. Firmware must then not reuse any buffer of that job until WR_DRAIN
 reads 0. Records of other errors are written only after every write of the
 job has its response.
 
@@ -485,7 +606,10 @@ entry) adds at most 4,000 cycles to the job.
 These cycle figures hold for the full build of eight decoders. The reduced
 build of two decoders, which exists for layout, walks a circular buffer at two
 positions per clock instead of eight, so its loads, repeated walks and
-write-back read-outs take four times as long and can exceed them.
+write-back read-outs take four times as long and can exceed them. A fault on a
+soft-output or record write, or on the burst read of an export's read-out,
+stops the read-out at its first error response, so it ends its job within
+4,000 cycles in both builds.
 
 An error response to a completion write puts the queue in ERROR, and so does
 a completion write whose response is held (below). The queue
@@ -495,8 +619,9 @@ keeps its jobs' results until it is reset. Other queues run on.
 AXI IDs and held responses
 --------------------------
 
-The DMA has four read clients and four write clients, and each client owns
-two AXI IDs, 2c and 2c + 1, of which it uses one at a time.
+The DMA has four read clients and five write clients, and each client owns
+two AXI IDs, 2c and 2c + 1, of which it uses one at a time. Read and write
+IDs are separate, so the soft-output client's IDs 8 and 9 fit the 4-bit ID.
 
 ======  ===================  =====  ======================  =====
 client  read                 phase  write                   phase
@@ -505,14 +630,19 @@ client  read                 phase  write                   phase
 1       record read          2      decoded output          5
 2       LLR read             3      record write-back       6
 3       payload read         4      encoded output          7
+4       \-                   \-     soft output             10
 ======  ===================  =====  ======================  =====
+
+The LLR read client serves both the load of a job and the burst read of an
+export's read-out.
 
 A client serves one request at a time, so the requests of two jobs never
 share an ID at once, and the responses of one ID always belong to one
 request. A request that is aborted (watchdog expiry, queue reset), and a
 read stopped by an error response while bursts of it are still outstanding,
-retire their ID. A write that gets an error response still waits for the
-responses of all its bursts, so it retires nothing.
+retire their ID. A write that gets an error response issues no further
+burst of its request, waits for the responses of the bursts already issued,
+and retires nothing.
 Late responses on a retired ID are dropped, and the client's next request
 goes out on its other ID. A retired ID is used again once its last
 outstanding burst has its response. While both IDs of a client are retired,
@@ -555,9 +685,9 @@ A held response therefore delays the jobs queued behind it on the same client
 by at most the held job's watchdog window (WDOG_LIMIT cycles) and the few
 cycles of its ending, and delays no job on another client, with two
 exceptions. The descriptor fetch serves all queues (Rings). Rate recovery
-both loads jobs and reads buffers out for write-back, so a read-out that
-stalls behind held record writes delays the next load by at most the
-write-back's window. Every other job completes with its own status and
+both loads jobs and reads buffers out for write-back and export, so a
+read-out that stalls behind held record or soft-output writes delays the next
+load by at most the read-out's window. Every other job completes with its own status and
 output, and the 4,000-cycle rule above holds for the held job, counted from
 the last cycle of its window.
 
@@ -702,6 +832,17 @@ Where requests meet
      - the younger waits for the older one's write-back (HARQ records)
    * - record write error and decoded output error of one job
      - see HARQ records
+   * - soft-output write error, record write error or burst read error in
+       one read-out
+     - the read-out stops at the first, the status follows the table of
+       Soft-output export
+   * - export read-out and the next load of one input buffer
+     - the load starts once the read-out has ended
+   * - two jobs of one HARQ process, the older one exporting
+     - the younger waits for the older one's record writes only, never for
+       its soft output
+   * - soft-output buffer that overlaps another buffer of a job in flight
+     - the order of the writes is free, firmware must not do this
    * - WDOG_LIMIT written while a watchdog window counts
      - the new limit applies to that window (Global registers)
    * - SB_BASE or SB_STRIDE written with jobs in flight

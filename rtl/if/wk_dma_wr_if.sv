@@ -1,4 +1,8 @@
-// DMA write client: one request at a time, data in as a byte stream
+// DMA write client: one request at a time, data in as a byte stream. error rises at the
+// first error response of the request and holds until done. From then on, or from a stop
+// by the user, no further burst of the request is issued and data offered is taken and
+// dropped. done follows once every burst already issued has its response and the user has
+// either stopped or handed over its last beat.
 interface wk_dma_wr_if;
   import wk_pkg::*;
 
@@ -15,6 +19,9 @@ interface wk_dma_wr_if;
 
   logic done;
   logic done_error;
+
+  logic stop;
+  logic error;
 
   logic abort;
   logic busy;
@@ -34,6 +41,8 @@ interface wk_dma_wr_if;
       output dat_last,
       input done,
       input done_error,
+      output stop,
+      input error,
       output abort,
       input busy,
       input axi_pending,
@@ -53,6 +62,8 @@ interface wk_dma_wr_if;
       input dat_last,
       output done,
       output done_error,
+      input stop,
+      output error,
       input abort,
       output busy,
       output axi_pending,
@@ -68,6 +79,8 @@ interface wk_dma_wr_if;
       input dat_last,
       input done,
       input done_error,
+      input stop,
+      input error,
       input abort,
       input busy,
       input axi_pending,

@@ -1,4 +1,6 @@
-// Rate recovery to the channel LLR buffers: read-back of a whole buffer for write-back
+// Rate recovery to the channel LLR buffers: read-back of a whole buffer for write-back and
+// export. exp_data comes from the buffer's export area at the same address and latency.
+// Tail positions have no export word.
 interface wk_llr_rb_if #(
     parameter int NumSiso = 8
 );
@@ -14,6 +16,7 @@ interface wk_llr_rb_if #(
 
   logic data_valid;
   logic [NumSiso-1:0][LlrWidth-1:0] data;
+  logic [NumSiso-1:0][LlrWidth-1:0] exp_data;
   logic [NumTail-1:0][LlrWidth-1:0] tail;
 
   modport unit(
@@ -24,6 +27,7 @@ interface wk_llr_rb_if #(
       output odd,
       input data_valid,
       input data,
+      input exp_data,
       input tail
   );
 
@@ -35,6 +39,7 @@ interface wk_llr_rb_if #(
       input odd,
       output data_valid,
       output data,
+      output exp_data,
       output tail
   );
 endinterface

@@ -7,6 +7,7 @@ interface wk_siso_ctl_if;
   logic hi_interleaved;
   code_e code;
   logic log_map;
+  logic export_soft;
   logic [3:0] hi_iter;
   logic [SegLenWidth-1:0] seg_len;
   logic hi_done;
@@ -16,6 +17,7 @@ interface wk_siso_ctl_if;
   modport ctrl(
       output code,
       output log_map,
+      output export_soft,
       output job_start,
       output hi_start,
       output hi_interleaved,
@@ -29,6 +31,7 @@ interface wk_siso_ctl_if;
   modport siso(
       input code,
       input log_map,
+      input export_soft,
       input job_start,
       input hi_start,
       input hi_interleaved,

@@ -26,6 +26,15 @@ interface wk_siso_mem_if #(
 
   logic [NumTail-1:0][LlrWidth-1:0] tail_llr;
 
+  // Soft-output export: decoder d writes segment d at its own step pair, with no crossbar.
+  // A natural half-iteration writes the systematic and parity-1 word, an interleaved one
+  // the parity-2 word.
+  logic exp_valid;
+  logic exp_parity2;
+  logic [PairWidth-1:0] exp_pair;
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] exp_sys;
+  logic [NumSiso-1:0][1:0][LlrWidth-1:0] exp_par;
+
   modport siso(
       output wr_ext11,
       input rd_apr11,
@@ -42,7 +51,12 @@ interface wk_siso_mem_if #(
       output wr_ext,
       output wr_dec,
       output wr_oth,
-      input tail_llr
+      input tail_llr,
+      output exp_valid,
+      output exp_parity2,
+      output exp_pair,
+      output exp_sys,
+      output exp_par
   );
 
   modport mem(
@@ -61,7 +75,12 @@ interface wk_siso_mem_if #(
       input wr_ext,
       input wr_dec,
       input wr_oth,
-      output tail_llr
+      output tail_llr,
+      input exp_valid,
+      input exp_parity2,
+      input exp_pair,
+      input exp_sys,
+      input exp_par
   );
 
   modport monitor(
@@ -72,6 +91,9 @@ interface wk_siso_mem_if #(
       input wr_valid,
       input wr_pair,
       input wr_dec,
-      input wr_oth
+      input wr_oth,
+      input exp_valid,
+      input exp_parity2,
+      input exp_pair
   );
 endinterface

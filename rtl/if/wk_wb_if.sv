@@ -1,4 +1,6 @@
-// Scheduler to soft-buffer manager: write one failed job's input buffer back as its HARQ record
+// Scheduler to soft-buffer manager: one read-out of a decoded job's input buffer, which writes
+// the HARQ record of a failed decode (record), the soft output of an export job
+// (job.export_soft), or both from one walk
 interface wk_wb_if;
   import wk_pkg::*;
 
@@ -6,15 +8,19 @@ interface wk_wb_if;
   logic start_ready;
   job_t job;
   logic buf_sel;
+  logic record;
 
   logic released;
 
   logic done;
   status_e done_status;
+  phase_e done_phase;
+  logic pending;
 
   logic abort;
   logic busy;
   logic waiting;
+  phase_e waiting_phase;
   logic issued;
   logic retired;
 
@@ -23,12 +29,16 @@ interface wk_wb_if;
       input start_ready,
       output job,
       output buf_sel,
+      output record,
       input released,
       input done,
       input done_status,
+      input done_phase,
+      input pending,
       output abort,
       input busy,
       input waiting,
+      input waiting_phase,
       input issued,
       input retired
   );
@@ -38,12 +48,16 @@ interface wk_wb_if;
       output start_ready,
       input job,
       input buf_sel,
+      input record,
       output released,
       output done,
       output done_status,
+      output done_phase,
+      output pending,
       input abort,
       output busy,
       output waiting,
+      output waiting_phase,
       output issued,
       output retired
   );

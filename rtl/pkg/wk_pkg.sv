@@ -118,6 +118,7 @@ package wk_pkg;
   localparam int WrOutput = 1;
   localparam int WrRecord = 2;
   localparam int WrEncoded = 3;
+  localparam int WrSoft = 4;
 
   typedef enum logic [7:0] {
     OpDecode = 8'h01,
@@ -152,7 +153,8 @@ package wk_pkg;
     FieldReserved = 8'h07,
     FieldAddress = 8'h08,
     FieldCirculation = 8'h09,
-    FieldLogMap = 8'h0A
+    FieldLogMap = 8'h0A,
+    FieldExport = 8'h0B
   } field_e;
 
   // Code of a job, from the descriptor's CODE bit
@@ -187,7 +189,8 @@ package wk_pkg;
     PhaseRecordWrite = 8'h06,
     PhaseEncodedWrite = 8'h07,
     PhaseDecode = 8'h08,
-    PhaseEncode = 8'h09
+    PhaseEncode = 8'h09,
+    PhaseSoftOutput = 8'h0A
   } phase_e;
 
   typedef struct packed {
@@ -197,7 +200,10 @@ package wk_pkg;
 
   // Descriptor as it lies in memory, word 0 in the low bits
   typedef struct packed {
-    logic [7:0][31:0] reserved;
+    logic [5:0][31:0] reserved;
+    logic [15:0] soft_addr_rsvd;
+    logic [15:0] soft_addr_hi;
+    logic [31:0] soft_addr_lo;
     logic [15:0] out_addr_rsvd;
     logic [15:0] out_addr_hi;
     logic [31:0] out_addr_lo;
@@ -216,7 +222,8 @@ package wk_pkg;
     logic [3:0] rv;
     logic [2:0] w0_rsvd_mid;
     logic [4:0] max_iter;
-    logic [1:0] w0_rsvd_lo;
+    logic w0_rsvd_lo;
+    logic export_soft;
     logic log_map;
     logic code;
     logic early_term;
@@ -249,6 +256,7 @@ package wk_pkg;
     opcode_e opcode;
     code_e code;
     logic log_map;
+    logic export_soft;
     logic combine;
     logic harq;
     logic ndi;
@@ -261,6 +269,7 @@ package wk_pkg;
     logic [SeqWidth-1:0] seq;
     logic [AddrWidth-1:0] in_addr;
     logic [AddrWidth-1:0] out_addr;
+    logic [AddrWidth-1:0] soft_addr;
     il_entry_t entry;
     logic entry_cf;
   } job_t;
