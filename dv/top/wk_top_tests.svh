@@ -37,6 +37,8 @@ task run_test(input string name);
       if (!found) run_test_gate(name, found);
       if (!found) run_test_lm(name, found);
       if (!found) run_test_lm2(name, found);
+      if (!found) run_test_se(name, found);
+      if (!found) run_test_se_fault(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -54,6 +56,8 @@ endtask
 `include "wk_top_tests_gate.svh"
 `include "wk_top_tests_lm.svh"
 `include "wk_top_tests_lm2.svh"
+`include "wk_top_tests_se.svh"
+`include "wk_top_tests_se_fault.svh"
 
 // Common tasks
 
