@@ -208,6 +208,77 @@ module tb_model_smoke;
     wk_dpi_dec_close(dec);
   endtask
 
+  // Soft-output export: the decode equals the mode import, the planes agree with the step
+  // fields, and the bytes of a burst that is not combined are X itself
+  task automatic run_export(input int code, input int log_map, input int k, input int rv,
+                            input longint unsigned seed);
+    int p, q0, q1, q2, q3, e, ncb, k0, half_iters, crc_pass, crc_rem, conflict, rc;
+    int ref_half, ref_pass, ref_rem, ref_conflict, bad, tail;
+    byte xcb[NcbMax];
+    byte soft_bytes[NcbMax];
+    byte unsigned ref_decoded[PayloadMax];
+    chandle dec;
+
+    ncb = code == int'(CodeDoubleBinary) ? 3 * k : 3 * k + 12;
+    e = 2 * k;
+    k0 = rv * (ncb / 4);
+    for (int n = 0; n < (k - 24) / 8; n++) payload[n] = 8'($urandom);
+    if (code == int'(CodeDoubleBinary))
+      void'(wk_dpi_db_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+    else void'(wk_dpi_tbl_default(k / KStep - 1, p, q0, q1, q2, q3));
+    wk_dpi_encode_burst_code(code, k, p, q0, q1, q2, q3, rv, e, payload, bits);
+    wk_dpi_awgn(seed, 1.0, 4.0, e, bits, llr);
+    wk_dpi_derate_code(code, k, rv, e, llr, no_store, 0, cb);
+
+    rc = wk_dpi_decode_export(code, log_map, k, 8, p, q0, q1, q2, q3, 4, 0, cb, decoded,
+                              half_iters, crc_pass, crc_rem, conflict, xcb);
+    void'(wk_dpi_decode_mode(code, log_map, k, 8, p, q0, q1, q2, q3, 4, 0, cb, ref_decoded,
+                             ref_half, ref_pass, ref_rem, ref_conflict));
+    check(rc == 0 && half_iters == ref_half && crc_rem == ref_rem, $sformatf(
+          "export code %0d mode %0d K=%0d decode equals the mode import", code, log_map, k));
+
+    // Last two halves through the step fields: systematic of h=6, parity 2 of h=7
+    dec = wk_dpi_dec_open_mode(code, log_map, k, 8, p, q0, q1, q2, q3, 4, 0, cb);
+    bad = 0;
+    for (int h = 0; h < 8; h++) begin
+      wk_dpi_dec_run_half(dec, h);
+      if (h == 6)
+        for (int i = 0; i < k; i++)
+          if (xcb[wk_subblock_column(k, i)] != byte'(wk_dpi_dec_out(dec, 3, i))) bad++;
+      if (h == 7)
+        for (int i = 0; i < k; i++)
+          if (xcb[k + 2 * wk_subblock_column(k, i) + 1] != byte'(wk_dpi_dec_out(dec, 4, i))) bad++;
+    end
+    wk_dpi_dec_close(dec);
+    check(bad == 0, $sformatf("export code %0d mode %0d K=%0d: X from fields 3 and 4 (%0d differ)",
+                              code, log_map, k, bad));
+
+    wk_dpi_export_bytes(code, k, rv, e, xcb, cb, llr, soft_bytes);
+    bad  = 0;
+    tail = 0;
+    for (int j = 0; j < e; j++) begin
+      int position;
+      position = (k0 + j) % ncb;
+      if (position >= 3 * k) begin
+        if (soft_bytes[j] != 0) bad++;
+        tail++;
+      end else if (soft_bytes[j] != xcb[position]) bad++;
+    end
+    check(bad == 0, $sformatf("export code %0d mode %0d K=%0d rv %0d: bytes are X (%0d differ)",
+                              code, log_map, k, rv, bad));
+    $display("tb_model_smoke: export code %0d mode %0d K=%0d rv %0d, %0d tail bytes", code,
+             log_map, k, rv, tail);
+  endtask
+
+  // Column of the sub-block interleaver that carries stream index i
+  function automatic int wk_subblock_column(input int k, input int i);
+    int rows, column;
+    rows   = k / 32;
+    column = 0;
+    for (int b = 0; b < 5; b++) column |= ((i % 32) >> b & 1) << (4 - b);
+    return column * rows + i / 32;
+  endfunction
+
   initial begin
     repeat (2) @(posedge clk);
     run_case(1024, 3 * 1024 + 12, 0, 8, 64'd1);
@@ -260,6 +331,12 @@ module tb_model_smoke;
 
     run_mode(int'(CodeBinary), 1024, 64'd11);
     run_mode(int'(CodeDoubleBinary), 1024, 64'd12);
+    @(posedge clk);
+
+    run_export(int'(CodeBinary), 0, 1024, 3, 64'd21);
+    run_export(int'(CodeBinary), 1, 256, 2, 64'd22);
+    run_export(int'(CodeDoubleBinary), 0, 512, 3, 64'd23);
+    run_export(int'(CodeDoubleBinary), 1, 1024, 1, 64'd24);
     @(posedge clk);
 
     text = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};

@@ -59,6 +59,14 @@ typedef struct {
   int n;
   int16_t *in11;
   int16_t *out11;
+
+  /* Code extrinsics of the soft-output export: the half's own steps, then the planes of the
+     last natural (systematic, parity 1) and interleaved (parity 2) halves */
+  int16_t *xs_out;
+  int16_t *xp_out;
+  int8_t *x_sys;
+  int8_t *x_par[2];
+  int trace_export;
 } wk_dec;
 
 static wk_path paths[32];
@@ -195,7 +203,7 @@ static void trace_normalized(const wk_dec *d, int t, const int *an, const int *b
 static int star(const wk_dec *d, int x, int y) { return (x > y ? x : y) + correction(d, x - y); }
 
 /* Group value over the eight start states: the fixed tree of the code definition */
-static int group_tree(wk_dec *d, const int *sum, const char *label) {
+static int group_tree(wk_dec *d, const int *sum, const char *label, int export_group) {
   int level1[4], level2[2];
   for (int s = 0; s < NUM_STATES; s++)
     if (sum[s] < -OUT_RANGE || sum[s] >= OUT_RANGE) fail(d, "path sum %d outside 12 bits", sum[s]);
@@ -203,7 +211,7 @@ static int group_tree(wk_dec *d, const int *sum, const char *label) {
   for (int n = 0; n < 2; n++) level2[n] = star(d, level1[2 * n], level1[2 * n + 1]);
   int value = star(d, level2[0], level2[1]);
   if (value < -OUT_RANGE || value >= OUT_RANGE) fail(d, "group value %d outside 12 bits", value);
-  if (tracing(d)) {
+  if (tracing(d) && (!export_group || d->trace_export)) {
     fprintf(d->trace, "  M(%s): P(0..7)", label);
     for (int s = 0; s < NUM_STATES; s++) fprintf(d->trace, " %5d", sum[s]);
     fprintf(d->trace, "   pairs %d %d %d %d   halves %d %d   M %d\n", level1[0], level1[1],
@@ -400,7 +408,7 @@ static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *bet
   }
   static const char *const labels[4] = {"00", "01", "10", "11"};
   int m[4];
-  for (int xy = 0; xy < 4; xy++) m[xy] = group_tree(d, sum[xy], labels[xy]);
+  for (int xy = 0; xy < 4; xy++) m[xy] = group_tree(d, sum[xy], labels[xy], 0);
 
   int le10 = m[2] - m[0] - db_apr(d, in->apr[DB_E10]) + in->la;
   int le01 = m[1] - m[0] - db_apr(d, in->apr[DB_E01]) + in->lb;
@@ -412,6 +420,29 @@ static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *bet
   int b1 = star(d, m[1], m[3]), b0 = star(d, m[0], m[2]);
   d->out[WK_OUT_DEC][2 * j] = a1 > a0;
   d->out[WK_OUT_DEC][2 * j + 1] = b1 > b0;
+
+  /* Export: bit LLRs of A and B less their channel LLRs */
+  d->xs_out[2 * j] = (int16_t)sat(a0 - a1 - in->la, WK_LLR_MAX);
+  d->xs_out[2 * j + 1] = (int16_t)sat(b0 - b1 - in->lb, WK_LLR_MAX);
+
+  /* Export: the same path sums grouped by redundancy (Y, W), in branch order */
+  int red_sum[4][NUM_STATES], red_count[4] = {0};
+  for (int n = 0; n < 32; n++) red_count[2 * db_branches[n].y + db_branches[n].w]++;
+  for (int g = 0; g < 4; g++)
+    if (red_count[g] != NUM_STATES) fail(d, "redundancy group %d has %d branches", g, red_count[g]);
+  memset(red_count, 0, sizeof red_count);
+  for (int n = 0; n < 32; n++) {
+    const wk_db_branch *b = &db_branches[n];
+    int g = 2 * b->y + b->w;
+    red_sum[g][red_count[g]++] = sum[b->xy][b->from];
+  }
+  static const char *const red_labels[4] = {"YW 00", "YW 01", "YW 10", "YW 11"};
+  int my[4];
+  for (int g = 0; g < 4; g++) my[g] = group_tree(d, red_sum[g], red_labels[g], 1);
+  int yp = star(d, my[0], my[1]) - star(d, my[2], my[3]);
+  int wp = star(d, my[0], my[2]) - star(d, my[1], my[3]);
+  d->xp_out[2 * j] = (int16_t)sat(yp - in->ly, WK_LLR_MAX);
+  d->xp_out[2 * j + 1] = (int16_t)sat(wp - in->lw, WK_LLR_MAX);
   if (tracing(d))
     fprintf(d->trace,
             "  LA %d LB %d LY %d LW %d   Lambda(01) %d Lambda(10) %d Lambda(11) %d   La %d %d %d   "
@@ -420,6 +451,33 @@ static void db_output(wk_dec *d, int j, const int32_t *alpha, const int32_t *bet
             db_apr(d, in->apr[DB_E01]),
             db_apr(d, in->apr[DB_E10]), db_apr(d, in->apr[DB_E11]), d->out[WK_OUT_EXT][2 * j + 1],
             d->out[WK_OUT_EXT][2 * j], d->out11[j], a1, a0, b1, b0, a1 > a0, b1 > b0);
+  if (tracing(d) && d->trace_export)
+    fprintf(d->trace,
+            "  export: A %d against %d, B %d against %d, XS %d %d   Y %d W %d, XP %d %d\n",
+            a0, a1, b0, b1, d->xs_out[2 * j], d->xs_out[2 * j + 1], yp, wp, d->xp_out[2 * j],
+            d->xp_out[2 * j + 1]);
+}
+
+static void alloc_export(wk_dec *d) {
+  size_t k = (size_t)d->k;
+  d->xs_out = (int16_t *)calloc(k, sizeof(int16_t));
+  d->xp_out = (int16_t *)calloc(k, sizeof(int16_t));
+  d->x_sys = (int8_t *)calloc(k, 1);
+  d->x_par[0] = (int8_t *)calloc(k, 1);
+  d->x_par[1] = (int8_t *)calloc(k, 1);
+}
+
+/* Export planes: a natural half writes the systematic and parity-1 planes, an interleaved
+   half the parity-2 plane in its own step order, which is the order of Lp2 */
+static void store_export(wk_dec *d, int h) {
+  for (int t = 0; t < d->k; t++) {
+    if (h & 1) {
+      d->x_par[1][t] = (int8_t)d->xp_out[t];
+    } else {
+      d->x_sys[t] = (int8_t)d->xs_out[t];
+      d->x_par[0][t] = (int8_t)d->xp_out[t];
+    }
+  }
 }
 
 static void *db_open(const wk_dec_cfg *cfg, const int8_t *cb) {
@@ -455,6 +513,7 @@ static void *db_open(const wk_dec_cfg *cfg, const int8_t *cb) {
   }
   for (int f = 0; f < 4; f++) d->in[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
   for (int f = 0; f < 2; f++) d->out[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
+  alloc_export(d);
   d->in11 = (int16_t *)calloc((size_t)n, sizeof(int16_t));
   d->out11 = (int16_t *)calloc((size_t)n, sizeof(int16_t));
   d->beta_work = (int32_t *)malloc(sizeof(int32_t) * (WK_SUB_WINDOW + 1) * NUM_STATES);
@@ -552,6 +611,7 @@ static void db_run_half(wk_dec *d, int h) {
     }
     d->ext[wr_copy][3 * c + DB_E11] = (int8_t)d->out11[j];
   }
+  store_export(d, h);
   d->last_h = h;
 }
 
@@ -591,6 +651,7 @@ void *wk_dec_open(const wk_dec_cfg *cfg, const int8_t *cb) {
   }
   for (int f = 0; f < 4; f++) d->in[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
   for (int f = 0; f < 2; f++) d->out[f] = (int16_t *)calloc((size_t)k, sizeof(int16_t));
+  alloc_export(d);
   d->beta_work = (int32_t *)malloc(sizeof(int32_t) * (WK_SUB_WINDOW / 2 + 1) * NUM_STATES);
 
   for (int i = 0; i < k; i++) {
@@ -626,6 +687,11 @@ void wk_dec_close(void *handle) {
   free(d->beta_work);
   free(d->in11);
   free(d->out11);
+  free(d->xs_out);
+  free(d->xp_out);
+  free(d->x_sys);
+  free(d->x_par[0]);
+  free(d->x_par[1]);
   free(d);
 }
 
@@ -650,7 +716,7 @@ static void pair_output(wk_dec *d, int t, const int32_t *alpha, const int32_t *b
   static const char *const labels[2][2] = {{"0,0", "0,1"}, {"1,0", "1,1"}};
   int m[2][2];
   for (int u1 = 0; u1 < 2; u1++)
-    for (int u2 = 0; u2 < 2; u2++) m[u1][u2] = group_tree(d, sum[u1][u2], labels[u1][u2]);
+    for (int u2 = 0; u2 < 2; u2++) m[u1][u2] = group_tree(d, sum[u1][u2], labels[u1][u2], 0);
 
   int llr[2];
   llr[0] = star(d, m[0][0], m[0][1]) - star(d, m[1][0], m[1][1]);
@@ -659,9 +725,38 @@ static void pair_output(wk_dec *d, int t, const int32_t *alpha, const int32_t *b
     d->out[WK_OUT_EXT][t + j] = (int16_t)sat(llr[j] - a[j], WK_EXT_MAX);
     d->out[WK_OUT_DEC][t + j] = llr[j] < 0;
   }
+
+  /* Export: the same path sums by parity bits (c1, c2), one path per start state */
+  int par_sum[2][2][NUM_STATES], par_count[2][2][NUM_STATES];
+  memset(par_count, 0, sizeof par_count);
+  for (int n = 0; n < 32; n++) {
+    const wk_path *q = &paths[n];
+    par_sum[q->c1][q->c2][q->from] = sum[q->u1][q->u2][q->from];
+    par_count[q->c1][q->c2][q->from]++;
+  }
+  for (int n = 0; n < 32; n++)
+    if (par_count[n >> 4][(n >> 3) & 1][n & 7] != 1)
+      fail(d, "parity group %d,%d has %d paths from state %d", n >> 4, (n >> 3) & 1,
+           par_count[n >> 4][(n >> 3) & 1][n & 7], n & 7);
+  static const char *const par_labels[2][2] = {{"c0,0", "c0,1"}, {"c1,0", "c1,1"}};
+  int mp[2][2];
+  for (int c1 = 0; c1 < 2; c1++)
+    for (int c2 = 0; c2 < 2; c2++)
+      mp[c1][c2] = group_tree(d, par_sum[c1][c2], par_labels[c1][c2], 1);
+  int par_llr[2];
+  par_llr[0] = star(d, mp[0][0], mp[0][1]) - star(d, mp[1][0], mp[1][1]);
+  par_llr[1] = star(d, mp[0][0], mp[1][0]) - star(d, mp[0][1], mp[1][1]);
+  for (int j = 0; j < 2; j++) {
+    d->xs_out[t + j] = (int16_t)sat(llr[j] - d->in[WK_IN_SYS][t + j], WK_LLR_MAX);
+    d->xp_out[t + j] = (int16_t)sat(par_llr[j] - p[j], WK_LLR_MAX);
+  }
   if (tracing(d))
     fprintf(d->trace, "  LLR[%d] %d  LLR[%d] %d   A %d %d   Le %d %d\n", t, llr[0], t + 1, llr[1],
             a[0], a[1], d->out[WK_OUT_EXT][t], d->out[WK_OUT_EXT][t + 1]);
+  if (tracing(d) && d->trace_export)
+    fprintf(d->trace, "  export: Ls %d %d, XS %d %d   parity LLR %d %d, P %d %d, XP %d %d\n",
+            d->in[WK_IN_SYS][t], d->in[WK_IN_SYS][t + 1], d->xs_out[t], d->xs_out[t + 1],
+            par_llr[0], par_llr[1], p[0], p[1], d->xp_out[t], d->xp_out[t + 1]);
 }
 
 void wk_dec_run_half(void *handle, int h) {
@@ -766,6 +861,7 @@ void wk_dec_run_half(void *handle, int h) {
     d->dec[wr_copy][pos] = (uint8_t)d->out[WK_OUT_DEC][t];
     d->hist[h][pos] = (uint8_t)d->out[WK_OUT_DEC][t];
   }
+  store_export(d, h);
   d->last_h = h;
 }
 
@@ -779,7 +875,10 @@ int wk_dec_in(void *handle, int field, int t) {
 int wk_dec_out(void *handle, int field, int t) {
   wk_dec *d = (wk_dec *)handle;
   if (d->code == WK_CODE_DB && field == WK_OUT_EXT11) return t >= 0 && t < d->n ? d->out11[t] : 0;
-  if (field < 0 || field > 1 || t < 0 || t >= d->k) return 0;
+  if (t < 0 || t >= d->k) return 0;
+  if (field == WK_OUT_XSYS) return d->xs_out[t];
+  if (field == WK_OUT_XPAR) return d->xp_out[t];
+  if (field < 0 || field > 1) return 0;
   return d->out[field][t];
 }
 
@@ -814,7 +913,23 @@ int wk_dec_limit(void *handle, int *conflict) {
   return d->limit;
 }
 
-int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_res *res) {
+/* X in circular-buffer order: the inverse of the read-back of the decoder inputs */
+static void export_planes(const wk_dec *d, int8_t *xcb) {
+  int k = d->k, ncb = WK_NCB_CODE(d->code, k);
+  for (int p = 0; p < ncb; p++) {
+    if (p < k) {
+      xcb[p] = d->x_sys[wk_subblock(k, p)];
+    } else if (p < 3 * k) {
+      int column = (p - k) / 2;
+      xcb[p] = d->x_par[(p - k) & 1][wk_subblock(k, column)];
+    } else {
+      xcb[p] = 0;
+    }
+  }
+}
+
+static int decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_res *res,
+                  int8_t *xcb) {
   memset(res, 0, sizeof *res);
   wk_dec *d = (wk_dec *)wk_dec_open(cfg, cb);
   if (!d) return -1;
@@ -824,6 +939,13 @@ int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_
     wk_dec_run_half(d, h);
     if (cfg->early_term && wk_dec_stop_check(d, h, NULL, NULL)) break;
     if (h == 2 * d->limit - 1) break;
+  }
+
+  /* A stop on decoder 2 is taken at the end of the natural half after it. That half does
+     not count, but its systematic and parity-1 exports stand. At the limit there is none. */
+  if (xcb) {
+    if ((h & 1) && h < 2 * d->limit - 1) wk_dec_run_half(d, h + 1);
+    export_planes(d, xcb);
   }
 
   const uint8_t *bits = d->hist[h];
@@ -838,6 +960,30 @@ int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_
   return 0;
 }
 
+int wk_decode(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload, wk_dec_res *res) {
+  return decode(cfg, cb, payload, res, NULL);
+}
+
+int wk_decode_export(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload,
+                     wk_dec_res *res, int8_t *xcb) {
+  return decode(cfg, cb, payload, res, xcb);
+}
+
+static int sat_byte(int x) { return sat(x, WK_LLR_MAX); }
+
+void wk_export_bytes(int code, int k, int rv, int e, const int8_t *xcb, const int8_t *cb,
+                     const int8_t *burst, int8_t *out) {
+  int ncb = WK_NCB_CODE(code, k);
+  int k0 = rv * (ncb / 4);
+  for (int j = 0; j < e; j++) {
+    int p = (k0 + j) % ncb;
+    if (code != WK_CODE_DB && p >= 3 * k)
+      out[j] = 0;
+    else
+      out[j] = (int8_t)sat_byte(xcb[p] + sat_byte(cb[p]) - sat_byte(burst[j]));
+  }
+}
+
 int wk_dec_max_span(void *handle) { return ((wk_dec *)handle)->max_span; }
 
 void wk_dec_trace(void *handle, FILE *out, int h, int first, int last) {
@@ -847,3 +993,5 @@ void wk_dec_trace(void *handle, FILE *out, int h, int first, int last) {
   d->trace_first = first;
   d->trace_last = last;
 }
+
+void wk_dec_trace_export(void *handle, int on) { ((wk_dec *)handle)->trace_export = on; }

@@ -171,6 +171,33 @@ void *wk_dpi_dec_open_mode(int code, int log_map, int k, int nwin, int p, int q0
   return wk_dec_open(&cfg, (const int8_t *)svGetArrayPtr(cb));
 }
 
+/* Soft-output export: wk_dpi_decode_mode with the code extrinsics X in circular-buffer order,
+   and the soft-output bytes of a job from X, its input buffer and its raw burst */
+int wk_dpi_decode_export(int code, int log_map, int k, int nwin, int p, int q0, int q1, int q2,
+                         int q3, int max_iter, int early_term, const svOpenArrayHandle cb,
+                         const svOpenArrayHandle payload, int *half_iters, int *crc_pass,
+                         int *crc_rem, int *conflict, const svOpenArrayHandle xcb) {
+  wk_dec_cfg cfg = make_cfg(k, nwin, p, q0, q1, q2, q3, max_iter, early_term);
+  cfg.code = code;
+  cfg.log_map = log_map;
+  wk_dec_res res;
+  int rc = wk_decode_export(&cfg, (const int8_t *)svGetArrayPtr(cb), bytes_of(payload), &res,
+                            (int8_t *)svGetArrayPtr(xcb));
+  *half_iters = res.half_iters;
+  *crc_pass = res.crc_pass;
+  *crc_rem = (int)res.crc_rem;
+  *conflict = res.conflict;
+  return rc;
+}
+
+void wk_dpi_export_bytes(int code, int k, int rv, int e, const svOpenArrayHandle xcb,
+                         const svOpenArrayHandle cb, const svOpenArrayHandle burst,
+                         const svOpenArrayHandle out) {
+  wk_export_bytes(code, k, rv, e, (const int8_t *)svGetArrayPtr(xcb),
+                  (const int8_t *)svGetArrayPtr(cb), (const int8_t *)svGetArrayPtr(burst),
+                  (int8_t *)svGetArrayPtr(out));
+}
+
 uint32_t wk_dpi_crc32(const svOpenArrayHandle bytes, int nbytes, uint32_t crc) {
   return wk_crc32(bytes_of(bytes), nbytes, crc);
 }

@@ -166,6 +166,19 @@ enum { WK_OUT_EXT11 = 2 };
    and a decode whose N = K/2 is a multiple of 7 is refused (wk_dec_open gives NULL,
    wk_decode -1). The decoder is always contention-free, so conflict is 0. */
 
+/* Soft-output export (code definition, Soft-output export). wk_dec_out with WK_OUT_XSYS and
+   WK_OUT_XPAR gives the systematic and parity code extrinsics of step t of the half-iteration
+   just run, in that half's own step order (double-binary t = 2j + e), for both decoders; the
+   interleaved half's systematic values are never exported. */
+enum { WK_OUT_XSYS = 3, WK_OUT_XPAR = 4 };
+/* Whole decode with the export: xcb gets the Ncb code extrinsics X[p] in circular-buffer
+   order, 0 at the binary tail. Same return value and res as wk_decode. */
+int wk_decode_export(const wk_dec_cfg *cfg, const int8_t *cb, uint8_t *payload,
+                     wk_dec_res *res, int8_t *xcb);
+/* Soft-output bytes of a job from X, the decoder's input buffer cb and the raw burst bytes */
+void wk_export_bytes(int code, int k, int rv, int e, const int8_t *xcb, const int8_t *cb,
+                     const int8_t *burst, int8_t *out);
+
 /* Floating-point symbol log-MAP decoder of the double-binary code, no early stop */
 int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
                        uint8_t *payload);

@@ -226,6 +226,40 @@ package wk_model_dpi_pkg;
     input byte cb[]
   );
 
+  // Soft-output export: the mode import with the code extrinsics X in circular-buffer order,
+  // and the soft-output bytes of a job. wk_dpi_dec_out gives the step values as fields 3
+  // (systematic) and 4 (parity).
+  import "DPI-C" function int wk_dpi_decode_export(
+    input int code,
+    input int log_map,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input byte cb[],
+    output byte unsigned payload[],
+    output int half_iters,
+    output int crc_pass,
+    output int crc_rem,
+    output int conflict,
+    output byte xcb[]
+  );
+  import "DPI-C" function void wk_dpi_export_bytes(
+    input int code,
+    input int k,
+    input int rv,
+    input int e,
+    input byte xcb[],
+    input byte cb[],
+    input byte burst[],
+    output byte out[]
+  );
+
   // HARQ record checksum
   import "DPI-C" function int unsigned wk_dpi_crc32(
     input byte unsigned bytes[],

@@ -52,6 +52,8 @@ int wk_logmap_correction(int gap);
 int wk_max_star(int x, int y);
 /* Prints the compares and output trees of steps first to last of half-iteration h */
 void wk_dec_trace(void *dec, FILE *out, int h, int first, int last);
+/* Adds the export's parity trees and values to the trace */
+void wk_dec_trace_export(void *dec, int on);
 
 #ifdef __cplusplus
 }

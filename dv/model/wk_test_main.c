@@ -1400,6 +1400,9 @@ static int zero_table(int gap) {
 
 static int ref_star(ref_table table, int x, int y) { return (x > y ? x : y) + table(x - y); }
 
+/* Export values of the reference halves that differ from the decoder's */
+static int ref_export_bad;
+
 /* Largest candidate plus the table value of its gap to the largest of the others */
 static int ref_acs(ref_table table, const int *cand) {
   int order[4] = {cand[0], cand[1], cand[2], cand[3]};
@@ -1523,6 +1526,25 @@ static int ref_binary_half(void *dec, const wk_dec_cfg *cfg, const int8_t *buffe
         bad += wk_dec_out(dec, WK_OUT_EXT, t + 1) != ref_sat(llr1 - a_in[t + 1], 127);
         bad += wk_dec_out(dec, WK_OUT_DEC, t) != (llr0 < 0);
         bad += wk_dec_out(dec, WK_OUT_DEC, t + 1) != (llr1 < 0);
+
+        /* Export: systematic LLR less Ls, and the paths regrouped by their parity bits */
+        int by_parity[2][2][8];
+        for (int from = 0; from < 8; from++)
+          for (int u1 = 0; u1 < 2; u1++)
+            for (int u2 = 0; u2 < 2; u2++) {
+              int c1, c2, mid = ref_binary_step(from, u1, &c1);
+              ref_binary_step(mid, u2, &c2);
+              by_parity[c1][c2][from] = sum[u1][u2][from];
+            }
+        int q00 = ref_tree(table, by_parity[0][0]), q01 = ref_tree(table, by_parity[0][1]);
+        int q10 = ref_tree(table, by_parity[1][0]), q11 = ref_tree(table, by_parity[1][1]);
+        int par0 = ref_star(table, q00, q01) - ref_star(table, q10, q11);
+        int par1 = ref_star(table, q00, q10) - ref_star(table, q01, q11);
+        int ls0 = wk_dec_in(dec, WK_IN_SYS, t), ls1 = wk_dec_in(dec, WK_IN_SYS, t + 1);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XSYS, t) != ref_sat(llr0 - ls0, 31);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XSYS, t + 1) != ref_sat(llr1 - ls1, 31);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XPAR, t) != ref_sat(par0 - p_in[t], 31);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XPAR, t + 1) != ref_sat(par1 - p_in[t + 1], 31);
       }
     }
   }
@@ -1597,6 +1619,26 @@ static int ref_db_half(void *dec, const wk_dec_cfg *cfg, ref_table table, int cl
         int b_one = ref_star(table, m[1], m[3]) > ref_star(table, m[0], m[2]);
         bad += wk_dec_out(dec, WK_OUT_DEC, 2 * j) != a_one;
         bad += wk_dec_out(dec, WK_OUT_DEC, 2 * j + 1) != b_one;
+
+        /* Export: bit LLRs of A and B, and the branches grouped by (Y, W) in branch order */
+        int a_llr = ref_star(table, m[0], m[1]) - ref_star(table, m[2], m[3]);
+        int b_llr = ref_star(table, m[0], m[2]) - ref_star(table, m[1], m[3]);
+        int by_red[4][8], count[4] = {0};
+        for (int s = 0; s < 8; s++)
+          for (int xy = 0; xy < 4; xy++) {
+            int y, w;
+            db_step(s, xy >> 1, xy & 1, &y, &w);
+            by_red[2 * y + w][count[2 * y + w]++] = sum[xy][s];
+          }
+        int r[4];
+        for (int g = 0; g < 4; g++) r[g] = ref_tree(table, by_red[g]);
+        int y_llr = ref_star(table, r[0], r[1]) - ref_star(table, r[2], r[3]);
+        int w_llr = ref_star(table, r[0], r[2]) - ref_star(table, r[1], r[3]);
+        int ly = wk_dec_in(dec, WK_IN_PAR, 2 * j), lw = wk_dec_in(dec, WK_IN_PAR, 2 * j + 1);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XSYS, 2 * j) != ref_sat(a_llr - la, 31);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XSYS, 2 * j + 1) != ref_sat(b_llr - lb, 31);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XPAR, 2 * j) != ref_sat(y_llr - ly, 31);
+        ref_export_bad += wk_dec_out(dec, WK_OUT_XPAR, 2 * j + 1) != ref_sat(w_llr - lw, 31);
       }
     }
   }
@@ -1847,6 +1889,367 @@ static void test_logmap_back_to_back(void) {
   }
 }
 
+/* ---- Soft-output export ---- */
+
+static int8_t xcb[NCB_MAX];
+static int8_t xcb2[NCB_MAX];
+static int8_t soft[NCB_MAX];
+static int8_t soft2[NCB_MAX];
+static int8_t stored[NCB_MAX];
+
+/* Circular-buffer position that holds decoder input i of stream 0, 1 or 2 */
+static int stream_position(int k, int stream, int i) {
+  int column = wk_subblock_inv(k, i);
+  return stream == 0 ? column : k + 2 * column + (stream == 2);
+}
+
+/* Soft-output bytes walked as the read-out walks them: the wrapped piece, then the rest */
+static void ref_export_bytes(int code, int k, int rv, int e, const int8_t *x, const int8_t *c,
+                             const int8_t *raw, int8_t *out) {
+  int ncb = code ? 3 * k : WK_NCB(k), k0 = rv * (ncb / 4);
+  int first_piece = ncb - k0 < e ? ncb - k0 : e;
+  for (int pass = 0; pass < 2; pass++) {
+    int from = pass == 0 ? first_piece : 0, to = pass == 0 ? e : first_piece;
+    for (int j = from; j < to; j++) {
+      int p = pass == 0 ? j - first_piece : k0 + j;
+      if (!code && p >= 3 * k) {
+        out[j] = 0;
+        continue;
+      }
+      int b = ref_sat(raw[j], 31);
+      out[j] = (int8_t)ref_sat(x[p] + c[p] - b, 31);
+    }
+  }
+}
+
+/* Decode through the step functions with the stop rule, keeping the export planes of the last
+   natural and interleaved halves, then X in circular-buffer order. Returns the stop: 0 at
+   the limit, 1 on decoder 1, 2 on decoder 2. */
+static int step_export(const wk_dec_cfg *cfg, const int8_t *buffer, int8_t *x, int *halves) {
+  static int8_t sys_plane[WK_K_MAX], par_plane[2][WK_K_MAX];
+  int k = cfg->k, ncb = cfg->code ? 3 * k : WK_NCB(k), limit = 2 * cfg->max_iter, stop = 0;
+  int conflict = 0;
+  void *dec = wk_dec_open(cfg, buffer);
+  limit = 2 * wk_dec_limit(dec, &conflict);
+  int h = 0, last = -1;
+  for (;; h++) {
+    wk_dec_run_half(dec, h);
+    for (int t = 0; t < k; t++) {
+      if (h & 1) {
+        par_plane[1][t] = (int8_t)wk_dec_out(dec, WK_OUT_XPAR, t);
+      } else {
+        sys_plane[t] = (int8_t)wk_dec_out(dec, WK_OUT_XSYS, t);
+        par_plane[0][t] = (int8_t)wk_dec_out(dec, WK_OUT_XPAR, t);
+      }
+    }
+    if (last >= 0) break;
+    if (cfg->early_term && wk_dec_stop_check(dec, h, NULL, NULL)) {
+      stop = h == limit - 1 ? 0 : (h & 1) ? 2 : 1;
+      if (stop != 2) break;
+      last = h;
+      continue;
+    }
+    if (h == limit - 1) break;
+  }
+  *halves = (last >= 0 ? last : h) + 1;
+  wk_dec_close(dec);
+
+  memset(x, 0, (size_t)ncb);
+  for (int i = 0; i < k; i++) {
+    x[stream_position(k, 0, i)] = sys_plane[i];
+    x[stream_position(k, 1, i)] = par_plane[0][i];
+    x[stream_position(k, 2, i)] = par_plane[1][i];
+  }
+  return stop;
+}
+
+/* Independent decoder of the export arithmetic in iteration 0, both codes and modes */
+static void test_export_reference(void) {
+  static const struct {
+    int code, k, nwin;
+    double es_n0;
+  } cases[] = {{0, 256, 8, -3.0}, {0, 1024, 2, -3.0}, {0, 2048, 8, 1.0},
+               {1, 256, 8, -3.0}, {1, 1024, 2, -3.0}, {1, 2048, 8, 1.0}};
+  for (size_t c = 0; c < sizeof cases / sizeof cases[0]; c++) {
+    int code = cases[c].code, k = cases[c].k, nwin = cases[c].nwin;
+    uint64_t seed = 9100 + (uint64_t)c;
+    wk_dec_cfg cfg = code ? db_config(k, nwin, 1, 0) : config(k, nwin, 1, 0);
+    random_payload(seed, k);
+    if (code)
+      db_send(k, &cfg.entry, 3 * k, cases[c].es_n0, 4.0, seed, cb);
+    else
+      send_scaled(k, &cfg.entry, WK_NCB(k), cases[c].es_n0, 4.0, seed, cb);
+    for (int mode = 0; mode < 2; mode++) {
+      ref_table table = mode ? wk_logmap_correction : zero_table;
+      wk_dec_cfg mode_cfg = cfg;
+      mode_cfg.log_map = mode;
+      void *dec = wk_dec_open(&mode_cfg, cb);
+      int nonzero = 0;
+      ref_export_bad = 0;
+      for (int h = 0; h < 2; h++) {
+        wk_dec_run_half(dec, h);
+        if (code)
+          ref_db_half(dec, &cfg, table, mode ? WK_DB_APR_CLIP_LOGMAP : WK_DB_APR_CLIP);
+        else
+          ref_binary_half(dec, &cfg, cb, h, table);
+        for (int t = 0; t < k; t++) nonzero += wk_dec_out(dec, WK_OUT_XPAR, t) != 0;
+      }
+      wk_dec_close(dec);
+      check(!ref_export_bad && nonzero > k,
+            "export %s %s K=%d nwin=%d h=0 and 1: reference equals the decoder (%d mismatches, "
+            "%d nonzero parity values)",
+            code ? "double-binary" : "binary", mode ? "log-MAP" : "max-log", k, nwin,
+            ref_export_bad, nonzero);
+    }
+  }
+
+  /* Each redundancy group of the double-binary trellis has eight branches */
+  int groups[4] = {0, 0, 0, 0};
+  for (int s = 0; s < 8; s++)
+    for (int xy = 0; xy < 4; xy++) {
+      int y, w;
+      db_step(s, xy >> 1, xy & 1, &y, &w);
+      groups[2 * y + w]++;
+    }
+  check(groups[0] == 8 && groups[1] == 8 && groups[2] == 8 && groups[3] == 8,
+        "double-binary (Y, W) groups hold %d %d %d %d branches", groups[0], groups[1],
+        groups[2], groups[3]);
+
+  /* Binary systematic export of a natural half: sat31(La + Le), Le before its saturation */
+  for (int mode = 0; mode < 2; mode++) {
+    int k = 1024, bad = 0, compared = 0;
+    wk_dec_cfg cfg = config(k, 8, 4, 0);
+    cfg.log_map = mode;
+    random_payload(9200, k);
+    send_scaled(k, &cfg.entry, WK_NCB(k), -3.0, 4.0, 9200, cb);
+    void *dec = wk_dec_open(&cfg, cb);
+    for (int h = 0; h < 8; h++) {
+      wk_dec_run_half(dec, h);
+      if (h & 1) continue;
+      for (int t = 0; t < k; t++) {
+        int le = wk_dec_out(dec, WK_OUT_EXT, t);
+        if (le == 127 || le == -127) continue;
+        compared++;
+        bad += wk_dec_out(dec, WK_OUT_XSYS, t) !=
+               ref_sat(ref_scale(wk_dec_in(dec, WK_IN_APR, t)) + le, 31);
+      }
+    }
+    wk_dec_close(dec);
+    check(!bad && compared > 3 * k, "binary %s XS of natural halves is sat31(La + Le) "
+          "(%d of %d differ)", mode ? "log-MAP" : "max-log", bad, compared);
+  }
+}
+
+/* Whole decodes with the export against the step functions: block sizes, stops and limits */
+static void test_export_decode(void) {
+  static const int sizes[] = {256, 1024, 6144, 8192};
+  for (int code = 0; code < 2; code++)
+    for (int mode = 0; mode < 2; mode++)
+      for (int n = 0; n < 4; n++) {
+        int k = sizes[n], ncb = code ? 3 * k : WK_NCB(k), halves = 0;
+        uint64_t seed = 9300 + (uint64_t)(8 * code + 4 * mode + n);
+        wk_dec_cfg cfg = code ? db_config(k, n & 1 ? 2 : 8, 3, 1) : config(k, n & 1 ? 2 : 8, 3, 1);
+        cfg.log_map = mode;
+        random_payload(seed, k);
+        if (code)
+          db_send(k, &cfg.entry, ncb, -3.0, 4.0, seed, cb);
+        else
+          send_scaled(k, &cfg.entry, ncb, -3.0, 4.0, seed, cb);
+        wk_dec_res res, plain;
+        static uint8_t plain_payload[WK_K_MAX / 8];
+        int rc = wk_decode_export(&cfg, cb, decoded, &res, xcb);
+        wk_decode(&cfg, cb, plain_payload, &plain);
+        step_export(&cfg, cb, xcb2, &halves);
+        int tail = 0;
+        for (int p = 3 * k; p < ncb; p++) tail += xcb[p] != 0;
+        check(rc == 0 && !memcmp(&res, &plain, sizeof res) &&
+                  !memcmp(decoded, plain_payload, (size_t)(k - 24) / 8) &&
+                  res.half_iters == halves && !memcmp(xcb, xcb2, (size_t)ncb) && !tail,
+              "export %s %s K=%d: decode as without export, X as the step functions give "
+              "(%d half-iterations)",
+              code ? "double-binary" : "binary", mode ? "log-MAP" : "max-log", k,
+              res.half_iters);
+      }
+
+  /* Stops on decoder 1, on decoder 2 and at the limit, both codes and modes */
+  for (int code = 0; code < 2; code++)
+    for (int mode = 0; mode < 2; mode++) {
+      int k = 1024, ncb = code ? 3 * k : WK_NCB(k), seen[3] = {0, 0, 0}, bad = 0, runs = 0;
+      for (int seed = 0; seed < 400 && !(seen[0] && seen[1] && seen[2]); seed++) {
+        wk_dec_cfg cfg = code ? db_config(k, 8, 8, 1) : config(k, 8, 8, 1);
+        cfg.log_map = mode;
+        random_payload((uint64_t)seed + 9400, k);
+        if (code)
+          db_send(k, &cfg.entry, ncb, -4.6, 4.0, (uint64_t)seed + 9400, cb);
+        else
+          send_scaled(k, &cfg.entry, ncb, -4.3, 4.0, (uint64_t)seed + 9400, cb);
+        wk_dec_res res;
+        int halves = 0;
+        wk_decode_export(&cfg, cb, decoded, &res, xcb);
+        int stop = step_export(&cfg, cb, xcb2, &halves);
+        seen[stop]++;
+        runs++;
+        bad += res.half_iters != halves || memcmp(xcb, xcb2, (size_t)ncb) != 0;
+      }
+      check(seen[0] && seen[1] && seen[2] && !bad,
+            "export %s %s stops: %d at the limit, %d on decoder 1, %d on decoder 2 in %d runs, "
+            "%d differ from the step functions",
+            code ? "double-binary" : "binary", mode ? "log-MAP" : "max-log", seen[0], seen[1],
+            seen[2], runs, bad);
+      printf("export stops: %s %s, %d at the limit, %d on decoder 1, %d on decoder 2\n",
+             code ? "double-binary" : "binary", mode ? "log-MAP" : "max-log", seen[0], seen[1],
+             seen[2]);
+    }
+
+  /* A stop on decoder 2 takes systematic and parity-1 values from the half after it */
+  {
+    int k = 1024, ncb = WK_NCB(k), found = 0, differ = 0;
+    for (int seed = 0; seed < 400 && !found; seed++) {
+      wk_dec_cfg cfg = config(k, 8, 8, 1);
+      random_payload((uint64_t)seed + 9400, k);
+      send(k, &cfg.entry, 0, ncb, -4.3, (uint64_t)seed + 9400, NULL, cb);
+      int halves = 0;
+      if (step_export(&cfg, cb, xcb2, &halves) != 2) continue;
+      found = 1;
+      wk_dec_res res;
+      wk_decode_export(&cfg, cb, decoded, &res, xcb);
+      void *dec = wk_dec_open(&cfg, cb);
+      for (int h = 0; h < halves; h++) wk_dec_run_half(dec, h);
+      for (int i = 0; i < k; i++) differ += xcb[stream_position(k, 0, i)] != wk_dec_out(dec, WK_OUT_XSYS, i);
+      wk_dec_run_half(dec, halves);
+      for (int i = 0; i < k; i++) differ -= xcb[stream_position(k, 0, i)] != wk_dec_out(dec, WK_OUT_XSYS, i);
+      wk_dec_close(dec);
+      check(res.half_iters == halves && differ > 0,
+            "binary stop on decoder 2 at h=%d: %d systematic values come from h=%d, not h=%d",
+            halves - 1, differ, halves, halves - 2);
+    }
+    check(found, "binary stop on decoder 2 found for the export");
+  }
+}
+
+/* Saturated inputs, full-scale codewords and an all-zero burst */
+static void test_export_saturation(void) {
+  for (int code = 0; code < 2; code++)
+    for (int mode = 0; mode < 2; mode++) {
+      const char *name = code ? "double-binary" : "binary";
+      const char *mode_name = mode ? "log-MAP" : "max-log";
+      int k = 1024, ncb = code ? 3 * k : WK_NCB(k), out_of_range = 0, at_limit = 0;
+      wk_rng rng;
+      wk_rng_seed(&rng, 9500 + (uint64_t)(2 * code + mode));
+      for (int p = 0; p < ncb; p++) {
+        uint64_t r = wk_rng_next(&rng);
+        cb[p] = (int8_t)((r & 6) == 0 ? 0 : (r & 1) ? 31 : -31);
+      }
+      wk_dec_cfg cfg = code ? db_config(k, 8, 16, 0) : config(k, 8, 16, 0);
+      cfg.log_map = mode;
+      wk_dec_res res;
+      int rc = wk_decode_export(&cfg, cb, decoded, &res, xcb);
+      for (int p = 0; p < ncb; p++) out_of_range += xcb[p] > 31 || xcb[p] < -31;
+      check(rc == 0 && !out_of_range && res.max_span < 512,
+            "export %s %s saturated inputs: X within 31, span %d", name, mode_name, res.max_span);
+
+      random_payload(9510, k);
+      wk_encode_code(code, k, &cfg.entry, payload, cbits);
+      for (int p = 0; p < ncb; p++) burst_llr[p] = cbits[p] ? -127 : 127;
+      wk_derate_code(code, k, 0, ncb, burst_llr, NULL, cb);
+      rc = wk_decode_export(&cfg, cb, decoded, &res, xcb);
+      wk_export_bytes(code, k, 0, ncb, xcb, cb, burst_llr, soft);
+      int wrong_sign = 0;
+      for (int p = 0; p < ncb; p++) {
+        if (!code && p >= 3 * k) continue;
+        at_limit += xcb[p] == (cbits[p] ? -31 : 31);
+        wrong_sign += soft[p] != 0 && (soft[p] < 0) != cbits[p];
+      }
+      check(rc == 0 && res.crc_pass && at_limit > 3 * k / 2 && !wrong_sign,
+            "export %s %s full-scale codeword: %d of %d X at the limit, %d bytes of the wrong "
+            "sign",
+            name, mode_name, at_limit, 3 * k, wrong_sign);
+
+      memset(burst_llr, 0, (size_t)ncb);
+      wk_derate_code(code, k, 1, ncb / 2, burst_llr, NULL, cb);
+      wk_decode_export(&cfg, cb, decoded, &res, xcb);
+      wk_export_bytes(code, k, 1, ncb / 2, xcb, cb, burst_llr, soft);
+      int nonzero = 0;
+      for (int p = 0; p < ncb; p++) nonzero += xcb[p] != 0;
+      for (int j = 0; j < ncb / 2; j++) nonzero += soft[j] != 0;
+      check(!nonzero, "export %s %s all-zero burst: every X and byte is 0 (%d are not)", name,
+            mode_name, nonzero);
+    }
+}
+
+/* Soft-output bytes against a walk in read-out order */
+static void test_export_bytes(void) {
+  /* Interface examples: stored 12 and burst 4 with X = 6, stored 25 and burst 20 with X = 9 */
+  {
+    int k = 256, ncb = WK_NCB(k), e = 400;
+    memset(xcb, 0, (size_t)ncb);
+    memset(stored, 0, (size_t)ncb);
+    memset(burst_llr, 0, (size_t)e);
+    stored[10] = 12, burst_llr[10] = 4, xcb[10] = 6;
+    stored[11] = 25, burst_llr[11] = 20, xcb[11] = 9;
+    wk_derate_code(WK_CODE_BINARY, k, 0, e, burst_llr, stored, cb);
+    wk_export_bytes(WK_CODE_BINARY, k, 0, e, xcb, cb, burst_llr, soft);
+    check(cb[10] == 16 && soft[10] == 18 && cb[11] == 31 && soft[11] == 20,
+          "combined examples: C %d S %d, C %d S %d", cb[10], soft[10], cb[11], soft[11]);
+  }
+
+  /* Wrapping burst: K=256, rv 3, E=308 holds the tail as bytes 183 to 194 */
+  {
+    int k = 256, ncb = WK_NCB(k), e = 308, tail_zero = 1;
+    wk_rng rng;
+    wk_rng_seed(&rng, 9600);
+    for (int p = 0; p < ncb; p++) xcb[p] = (int8_t)((int)(wk_rng_next(&rng) % 63) - 31);
+    for (int p = 0; p < ncb; p++) xcb[p] = xcb[p] ? xcb[p] : 1;
+    for (int j = 0; j < e; j++) burst_llr[j] = (int8_t)((int)(wk_rng_next(&rng) % 255) - 127);
+    wk_derate_code(WK_CODE_BINARY, k, 3, e, burst_llr, NULL, cb);
+    wk_export_bytes(WK_CODE_BINARY, k, 3, e, xcb, cb, burst_llr, soft);
+    ref_export_bytes(WK_CODE_BINARY, k, 3, e, xcb, cb, burst_llr, soft2);
+    for (int j = 183; j <= 194; j++) tail_zero &= soft[j] == 0;
+    check(!memcmp(soft, soft2, (size_t)e) && tail_zero && soft[195] == xcb[0] &&
+              soft[307] == xcb[112] && soft[0] == xcb[585],
+          "K=256 rv 3 E=308: bytes 183 to 194 are 0, byte 195 from position 0, the rest as "
+          "the read-out walk");
+  }
+
+  /* Decodes with and without combining, every rv, raw bytes up to +-127 */
+  int bad = 0, runs = 0, differ_combined = 0;
+  for (int code = 0; code < 2; code++)
+    for (int rv = 0; rv < 4; rv++)
+      for (int combine = 0; combine < 2; combine++) {
+        int k = 512, ncb = code ? 3 * k : WK_NCB(k), e = rv & 1 ? (6 * k + 4) / 5 : 2 * k;
+        uint64_t seed = 9700 + (uint64_t)(8 * code + 2 * rv + combine);
+        wk_rng rng;
+        wk_rng_seed(&rng, seed);
+        wk_dec_cfg cfg = code ? db_config(k, 8, 4, 1) : config(k, 8, 4, 1);
+        cfg.log_map = rv >> 1;
+        random_payload(seed, k);
+        wk_encode_code(code, k, &cfg.entry, payload, cbits);
+        wk_rate_match_code(code, k, rv, e, cbits, burst_bits);
+        wk_awgn(seed, 1.0, 4.0, e, burst_bits, burst_llr, NULL);
+        for (int p = 0; p < ncb; p++) stored[p] = (int8_t)((int)(wk_rng_next(&rng) % 63) - 31);
+        wk_derate_code(code, k, rv, e, burst_llr, combine ? stored : NULL, cb);
+        wk_dec_res res;
+        wk_decode_export(&cfg, cb, decoded, &res, xcb);
+        wk_export_bytes(code, k, rv, e, xcb, cb, burst_llr, soft);
+        ref_export_bytes(code, k, rv, e, xcb, cb, burst_llr, soft2);
+        bad += memcmp(soft, soft2, (size_t)e) != 0;
+        int k0 = rv * (ncb / 4);
+        for (int j = 0; j < e; j++) {
+          int p = (k0 + j) % ncb;
+          if (!code && p >= 3 * k) continue;
+          if (combine)
+            differ_combined += soft[j] != xcb[p];
+          else
+            bad += soft[j] != xcb[p];
+        }
+        runs++;
+      }
+  check(!bad && differ_combined > 0,
+        "soft-output bytes of %d decodes equal the read-out walk, X itself without combining, "
+        "%d combined bytes differ from X",
+        runs, differ_combined);
+}
+
 /* Worked examples of log-MAP mode (make model-examples): a noisy burst of each code at 4
    units per nat, traced at the first step of window 1 in half-iteration 0, where the
    metrics start uniform */
@@ -1919,6 +2322,12 @@ int main(int argc, char **argv) {
   test_logmap_reference();
   test_logmap_saturation();
   test_logmap_back_to_back();
+
+  /* Soft-output export */
+  test_export_reference();
+  test_export_decode();
+  test_export_saturation();
+  test_export_bytes();
 
   if (known) printf("%d known failures, listed in the known issues\n", known);
   printf("%d passed, %d failed\n", passed, failed);
