@@ -7,6 +7,8 @@
 // 11, at the same offsets and on the even access's crossbar route, which is the route of
 // both accesses in a double-binary step. It is never swapped, is read with the first
 // access of a step and written with the first write cycle, and binary jobs never use it.
+// Beside its channel arrays each buffer has an export area that the SISO array writes
+// lane by lane, without the crossbars, and that the read-back port returns as exp_data.
 module wk_llr_mem
   import wk_pkg::*;
 #(
@@ -35,6 +37,10 @@ module wk_llr_mem
   localparam logic [1:0] StreamPar1 = 2'd1;
   localparam logic [1:0] StreamPar2 = 2'd2;
   localparam logic [3:0] TailCount = 4'(NumTail);
+  localparam int ExpWordWidth = 2 * ChanWordWidth;
+  localparam int NumExpArrays = 2;
+  localparam int ExpMain = 0;
+  localparam int ExpPar2 = 1;
 
   // Soft lane: decision bit above the extrinsic
   typedef logic [NumSiso-1:0][LlrWidth-1:0] chan_word_t;
@@ -44,6 +50,13 @@ module wk_llr_mem
   typedef logic [SoftWordWidth-1:0] soft_bits_t;
   typedef logic [NumSiso-1:0][ExtWidth-1:0] ext11_word_t;
   typedef logic [Ext11WordWidth-1:0] ext11_bits_t;
+
+  // Export word: systematic and parity 1 of every segment at one offset
+  typedef struct packed {
+    chan_word_t par1;
+    chan_word_t sys;
+  } exp_word_t;
+  typedef logic [ExpWordWidth-1:0] exp_bits_t;
 
   logic advance;
   logic rd_xfer;
@@ -525,6 +538,92 @@ module wk_llr_mem
 
   assign smem.tail_llr = tail[mctl.buf_sel];
 
+  // Export write stage
+  logic exp_xfer;
+  logic e_valid;
+  logic e_parity2;
+  logic e_buf;
+  logic [PairWidth-1:0] e_pair;
+  chan_word_t [1:0] e_sys;
+  chan_word_t [1:0] e_par;
+
+  assign exp_xfer = smem.exp_valid && advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid <= 1'b0;
+    end else begin
+      e_valid <= exp_xfer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exp_xfer) begin
+      e_parity2 <= smem.exp_parity2;
+      e_buf <= mctl.buf_sel;
+      e_pair <= smem.exp_pair;
+      for (int lane = 0; lane < NumSiso; lane++) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          e_sys[parity][lane] <= smem.exp_sys[lane][parity];
+          e_par[parity][lane] <= smem.exp_par[lane][parity];
+        end
+      end
+    end
+  end
+
+  // Export arrays: the systematic and parity-1 word, and parity 2
+  exp_word_t [NumBuffers-1:0][1:0] exp_rdata;
+  chan_word_t [NumBuffers-1:0][1:0] exp_par2_rdata;
+  logic [NumBuffers-1:0][NumExpArrays-1:0][1:0] exp_wr_req;
+  logic [NumBuffers-1:0][NumExpArrays-1:0][1:0] exp_rb_req;
+  logic rb_exp_main;
+
+  assign rb_exp_main = (llr_rb.stream == 2'(StreamSys)) || (llr_rb.stream == StreamPar1);
+
+  for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : g_exp_buf
+    for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+      localparam logic BufferBit = 1'(buffer);
+      localparam logic ParityBit = parity[0];
+      logic rb_hit;
+      exp_bits_t rdata;
+      chan_bits_t par2_rdata;
+
+      assign rb_hit = llr_rb.valid && llr_rb.buf_sel == BufferBit && llr_rb.odd == ParityBit;
+
+      assign exp_wr_req[buffer][ExpMain][parity] = e_valid && !e_parity2 && e_buf == BufferBit;
+      assign exp_wr_req[buffer][ExpPar2][parity] = e_valid && e_parity2 && e_buf == BufferBit;
+      assign exp_rb_req[buffer][ExpMain][parity] = rb_hit && rb_exp_main;
+      assign exp_rb_req[buffer][ExpPar2][parity] = rb_hit && llr_rb.stream == StreamPar2;
+
+      wk_ram_1p #(
+          .Width(ExpWordWidth),
+          .Depth(Depth)
+      ) u_ram_main (
+          .clk  (clk),
+          .en   (exp_wr_req[buffer][ExpMain][parity] || exp_rb_req[buffer][ExpMain][parity]),
+          .we   (exp_wr_req[buffer][ExpMain][parity]),
+          .addr (exp_wr_req[buffer][ExpMain][parity] ? e_pair : llr_rb.pair),
+          .wdata(exp_bits_t'({e_par[parity], e_sys[parity]})),
+          .rdata(rdata)
+      );
+
+      wk_ram_1p #(
+          .Width(ChanWordWidth),
+          .Depth(Depth)
+      ) u_ram_par2 (
+          .clk  (clk),
+          .en   (exp_wr_req[buffer][ExpPar2][parity] || exp_rb_req[buffer][ExpPar2][parity]),
+          .we   (exp_wr_req[buffer][ExpPar2][parity]),
+          .addr (exp_wr_req[buffer][ExpPar2][parity] ? e_pair : llr_rb.pair),
+          .wdata(chan_bits_t'(e_par[parity])),
+          .rdata(par2_rdata)
+      );
+
+      assign exp_rdata[buffer][parity] = exp_word_t'(rdata);
+      assign exp_par2_rdata[buffer][parity] = chan_word_t'(par2_rdata);
+    end
+  end
+
   // Read-back port, two cycles from request to data
   logic rb_read;
   logic rb_buf;
@@ -551,6 +650,14 @@ module wk_llr_mem
       llr_rb.data <= chan_rdata[rb_buf][StreamSys][rb_odd];
       for (int stream = 1; stream < NumStreams; stream++) begin
         if (rb_stream == 2'(stream)) llr_rb.data <= chan_rdata[rb_buf][stream][rb_odd];
+      end
+
+      if (rb_stream == StreamPar2) begin
+        llr_rb.exp_data <= exp_par2_rdata[rb_buf][rb_odd];
+      end else if (rb_stream == StreamPar1) begin
+        llr_rb.exp_data <= exp_rdata[rb_buf][rb_odd].par1;
+      end else begin
+        llr_rb.exp_data <= exp_rdata[rb_buf][rb_odd].sys;
       end
     end
   end
