@@ -25,7 +25,10 @@ module wk_llr_mem_chk
     input logic code_db,
     input logic w_db,
     input logic [1:0] ext11_rd_req,
-    input logic [1:0] ext11_wr_req
+    input logic [1:0] ext11_wr_req,
+    input logic [1:0][2:0][1:0] chan_rb_req,
+    input logic [1:0][1:0][1:0] exp_wr_req,
+    input logic [1:0][1:0][1:0] exp_rb_req
 );
   // Word accesses per array in this cycle, each covering every sub-bank once. The value-11
   // array of a copy counts as one more array of that copy.
@@ -75,6 +78,19 @@ module wk_llr_mem_chk
     end
   end
 
+  // The read-out owns its buffer: no export write, load or decoder access meets it
+  logic readout_ok;
+
+  always_comb begin
+    readout_ok = 1'b1;
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      if ((chan_rb_req[buffer] != '0 || exp_rb_req[buffer] != '0) && (exp_wr_req[buffer] != '0 ||
+          chan_wr_req[buffer] != '0 || chan_rd_req[buffer] != '0)) begin
+        readout_ok = 1'b0;
+      end
+    end
+  end
+
   a_bank_single_access :
   assert property (@(posedge clk) disable iff (!rst_n) bank_ok)
   else $error("a sub-bank sees two accesses in one cycle");
@@ -90,6 +106,26 @@ module wk_llr_mem_chk
   a_buffer_not_written_while_read :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_ok)
   else $error("a channel buffer is written while the decoder reads it");
+
+  a_export_not_read_and_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (exp_wr_req & exp_rb_req) == '0)
+  else $error("an export array is read and written in one cycle");
+
+  a_chan_readback_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chan_rb_req & (chan_wr_req | chan_rd_req)) == '0)
+  else $error("a channel array is read back in a cycle it is loaded or decoded");
+
+  a_readout_buffer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) readout_ok)
+  else $error("the read-out reads a buffer that a load, decode or export uses");
+
+  // Exports go to the buffer being decoded, never to one being loaded
+  a_export_not_in_loading_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (exp_wr_req[0] == '0 || chan_wr_req[0] == '0) &&
+      (exp_wr_req[1] == '0 || chan_wr_req[1] == '0))
+  else $error("an export write goes to a buffer being loaded");
 
   a_ext11_double_binary_only :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,7 +23,10 @@ bind wk_llr_mem wk_llr_mem_chk u_llr_mem_chk (
     .code_db      (code_db),
     .w_db         (w_db),
     .ext11_rd_req (ext11_rd_req),
-    .ext11_wr_req (ext11_wr_req)
+    .ext11_wr_req (ext11_wr_req),
+    .chan_rb_req  (chan_rb_req),
+    .exp_wr_req   (exp_wr_req),
+    .exp_rb_req   (exp_rb_req)
 );
 
 bind wk_il_agen wk_il_agen_chk #(

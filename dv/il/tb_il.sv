@@ -30,12 +30,6 @@ module tb_il
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
   wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
 
-  // No write-back read-out in this bench
-  assign llr_rb.valid = 1'b0;
-  assign llr_rb.buf_sel = 1'b0;
-  assign llr_rb.stream = '0;
-  assign llr_rb.pair = '0;
-  assign llr_rb.odd = 1'b0;
   wk_siso_mem_if #(.NumSiso(NumSiso)) smem ();
   wk_mem_ctl_if #(.NumSiso(NumSiso)) mctl ();
   wk_route_if #(.NumSiso(NumSiso)) route ();
@@ -198,6 +192,21 @@ module tb_il
   int pl_queue[$];
   int pl_checks;
 
+  // Export area by buffer, stream (systematic, parity 1, parity 2), segment and position in
+  // the segment, as written by the SISO side; -1 where nothing was written
+  int expo[2][3][NumSiso][KMax/NumSiso];
+  bit hi_export;
+  int exp_next;
+  int exp_done;
+  int exp_gap_pct = 0;
+  int exp_writes;
+
+  // Read-back checks
+  int rb_gap_pct = 0;
+  int rb_checks;
+  int rb_exp_checks;
+  int rb_last_pair_checks[3];
+
   function automatic int position(int pair, int lane, int step);
     int natural_pos = lane * hi_len + 2 * pair + step;
     return hi_interleaved ? ref_pi(hi_k, hi_entry, natural_pos) : natural_pos;
@@ -240,16 +249,25 @@ module tb_il
     smem.wr_ext11 = '0;
     smem.wr_dec   = '0;
     smem.wr_oth   = '0;
+    smem.exp_valid = 1'b0;
+    smem.exp_parity2 = 1'b0;
+    smem.exp_pair = '0;
+    smem.exp_sys = '0;
+    smem.exp_par = '0;
+    hi_export = 1'b0;
+    foreach (expo[buffer, stream, segment, offset]) expo[buffer][stream][segment][offset] = -1;
   end
 
   bit rd_accepted;
   bit wr_accepted;
+  bit exp_accepted;
   bit siso_run;
 
   always @(negedge clk) begin
     if (!siso_run) begin
-      smem.rd_valid <= 1'b0;
-      smem.wr_valid <= 1'b0;
+      smem.rd_valid  <= 1'b0;
+      smem.wr_valid  <= 1'b0;
+      smem.exp_valid <= 1'b0;
     end else begin
       if (!smem.rd_valid || rd_accepted) begin
         if (rd_next < rd_order.size() && $urandom_range(99) >= rd_gap_pct) begin
@@ -276,6 +294,25 @@ module tb_il
           smem.wr_valid <= 1'b0;
         end
       end
+      // Exports of the pairs in ascending order, held until taken like every SISO output.
+      // The systematic lanes carry noise in a parity-2 write, which must not reach the
+      // systematic and parity-1 word.
+      if (!smem.exp_valid || exp_accepted) begin
+        if (hi_export && exp_next < hi_len / 2 && $urandom_range(99) >= exp_gap_pct) begin
+          smem.exp_valid   <= 1'b1;
+          smem.exp_parity2 <= hi_interleaved;
+          smem.exp_pair    <= PairWidth'(exp_next);
+          for (int lane = 0; lane < NumSiso; lane++) begin
+            for (int step = 0; step < 2; step++) begin
+              smem.exp_sys[lane][step] <= LlrWidth'($urandom);
+              smem.exp_par[lane][step] <= LlrWidth'($urandom);
+            end
+          end
+          exp_next++;
+        end else begin
+          smem.exp_valid <= 1'b0;
+        end
+      end
     end
   end
 
@@ -293,8 +330,9 @@ module tb_il
   bit misroute_wr;
 
   always @(posedge clk) begin
-    rd_accepted = 1'b0;
-    wr_accepted = 1'b0;
+    rd_accepted  = 1'b0;
+    wr_accepted  = 1'b0;
+    exp_accepted = 1'b0;
     if (!rst_n) begin
       for (int i = 0; i < 4; i++) pending[i].valid = 0;
       expect_stall = 0;
@@ -384,6 +422,23 @@ module tb_il
             end
           end
         end
+        // Lane d exports into segment d at its own pair, element 0 even and element 1 odd
+        if (smem.exp_valid) begin
+          exp_accepted = 1'b1;
+          exp_done++;
+          exp_writes++;
+          for (int lane = 0; lane < NumSiso; lane++) begin
+            for (int step = 0; step < 2; step++) begin
+              automatic int offset = 2 * int'(smem.exp_pair) + step;
+              if (smem.exp_parity2) begin
+                expo[hi_buf][2][lane][offset] = int'(smem.exp_par[lane][step]);
+              end else begin
+                expo[hi_buf][0][lane][offset] = int'(smem.exp_sys[lane][step]);
+                expo[hi_buf][1][lane][offset] = int'(smem.exp_par[lane][step]);
+              end
+            end
+          end
+        end
       end
 
       // Plane read results
@@ -424,6 +479,60 @@ module tb_il
     if (rst_n && mctl.pl_valid) pl_queue.push_back(int'(mctl.pl_copy) * 65536 + int'(mctl.pl_pair));
   end
 
+  // Read-back results two cycles after the request: the channel word and the export word
+  typedef struct {
+    bit valid;
+    int buffer;
+    int stream;
+    int pair;
+    int odd;
+    int len;
+  } rb_request_t;
+  rb_request_t rb_pipe[2];
+  int rb_len;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 2; i++) rb_pipe[i].valid = 0;
+    end else begin
+      if (llr_rb.data_valid !== rb_pipe[1].valid) begin
+        fail($sformatf("read-back data_valid %0b, expected %0b", llr_rb.data_valid,
+                       rb_pipe[1].valid));
+      end else if (rb_pipe[1].valid) begin
+        automatic rb_request_t request = rb_pipe[1];
+        for (int lane = 0; lane < NumSiso; lane++) begin
+          automatic int offset = 2 * request.pair + request.odd;
+          automatic int exp_chan = chan[request.buffer][request.stream][lane*request.len+offset];
+          automatic int exp_soft = expo[request.buffer][request.stream][lane][offset];
+          if (int'(llr_rb.data[lane]) != exp_chan) begin
+            fail($sformatf("read-back buffer %0d stream %0d pair %0d odd %0d lane %0d: %0d/%0d",
+                           request.buffer, request.stream, request.pair, request.odd, lane,
+                           llr_rb.data[lane], exp_chan));
+          end
+          if (exp_soft >= 0) begin
+            rb_exp_checks++;
+            if (request.pair == request.len / 2 - 1) rb_last_pair_checks[request.stream]++;
+            if (int'(llr_rb.exp_data[lane]) != exp_soft) begin
+              fail($sformatf("export buffer %0d stream %0d pair %0d odd %0d lane %0d: %0d/%0d",
+                             request.buffer, request.stream, request.pair, request.odd, lane,
+                             llr_rb.exp_data[lane], exp_soft));
+            end
+          end
+        end
+        rb_checks++;
+      end
+      rb_pipe[1] = rb_pipe[0];
+      rb_pipe[0] = '{
+          valid: llr_rb.valid,
+          buffer: int'(llr_rb.buf_sel),
+          stream: int'(llr_rb.stream),
+          pair: int'(llr_rb.pair),
+          odd: int'(llr_rb.odd),
+          len: rb_len
+      };
+    end
+  end
+
   // Control side
   initial begin
     mctl.prepare = 1'b0;
@@ -449,6 +558,11 @@ module tb_il
     llr_wr.tail_valid = 1'b0;
     llr_wr.tail_index = '0;
     llr_wr.tail_data = '0;
+    llr_rb.valid = 1'b0;
+    llr_rb.buf_sel = 1'b0;
+    llr_rb.stream = '0;
+    llr_rb.pair = '0;
+    llr_rb.odd = 1'b0;
     tbl.commit_valid = 1'b0;
     tbl.commit_bank = 1'b0;
     tbl.commit_index = '0;
@@ -506,7 +620,8 @@ module tb_il
 
   // A lead of zero starts with hi_start alone, otherwise prepare comes that many cycles earlier
   task automatic half_iteration(int k, il_entry_t entry, int buffer, bit interleaved, int rd_copy,
-                                bit apr_zero, bit serialize, int lead, bit db = 1'b0);
+                                bit apr_zero, bit serialize, int lead, bit db = 1'b0,
+                                bit with_export = 1'b0);
     longint start_cycle;
     int steps;
     int pulses_before = conflict_pulses;
@@ -524,6 +639,9 @@ module tb_il
     wr_next = 0;
     rd_done = 0;
     wr_done = 0;
+    exp_next = 0;
+    exp_done = 0;
+    hi_export = with_export;
     stall_cycles = 0;
     @(negedge clk);
     mctl.prepare = (lead > 0);
@@ -547,13 +665,15 @@ module tb_il
     mctl.hi_start = 1'b0;
     start_cycle = cycle;
     siso_run = 1'b1;
-    wait (rd_done == hi_len / 2 && wr_done == hi_len / 2);
+    wait (rd_done == hi_len / 2 && wr_done == hi_len / 2 &&
+          (!with_export || exp_done == hi_len / 2));
     repeat (8) @(negedge clk);
-    siso_run = 1'b0;
+    siso_run  = 1'b0;
+    hi_export = 1'b0;
     steps = hi_len / 2;
-    $display("  K=%0d %s%s%s copy %0d lead %0d: %0d steps in %0d cycles, %0d stall cycles", k,
+    $display("  K=%0d %s%s%s%s copy %0d lead %0d: %0d steps in %0d cycles, %0d stall cycles", k,
              db ? "double-binary " : "", interleaved ? "interleaved" : "natural",
-             hi_serialize ? " serialized" : "", rd_copy,
+             hi_serialize ? " serialized" : "", with_export ? " with export" : "", rd_copy,
              lead, steps, cycle - start_cycle - 8, stall_cycles);
     // Routes prepared three cycles ahead are ready for a read in the cycle after hi_start
     if (lead >= 3 && !hi_serialize && conflict_pulses == pulses_before && stall_cycles != 0) begin
@@ -646,6 +766,65 @@ module tb_il
     if (db_swap_checks[0] == swaps_before[0] || db_swap_checks[1] == swaps_before[1]) begin
       fail("interleaved double-binary steps of both parities not checked");
     end
+  endtask
+
+  // Read-out of a whole buffer through the read-back port, with gaps, and its tail LLRs
+  task automatic readback_buffer(int buffer, int k);
+    int len = k / NumSiso;
+    int checks_before = rb_checks;
+    @(negedge clk);
+    llr_rb.buf_sel = 1'(buffer);
+    rb_len = len;
+    @(negedge clk);
+    for (int index = 0; index < NumTail; index++) begin
+      if (int'(llr_rb.tail[index]) != tails[buffer][index]) begin
+        fail($sformatf("read-back tail %0d of buffer %0d", index, buffer));
+      end
+    end
+    for (int stream = 0; stream < 3; stream++) begin
+      for (int pair = 0; pair < len / 2; pair++) begin
+        for (int odd = 0; odd < 2; odd++) begin
+          while ($urandom_range(99) < rb_gap_pct) begin
+            llr_rb.valid = 1'b0;
+            @(negedge clk);
+          end
+          llr_rb.valid = 1'b1;
+          llr_rb.stream = 2'(stream);
+          llr_rb.pair = PairWidth'(pair);
+          llr_rb.odd = 1'(odd);
+          @(negedge clk);
+        end
+      end
+    end
+    llr_rb.valid = 1'b0;
+    repeat (4) @(negedge clk);
+    if (rb_checks - checks_before != 3 * len) begin
+      fail($sformatf("read-out of buffer %0d checked %0d words of %0d", buffer,
+                     rb_checks - checks_before, 3 * len));
+    end
+    $display("  read-out of buffer %0d at K=%0d: %0d words", buffer, k, rb_checks - checks_before);
+  endtask
+
+  // Export job: load, two full iterations that write the exports with the decode while the
+  // other buffer is read out (readout_k of zero skips that), then the read-out of this buffer.
+  // The last natural half-iteration leaves the systematic and parity-1 words, the last
+  // interleaved one the parity-2 words.
+  task automatic run_export_job(int k, il_entry_t entry, int buffer, bit serialize, bit db,
+                                int readout_k);
+    $display("Export job %sK=%0d P=%0d buffer %0d%s", db ? "double-binary " : "", k, entry.p,
+             buffer, serialize ? " serialized" : "");
+    clear_reference();
+    load_buffer(buffer, k);
+    fork
+      begin
+        half_iteration(k, entry, buffer, 1'b0, 0, 1'b1, serialize, 4, db, 1'b1);
+        half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, serialize, 3, db, 1'b1);
+        half_iteration(k, entry, buffer, 1'b0, 0, 1'b0, serialize, 0, db, 1'b1);
+        half_iteration(k, entry, buffer, 1'b1, 1, 1'b0, serialize, 3, db, 1'b1);
+      end
+      if (readout_k > 0) readback_buffer(1 - buffer, readout_k);
+    join
+    readback_buffer(buffer, k);
   endtask
 
   // Lane check of the conflict detector. Forcing the lane rotation of one walk to zero makes
@@ -999,9 +1178,29 @@ module tb_il
     misroute_job(576, DbDefaultTable[8], 0, 1'b1);
     misroute_job(6144, db_valid_entry(95), 1, 1'b1);
 
+    // Soft-output export into both buffers, K=8192 filling every pair of the area. Each later
+    // job reads the other buffer out during its decode, one with stalls on the SISO side.
+    run_export_job(8192, make_entry(8192, coprime_p(8192, 3131), 3, 7, 11, 4095), 0, 1'b0, 1'b0,
+                   0);
+    exp_gap_pct = 30;
+    rb_gap_pct  = 20;
+    run_export_job(320, DefaultTable[4], 1, 1'b0, 1'b0, 8192);
+    exp_gap_pct = 0;
+    run_export_job(2048, make_entry(2048, 301, 2, 7, 5, 10), 0, 1'b1, 1'b0, 320);
+    rb_gap_pct = 0;
+    run_export_job(1024, DbDefaultTable[15], 1, 1'b0, 1'b1, 2048);
+    readback_buffer(0, 2048);
+    foreach (rb_last_pair_checks[stream]) begin
+      if (rb_last_pair_checks[stream] == 0) begin
+        fail($sformatf("no export of stream %0d read back at the last pair", stream));
+      end
+    end
+
     $display("%0d read steps checked (%0d even and %0d odd interleaved double-binary), %0d plane",
              data_checks, db_swap_checks[0], db_swap_checks[1], pl_checks, " reads checked");
-    if (errors == 0 && data_checks > 0) begin
+    $display("%0d export writes, %0d read-back words checked with %0d export lanes",
+             exp_writes, rb_checks, rb_exp_checks);
+    if (errors == 0 && data_checks > 0 && rb_exp_checks > 0) begin
       $display("PASS tb_il NumSiso=%0d", NumSiso);
       $finish;
     end else begin
