@@ -11,13 +11,22 @@ REGS_SIM_FLAGS := $(subst -j $(NPROC),-j $(REGS_JOBS) --build-jobs $(REGS_JOBS),
 UNIT_TESTS += test-regs
 .PHONY: test-regs lint-regs
 
+# The bench runs at both product sizes, eight decoders (tb) and two (tb2)
 $(BUILD)/regs/tb/Vtb_regs: $(REGS_TB_DEPS)
 	mkdir -p $(@D)
 	$(VERILATOR) $(REGS_SIM_FLAGS) --top-module tb_regs --Mdir $(BUILD)/regs/tb -o Vtb_regs \
 		-Idv/regs $(REGS_TB_SRC)
 
-test-regs: $(BUILD)/regs/tb/Vtb_regs
-	$(BUILD)/regs/tb/Vtb_regs +verilator+error+limit+1
+$(BUILD)/regs/tb2/Vtb_regs: $(REGS_TB_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(REGS_SIM_FLAGS) --top-module tb_regs -GNumSiso=2 --Mdir $(BUILD)/regs/tb2 \
+		-o Vtb_regs -Idv/regs $(REGS_TB_SRC)
+
+test-regs: $(BUILD)/regs/tb/Vtb_regs $(BUILD)/regs/tb2/Vtb_regs
+	status=0; \
+	$(BUILD)/regs/tb/Vtb_regs +verilator+error+limit+1 || status=1; \
+	$(BUILD)/regs/tb2/Vtb_regs +verilator+error+limit+1 || status=1; \
+	exit $$status
 
 # Unit lint through a flat-port shell
 lint-regs:

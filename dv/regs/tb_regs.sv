@@ -3,7 +3,11 @@
 module tb_regs;
   import wk_pkg::*;
 
+  parameter int NumSiso = 8;
+
   localparam int CycleLimit = 400000;
+  // CAPS of release 1.3 as the interface specification gives it for each build
+  localparam logic [31:0] CapsExpected = (NumSiso == 8) ? 32'h1380_3408 : 32'h1380_3402;
   localparam int CommitCycles = 20;
 
   logic clk = 1'b0;
@@ -20,7 +24,7 @@ module tb_regs;
   logic [NumQueues-1:0] irq;
 
   wk_regs_queues #(
-      .NumSiso(8)
+      .NumSiso(NumSiso)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -505,7 +509,7 @@ module tb_regs;
     wr_abandoned = '0;
     do_reset();
     run_tests();
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d decoders: %0d passed, %0d failed", NumSiso, passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");
     $finish;
   end

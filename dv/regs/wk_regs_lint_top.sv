@@ -27,6 +27,8 @@ module wk_regs_lint_top
 
     output logic                      fetch_valid,
     input  logic                      fetch_ready,
+    input  logic                      fetch_done,
+    input  logic [    QueueWidth-1:0] fetch_done_qid,
     output logic [    QueueWidth-1:0] fetch_qid,
     output logic [     AddrWidth-1:0] fetch_addr,
     output logic [RingIndexWidth-1:0] fetch_index,
@@ -65,9 +67,12 @@ module wk_regs_lint_top
     input  logic                      wr_done,
     input  logic                      wr_done_error,
     output logic                      wr_abort,
+    output logic                      wr_stop,
+    input  logic                      wr_error,
     input  logic                      wr_busy,
     input  logic                      wr_axi_pending,
     input  logic                      wr_axi_beat,
+    input  logic                      wr_abandoned_burst,
 
     input  logic [AbandonWidth-1:0] wr_abandoned,
     output logic [   NumQueues-1:0] irq,
@@ -106,6 +111,8 @@ module wk_regs_lint_top
 
   assign fetch_valid = fetch.valid;
   assign fetch.ready = fetch_ready;
+  assign fetch.done = fetch_done;
+  assign fetch.done_qid = fetch_done_qid;
   assign fetch_qid = fetch.qid;
   assign fetch_addr = fetch.addr;
   assign fetch_index = fetch.index;
@@ -154,11 +161,14 @@ module wk_regs_lint_top
   assign cpl_wr.done = wr_done;
   assign cpl_wr.done_error = wr_done_error;
   assign wr_abort = cpl_wr.abort;
+  assign wr_stop = cpl_wr.stop;
+  assign cpl_wr.error = wr_error;
   assign cpl_wr.busy = wr_busy;
   assign cpl_wr.axi_pending = wr_axi_pending;
   assign cpl_wr.axi_beat = wr_axi_beat;
+  assign cpl_wr.abandoned = wr_abandoned_burst;
   assign unused = ^{tbl.lk_done, tbl.lk_entry, tbl.lk_ok, tbl.lk_cf}
-      ^ ^{cpl_wr.busy, cpl_wr.axi_pending, cpl_wr.axi_beat};
+      ^ ^{cpl_wr.busy, cpl_wr.axi_pending, cpl_wr.axi_beat, cpl_wr.error, cpl_wr.abandoned};
 
   wk_regs_queues u_dut (
       .clk         (clk),

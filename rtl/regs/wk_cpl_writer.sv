@@ -101,6 +101,7 @@ module wk_cpl_writer
   assign cpl_wr.dat_data = AxiDataWidth'(dat_record);
   assign cpl_wr.dat_count = BeatCountWidth'(CplBytes);
   assign cpl_wr.dat_last = 1'b1;
+  assign cpl_wr.stop = 1'b0;
   assign cpl_wr.abort = give_up_abort;
 
   // Held-response window, off at a limit of zero. The writer's own request

@@ -1,9 +1,8 @@
-// Global register page: block control, job configuration and interleaver
-// table staging. A table commit copies the staged entry, pulses the commit to
-// the table and waits for its validation. The result bits of the last commit
-// are then read back through the table's read-back port, which we borrow from
-// TBL_INDEX for one cycle. TBL_INDEX.BANK selects the bank of the commit and of the
-// read-back, binary or double-binary.
+// Global register page: block control, job configuration and interleaver table staging. A
+// table commit copies the staged entry, pulses the commit to the table and waits for its
+// validation. The result bits of the last commit are then read back through the table's
+// read-back port, which we borrow from TBL_INDEX for one cycle. TBL_INDEX.BANK selects the
+// bank of the commit and of the read-back, binary or double-binary.
 module wk_regs_global
   import wk_pkg::*;
 #(
@@ -27,10 +26,11 @@ module wk_regs_global
 
     wk_tbl_if.regs tbl
 );
-  localparam int Version = 'h12;  // release 1.2, major and minor version in one nibble each
+  localparam int Version = 'h13;  // release 1.3, major and minor version in one nibble each
   localparam logic CapsLogMap = 1'b1;
+  localparam logic CapsSoftOut = 1'b1;
   localparam logic [31:0] Caps = {
-    8'(Version), 8'(KMax / 64), 3'b000, CapsLogMap, 4'(NumQueues), 8'(NumSiso)
+    8'(Version), 8'(KMax / 64), 2'b00, CapsSoftOut, CapsLogMap, 4'(NumQueues), 8'(NumSiso)
   };
   localparam int SbLowBits = 5;
   localparam int TblBankBit = 7;
