@@ -1,4 +1,4 @@
-// Buffer ownership, write-back hold, encode contexts and the process interlock of wk_sched,
+// Buffer ownership, read-out hold, encode contexts and the process interlock of wk_sched,
 // bound to it. The bounded proofs in dv/formal/sched check the same properties.
 module wk_sched_own_sva
   import wk_pkg::*;
@@ -32,6 +32,7 @@ module wk_sched_own_sva
     input logic wb_start_ready,
     input job_t wb_job,
     input logic wb_buf_sel,
+    input logic wb_record,
     input logic wb_released,
     input logic wb_done,
 
@@ -55,6 +56,8 @@ module wk_sched_own_sva
     input logic [ NumCtx-1:0]      ctx_abort_dec,
     input logic [ NumCtx-1:0]      ctx_wb_need,
     input logic [ NumCtx-1:0]      ctx_wb_busy,
+    input logic [ NumCtx-1:0]      ctx_wb_record,
+    input logic [ NumCtx-1:0]      ctx_rec_hold,
     input logic [NumBufs-1:0][2:0] buf_state
 );
   localparam logic [3:0] CtxFree = 4'd0;
@@ -248,14 +251,41 @@ module wk_sched_own_sva
       );
   end
 
+  // A read-out writes the record, the soft output or both
+  a_readout_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_start_valid |-> (wb_record || wb_job.export_soft) && (!wb_record || wb_job.harq))
+  else $error("read-out offered for context %0d with nothing to write", wb_job.ctx);
+
   // A context stays in use while a unit holds its job
   for (genvar i = 0; i < NumCtx; i++) begin : g_ctx
     logic held;
     logic past_staging;
     logic uses_record;
+    logic soft_only;
 
     assign held = (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
         (wb_run && int'(wb_run_ctx) == i);
+    assign soft_only = (ctx_wb_need[i] || ctx_wb_busy[i]) && !ctx_wb_record[i];
+
+    // One owner through the read-out, which ends holding no buffer
+    a_readout_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ctx_wb_need[i] || ctx_wb_busy[i]) && ctx_has_buf[i] |->
+        buf_state[ctx_buf[i]] == BufWriteback)
+    else $error("context %0d: read-out pending on a buffer in state %0d", i, buf_state[ctx_buf[i]]);
+
+    a_readout_ends_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_wb_busy[i] ##1 !ctx_wb_busy[i] |-> !ctx_has_buf[i])
+    else $error("context %0d: read-out ended holding its buffer", i);
+
+    // Only a read-out that writes the record holds the process after a stop
+    a_soft_no_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        ctx_rec_hold[i]
+    ) |-> ctx_wb_record[i])
+    else $error("context %0d: a soft output holds the process", i);
 
     a_ctx_held :
     assert property (@(posedge clk) disable iff (!rst_n) held |-> job_state(ctx_state[i]))
@@ -265,11 +295,14 @@ module wk_sched_own_sva
     assert property (@(posedge clk) disable iff (!rst_n) enc_holds[i] |-> ctx_state[i] == CtxEncode)
     else $error("context %0d: held by the encoder in state %0d", i, ctx_state[i]);
 
-    // Process interlock among the jobs that read or write their record
+    // Process interlock among the jobs that read or write their record. A job whose decode
+    // has ended and whose read-out writes the soft output alone no longer takes part.
     assign uses_record = ctx_job[i].opcode == OpDecode && (ctx_job[i].combine || ctx_job[i].harq);
-    assign past_staging = unit_state(
+    assign past_staging = (unit_state(
         ctx_state[i]
-    ) || held || ctx_abort_load[i] || ctx_abort_dec[i] || ctx_wb_need[i] || ctx_wb_busy[i];
+    ) && !(ctx_state[i] == CtxWriteback && soft_only)) || (load_run && int'(load_run_ctx) == i) ||
+        dec_holds[i] || (wb_run && int'(wb_run_ctx) == i && !soft_only) || ctx_abort_load[i] ||
+        ctx_abort_dec[i] || ((ctx_wb_need[i] || ctx_wb_busy[i]) && !soft_only) || ctx_rec_hold[i];
 
     for (genvar j = i + 1; j < NumCtx; j++) begin : g_other
       a_interlock_pair :

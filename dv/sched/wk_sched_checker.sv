@@ -23,6 +23,7 @@ module wk_sched_checker
     input logic                      wb_start_ready,
     input job_t                      wb_job,
     input logic                      wb_buf_sel,
+    input logic                      wb_record,
     input logic                      wb_released,
     input logic                      wb_done,
     input logic                      wb_issued,
@@ -37,6 +38,9 @@ module wk_sched_checker
     input logic [RingIndexWidth-1:0] cpl_index,
     input cpl_t                      cpl_record,
     input logic [     NumQueues-1:0] qreset_req,
+    input logic                      dec_released,
+    input logic [      CtxWidth-1:0] dec_released_ctx,
+    input logic                      dec_released_crc_pass,
 
     // Scheduler state
     input logic [  NumCtx-1:0][           3:0] ctx_state,
@@ -50,6 +54,8 @@ module wk_sched_checker
     input logic [  NumCtx-1:0]                 ctx_abort_enc,
     input logic [  NumCtx-1:0]                 ctx_wb_need,
     input logic [  NumCtx-1:0]                 ctx_wb_busy,
+    input logic [  NumCtx-1:0]                 ctx_wb_record,
+    input job_t                                ctx_job        [NumCtx],
     input logic [  NumCtx-1:0]                 ctx_rec_hold,
     input logic [  NumCtx-1:0][    NumCtx-1:0] older,
     input logic [ NumBufs-1:0][           2:0] buf_state,
@@ -219,15 +225,87 @@ module wk_sched_checker
         buf_state[b] == BufWriteback && owners == 1 && owner == wb_job.ctx);
   end
 
+  // Read-out of the buffer after the output pass: a failed HARQ decode or an export keeps its
+  // buffer, a job with neither frees it at once
+  logic released_keep;
+  logic released_checked;
+  logic [NumCtx-1:0] ctx_harq;
+  logic [NumCtx-1:0] ctx_export;
+
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      ctx_harq[i]   = ctx_job[i].harq;
+      ctx_export[i] = ctx_job[i].export_soft;
+    end
+  end
+
+  assign released_keep = (ctx_harq[dec_released_ctx] && !dec_released_crc_pass) ||
+      ctx_export[dec_released_ctx];
+  assign released_checked = dec_released && ctx_has_buf[dec_released_ctx] &&
+      !ctx_abort_dec[dec_released_ctx] && !qreset_req[ctx_qid[dec_released_ctx]];
+
+  logic released_buf;
+  logic released_record;
+  logic [CtxWidth-1:0] released_ctx_q;
+  logic released_buf_q;
+  logic released_keep_q;
+  logic released_record_q;
+
+  assign released_buf = ctx_buf[dec_released_ctx];
+  assign released_record = ctx_harq[dec_released_ctx] && !dec_released_crc_pass;
+
+  always_ff @(posedge clk) begin
+    released_ctx_q <= dec_released_ctx;
+    released_buf_q <= released_buf;
+    released_keep_q <= released_keep;
+    released_record_q <= released_record;
+  end
+
+  a_readout_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released_checked |=> buf_state[released_buf_q] == (released_keep_q ? BufWriteback : BufFree));
+
+  a_readout_record_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released_checked && released_keep |=> ctx_wb_record[released_ctx_q] == released_record_q);
+
+  // A read-out writes the record, the soft output or both, from the owner's buffer
+  a_readout_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_start_valid |-> (wb_record || wb_job.export_soft) && wb_record == ctx_wb_record[wb_job.ctx] &&
+      (!wb_record || wb_job.harq));
+
+  // One owner through the read-out, which ends holding no buffer. A buffer leaves the
+  // read-out only to FREE (a_state_order).
+  for (genvar i = 0; i < NumCtx; i++) begin : g_readout
+    a_readout_ends_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_wb_busy[i] ##1 !ctx_wb_busy[i] |-> !ctx_has_buf[i]);
+
+    a_readout_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ctx_wb_need[i] || ctx_wb_busy[i]) && ctx_has_buf[i] |->
+        buf_state[ctx_buf[i]] == BufWriteback);
+
+    // Only a read-out that writes the record can hold the process after a stop
+    a_soft_no_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        ctx_rec_hold[i]
+    ) |-> ctx_wb_record[i]);
+  end
+
   // Process interlock: a job that uses its record loads only when no older job of its
-  // process is in flight or still has record writes out
+  // process is in flight or still has record writes out. A job whose decode has ended and
+  // whose read-out writes the soft output alone does not hold its process.
   logic [NumCtx-1:0] live;
   logic load_held;
 
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
-      live[i] = (ctx_state[i] inside {[CtxStaged : CtxWriteback]}) || ctx_abort_load[i] ||
-          ctx_abort_dec[i] || ctx_wb_need[i] || ctx_wb_busy[i];
+      live[i] = ((ctx_state[i] inside {[CtxStaged : CtxWriteback]}) &&
+                 !(ctx_state[i] == CtxWriteback && (ctx_wb_need[i] || ctx_wb_busy[i]) &&
+                   !ctx_wb_record[i])) || ctx_abort_load[i] || ctx_abort_dec[i] ||
+          ((ctx_wb_need[i] || ctx_wb_busy[i]) && ctx_wb_record[i]);
     end
     load_held = 1'b0;
     for (int j = 0; j < NumCtx; j++) begin
@@ -261,7 +339,9 @@ module wk_sched_checker
   // A write-back that had no record write taken by the client leaves its process free
   a_rec_hold_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_active && wb_done && !wb_issued |=> !ctx_rec_hold[$past(wb_ctx)]);
+      wb_active && wb_done && !wb_issued |=> !ctx_rec_hold[$past(
+      wb_ctx
+  )]);
 
   // Encode results, in any order between the encoder's two payload buffers
   a_enc_result_running :

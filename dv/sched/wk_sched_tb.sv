@@ -75,6 +75,9 @@ module wk_sched_tb;
     bit wb_error;
     bit wb_stall;
     bit wb_refused;
+    phase_e wb_phase;
+    bit wb_pending;
+    int wb_blips;
     int enc_cycles;
     bit enc_stall;
     phase_e enc_phase;
@@ -139,6 +142,7 @@ module wk_sched_tb;
     longint out_len;
     longint in_addr;
     longint out_addr;
+    longint soft_addr;
     bit decode;
     int k;
     int e;
@@ -155,16 +159,21 @@ module wk_sched_tb;
     if ((d.combine || d.harq) && (!decode || stride < 32768)) return 6;
     if (d.w0_rsvd_lo != 0 || d.w0_rsvd_mid != 0 || d.w0_rsvd_hi != 0 || d.w1_rsvd != 0 ||
         d.w2_rsvd != 0 || d.w3_rsvd != 0 || d.in_addr_rsvd != 0 || d.out_addr_rsvd != 0 ||
-        d.reserved != 0)
+        d.soft_addr_rsvd != 0 || d.reserved != 0)
       return 7;
-    in_len   = decode ? e : (k - 24) / 8;
-    out_len  = decode ? (k - 24) / 8 : (e + 7) / 8;
-    in_addr  = {d.in_addr_hi, d.in_addr_lo};
+    // Words 8 and 9 are SOFT_ADDR only in a decode with EXPORT
+    if (!(decode && d.export_soft) && (d.soft_addr_lo != 0 || d.soft_addr_hi != 0)) return 7;
+    in_len = decode ? e : (k - 24) / 8;
+    out_len = decode ? (k - 24) / 8 : (e + 7) / 8;
+    in_addr = {d.in_addr_hi, d.in_addr_lo};
     out_addr = {d.out_addr_hi, d.out_addr_lo};
+    soft_addr = {d.soft_addr_hi, d.soft_addr_lo};
     if (in_addr + in_len - 1 > 64'hFFFF_FFFF_FFFF || out_addr + out_len - 1 > 64'hFFFF_FFFF_FFFF)
       return 8;
+    if (decode && d.export_soft && soft_addr + e - 1 > 64'hFFFF_FFFF_FFFF) return 8;
     if (d.code && k % 448 == 0) return 9;
     if (!decode && d.log_map) return 10;
+    if (!decode && d.export_soft) return 11;
     return 0;
   endfunction
 
@@ -173,6 +182,9 @@ module wk_sched_tb;
   // Code and mode of each posted job, by TAG, for the checks at the unit starts
   bit tag_code[int];
   bit tag_log_map[int];
+  bit tag_export[int];
+  longint tag_soft_addr[int];
+  int record_cycle[int];
 
   // Post one descriptor and derive its expected record
   task automatic post(input int qid, input desc_t d, input plan_t p);
@@ -188,6 +200,8 @@ module wk_sched_tb;
     code = field_code(d, qctl.cfg.sb_stride);
     tag_code[int'(d.tag)] = d.code;
     tag_log_map[int'(d.tag)] = d.log_map;
+    tag_export[int'(d.tag)] = d.export_soft;
+    tag_soft_addr[int'(d.tag)] = {d.soft_addr_hi, d.soft_addr_lo};
     x.tag = d.tag;
     x.flags = '0;
     x.detail = '0;
@@ -236,13 +250,18 @@ module wk_sched_tb;
         x.flags |= p.flags;
         x.half_iters = p.half_iters;
         x.crc_rem = p.crc_rem;
-        // A failed HARQ decode writes its record back; the record write can fail or stall
-        if (d.harq && p.crc_fail && p.wb_stall) begin
+        // A failed HARQ decode writes its record back and an export job its soft output, in
+        // one read-out that can fail or stall. An error of the decoded output keeps phase 5.
+        if (((d.harq && p.crc_fail) || d.export_soft) && p.wb_stall) begin
           x.status = StatusTimeout;
-          x.detail = PhaseRecordWrite;
-        end else if (d.harq && p.crc_fail && p.wb_error) begin
-          x.status = StatusDmaWriteError;
-          x.detail = PhaseRecordWrite;
+          x.detail = p.wb_phase;
+          if (p.wb_phase == PhaseSoftOutput ||
+              (p.wb_pending && p.wb_phase inside {PhaseLlrRead, PhaseRecordWrite}))
+            x.flags |= 8'(1 << FlagWritesPending);
+        end else if (((d.harq && p.crc_fail) || d.export_soft) && p.wb_error &&
+                     p.status != StatusDmaWriteError) begin
+          x.status = (p.wb_phase == PhaseLlrRead) ? StatusDmaReadError : StatusDmaWriteError;
+          x.detail = p.wb_phase;
         end
       end
     end
@@ -277,6 +296,7 @@ module wk_sched_tb;
       int id;
       id = key(int'(cpl.qid), int'(cpl.index));
       completions[id] = completions.exists(id) ? completions[id] + 1 : 1;
+      record_cycle[int'(cpl.record.tag)] = cycle;
       if (int'(cpl.qid) == dropped_queue || flushed.exists(id)) begin
         check(1'b0, $sformatf("record of reset queue %0d index %0d", cpl.qid, cpl.index));
       end else if (!expected.exists(id)) begin
@@ -416,6 +436,8 @@ module wk_sched_tb;
       loads_started[tag] = cycle;
       load_order.push_back(tag);
       check(load.job.code == code_e'(tag_code[tag]), $sformatf("code of the load of tag %0d", tag));
+      check(load.job.export_soft == tag_export[tag] && load.job.soft_addr == tag_soft_addr[tag],
+            $sformatf("export fields of the load of tag %0d", tag));
       load_active <= 1'b1;
       load_aborting <= 1'b0;
       load_plan <= plan[tag];
@@ -473,9 +495,11 @@ module wk_sched_tb;
         check(buffer_tag[dec.buf_sel] == tag, $sformatf(
               "decode of tag %0d from buffer %0d", tag, dec.buf_sel));
         dec_order.push_back(tag);
-        check(dec.job.code == code_e'(tag_code[tag]), $sformatf("code of the decode of tag %0d",
-              tag));
+        check(dec.job.code == code_e'(tag_code[tag]), $sformatf("code of the decode of tag %0d", tag
+              ));
         check(dec.job.log_map == tag_log_map[tag], $sformatf("mode of the decode of tag %0d", tag));
+        check(dec.job.export_soft == tag_export[tag] && dec.job.soft_addr == tag_soft_addr[tag],
+              $sformatf("export fields of the decode of tag %0d", tag));
         dec_active <= 1'b1;
         dec_job <= dec.job;
         dec_buf <= dec.buf_sel;
@@ -507,8 +531,8 @@ module wk_sched_tb;
           dec.released_crc_pass <= !plan[int'(dec_job.tag)].crc_fail;
           dec.released_half_iters <= HalfIterWidth'(plan[int'(dec_job.tag)].half_iters);
           dec.released_crc_rem <= 24'(plan[int'(dec_job.tag)].crc_rem);
-          // A failed HARQ decode leaves its buffer to the write-back
-          if (dec_job.harq && plan[int'(dec_job.tag)].crc_fail) begin
+          // A failed HARQ decode or an export leaves its buffer to the read-out
+          if ((dec_job.harq && plan[int'(dec_job.tag)].crc_fail) || dec_job.export_soft) begin
             buffer_tag[dec_buf] = WbOwned + int'(dec_job.tag);
           end else begin
             buffer_tag[dec_buf] = -1;
@@ -536,7 +560,7 @@ module wk_sched_tb;
           dec.result_detail <= '0;
           dec.result_half_iters <= HalfIterWidth'(p.half_iters);
           dec.result_crc_rem <= 24'(p.crc_rem);
-          // An output error skips a write-back that has not started, which frees the buffer
+          // An output error skips a read-out that has not started, which frees the buffer
           if (p.status == StatusDmaWriteError && !wb_started.exists(int'(out_job.tag))) begin
             foreach (buffer_tag[b])
             if (buffer_tag[b] == WbOwned + int'(out_job.tag)) buffer_tag[b] = -1;
@@ -568,6 +592,9 @@ module wk_sched_tb;
     p.wb_error = 1'b0;
     p.wb_stall = 1'b0;
     p.wb_refused = 1'b0;
+    p.wb_phase = PhaseRecordWrite;
+    p.wb_pending = 1'b0;
+    p.wb_blips = 0;
     p.enc_cycles = 400;
     p.enc_stall = 1'b0;
     p.enc_phase = PhaseEncode;
@@ -609,11 +636,20 @@ module wk_sched_tb;
   int wb_retired_left;
   int wb_retired_tag;
   int wb_retired_end[int];
+  bit wb_record_of[int];
+  int wb_blips_left;
+  int wb_blip_gap;
 
   assign wb.start_ready = rst_n && !wb_active;
   assign wb.busy = wb_active;
   assign wb.issued = wb_issued;
   assign wb.retired = (wb_retired_left > 0);
+  assign wb.waiting_phase = plan.exists(
+      int'(wb_job.tag)
+  ) ? plan[int'(wb_job.tag)].wb_phase : PhaseRecordWrite;
+  assign wb.pending = wb_active && plan.exists(
+      int'(wb_job.tag)
+  ) && plan[int'(wb_job.tag)].wb_pending;
 
   // An aborted write-back leaves record writes on a retired ID for a while after its done,
   // unless the client refused all of them
@@ -622,7 +658,7 @@ module wk_sched_tb;
       wb_retired_left <= 0;
     end else if (wb_active && wb.abort && wb_issued) begin
       wb_retired_left <= 400;
-      wb_retired_tag <= int'(wb_job.tag);
+      wb_retired_tag  <= int'(wb_job.tag);
     end else if (wb_retired_left > 0) begin
       wb_retired_left <= wb_retired_left - 1;
       if (wb_retired_left == 1) wb_retired_end[wb_retired_tag] = cycle;
@@ -641,18 +677,25 @@ module wk_sched_tb;
       tag = int'(wb.job.tag);
       check(buffer_tag[wb.buf_sel] == WbOwned + tag, $sformatf(
             "write-back of tag %0d from its own buffer %0d", tag, wb.buf_sel));
-      check(wb.job.harq && plan[tag].crc_fail, $sformatf("write-back of tag %0d is due", tag));
-      wb_started[tag] = cycle;
+      check(wb.record == (wb.job.harq && plan[tag].crc_fail) && (wb.record || wb.job.export_soft),
+            $sformatf("read-out of tag %0d is due", tag));
+      check(wb.job.export_soft == tag_export[tag] && wb.job.soft_addr == tag_soft_addr[tag],
+            $sformatf("export fields of the read-out of tag %0d", tag));
+      wb_record_of[tag] = wb.record;
+      wb_started[tag]   = cycle;
       wb_active <= 1'b1;
       wb_read_out <= 1'b1;
       wb_aborting <= 1'b0;
-      wb_issued <= !plan[tag].wb_refused;
+      wb_blips_left <= plan[tag].wb_blips;
+      wb_blip_gap <= 0;
+      // Only a record write taken by the client can leave a retired record ID
+      wb_issued <= !plan[tag].wb_refused && wb.record;
       wb_job <= wb.job;
-      check(wb.job.code == code_e'(tag_code[tag]), $sformatf("code of the write-back of tag %0d",
-            tag));
-      check(wb.job.log_map == tag_log_map[tag], $sformatf(
-            "mode of the write-back of tag %0d", tag));
-      wb_buf <= wb.buf_sel;
+      check(wb.job.code == code_e'(tag_code[tag]), $sformatf(
+            "code of the write-back of tag %0d", tag));
+      check(wb.job.log_map == tag_log_map[tag], $sformatf("mode of the write-back of tag %0d", tag
+            ));
+      wb_buf  <= wb.buf_sel;
       wb_left <= plan[tag].wb_cycles;
     end else if (wb_active) begin
       plan_t p;
@@ -670,6 +713,15 @@ module wk_sched_tb;
         wb.waiting <= 1'b1;
         if (!stall_start.exists(key(int'(wb_job.qid), int'(wb_job.index))))
           stall_start[key(int'(wb_job.qid), int'(wb_job.index))] = cycle + 1;
+      end else if (wb_blips_left > 0 && !wb_aborting) begin
+        // Waits shorter than the window, with a beat between them, never expire
+        if (wb_blip_gap < int'(qctl.cfg.wdog_limit) - 5) begin
+          wb.waiting  <= 1'b1;
+          wb_blip_gap <= wb_blip_gap + 1;
+        end else begin
+          wb_blip_gap   <= 0;
+          wb_blips_left <= wb_blips_left - 1;
+        end
       end else if (wb_left > 0) begin
         wb_left <= wb_left - 1;
       end else if (wb_read_out) begin
@@ -683,7 +735,9 @@ module wk_sched_tb;
           stall_start[key(int'(wb_job.qid), int'(wb_job.index))] = cycle + 1;
       end else begin
         wb.done <= 1'b1;
-        wb.done_status <= (p.wb_error && !wb_aborting) ? StatusDmaWriteError : StatusOk;
+        wb.done_status <= !(p.wb_error && !wb_aborting) ? StatusOk :
+            (p.wb_phase == PhaseLlrRead) ? StatusDmaReadError : StatusDmaWriteError;
+        wb.done_phase <= p.wb_phase;
         wb_done_cycle[int'(wb_job.tag)] = cycle;
         wb_active <= 1'b0;
       end
@@ -870,14 +924,29 @@ module wk_sched_tb;
 
   // K, E pairs at the edges of both E ranges
   int db_e_cases[][2] = '{
-      '{256, 307}, '{256, 308}, '{256, 768}, '{256, 769}, '{256, 780}, '{256, 781},
-      '{1024, 1228}, '{1024, 1229}, '{1024, 3072}, '{1024, 3073}, '{1024, 3084},
-      '{8192, 9830}, '{8192, 9831}, '{8192, 24576}, '{8192, 24577}, '{8192, 24588},
-      '{6080, 7296}, '{6080, 18240}, '{6080, 18241}
+      '{256, 307},
+      '{256, 308},
+      '{256, 768},
+      '{256, 769},
+      '{256, 780},
+      '{256, 781},
+      '{1024, 1228},
+      '{1024, 1229},
+      '{1024, 3072},
+      '{1024, 3073},
+      '{1024, 3084},
+      '{8192, 9830},
+      '{8192, 9831},
+      '{8192, 24576},
+      '{8192, 24577},
+      '{8192, 24588},
+      '{6080, 7296},
+      '{6080, 18240},
+      '{6080, 18241}
   };
 
   function automatic desc_t make_db(input int tag, input int k, input int e, input int rv,
-                                   input bit encode);
+                                    input bit encode);
     desc_t d;
     d = encode ? make_encode(tag, k, e, rv) : make_decode(tag, k, e, rv);
     d.code = 1'b1;
@@ -890,7 +959,7 @@ module wk_sched_tb;
     desc_t d;
     plan_t p;
     int tag;
-    p = good(100);
+    p   = good(100);
     tag = 2000;
     // E at the edges: ceil(6K/5) to 3K double-binary, to 3K+12 binary
     foreach (db_e_cases[i]) begin
@@ -1053,7 +1122,7 @@ module wk_sched_tb;
     // Decode jobs in log-MAP mode that fail other fields
     d = make_decode(3510, 1024, 2000, 0);
     d.log_map = 1'b1;
-    d.w0_rsvd_lo = 2'b01;
+    d.w0_rsvd_lo = 1'b1;
     post_code(3, d, p, 7);
     d = make_db(3511, 896, 2000, 0, 1'b0);
     d.log_map = 1'b1;
@@ -1101,11 +1170,11 @@ module wk_sched_tb;
     post_code(2, d, p, 6);
     d = make_encode(3536, 1024, 2000, 0);
     d.log_map = 1'b1;
-    d.w0_rsvd_lo = 2'b10;
+    d.w0_rsvd_lo = 1'b1;
     post_code(3, d, p, 7);
     d = make_encode(3537, 1024, 2000, 0);
     d.log_map = 1'b1;
-    d.reserved[7] = 32'h8000_0000;
+    d.reserved[5] = 32'h8000_0000;
     post_code(0, d, p, 7);
     d = make_encode(3538, 1024, 2000, 0);
     d.log_map = 1'b1;
@@ -1122,6 +1191,381 @@ module wk_sched_tb;
     wait_all();
     check_all_done("log-MAP validation");
     check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the log-MAP jobs");
+  endtask
+
+
+  function automatic desc_t make_export(input int tag, input int k, input int e, input int rv);
+    desc_t d;
+    d = make_decode(tag, k, e, rv);
+    d.export_soft = 1'b1;
+    d.soft_addr_lo = 32'h8000_0000 + 32'(tag * 32768);
+    d.soft_addr_hi = 16'h0001;
+    return d;
+  endfunction
+
+  // Wait until the read-out of a tag runs, then a few cycles more
+  task automatic wait_readout(input int tag, input int extra);
+    int guard;
+    guard = 0;
+    while (!(wb_active && int'(wb_job.tag) == tag) && guard < 40000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 40000, $sformatf("read-out of tag %0d starts", tag));
+    repeat (extra) @(posedge clk);
+  endtask
+
+  // Soft-output export: validation of EXPORT and SOFT_ADDR in the order of the field codes
+  task automatic export_validation();
+    desc_t  d;
+    plan_t  p;
+    longint top;
+    p = good(100);
+
+    // EXPORT on an encode job, alone, with either code, and with the fields an encode ignores
+    d = make_encode(4000, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    post_code(0, d, p, 11);
+    d = make_db(4001, 1024, 2000, 1, 1'b1);
+    d.export_soft = 1'b1;
+    post_code(1, d, p, 11);
+    d = make_encode(4002, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    d.max_iter = 5'd0;
+    d.ndi = 1'b1;
+    post_code(2, d, p, 11);
+
+    // Every lower failing code wins over 11
+    d = make_encode(4010, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    d.opcode = 8'd3;
+    post_code(3, d, p, 1);
+    d = make_encode(4011, 1000, 2000, 0);
+    d.export_soft = 1'b1;
+    post_code(0, d, p, 2);
+    d = make_encode(4012, 1024, 1000, 0);
+    d.export_soft = 1'b1;
+    post_code(1, d, p, 3);
+    d = make_encode(4013, 1024, 2000, 4);
+    d.export_soft = 1'b1;
+    post_code(2, d, p, 4);
+    d = make_encode(4014, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    d.harq = 1'b1;
+    post_code(3, d, p, 6);
+    d = make_encode(4015, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    d.soft_addr_lo = 32'h100;
+    post_code(0, d, p, 7);
+    d = make_encode(4016, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    d.out_addr_hi = 16'hFFFF;
+    d.out_addr_lo = 32'hFFFF_FFA0;
+    post_code(1, d, p, 8);
+    d = make_db(4017, 896, 2000, 0, 1'b1);
+    d.export_soft = 1'b1;
+    post_code(2, d, p, 9);
+    d = make_encode(4018, 1024, 2000, 0);
+    d.export_soft = 1'b1;
+    d.log_map = 1'b1;
+    post_code(3, d, p, 10);
+
+    // Words 8 and 9 are reserved unless a decode sets EXPORT, and word 9 bits 31:16 always
+    d = make_decode(4020, 1024, 2000, 0);
+    d.soft_addr_lo = 32'h1;
+    post_code(0, d, p, 7);
+    d = make_decode(4021, 1024, 2000, 0);
+    d.soft_addr_hi = 16'h8000;
+    post_code(1, d, p, 7);
+    d = make_export(4022, 1024, 2000, 0);
+    d.soft_addr_rsvd = 16'h0001;
+    post_code(2, d, p, 7);
+    d = make_decode(4023, 1024, 2000, 0);
+    d.soft_addr_rsvd = 16'h8000;
+    post_code(3, d, p, 7);
+    d = make_encode(4024, 1024, 2000, 0);
+    d.soft_addr_hi = 16'h0010;
+    post_code(0, d, p, 7);
+    d = make_export(4025, 1024, 2000, 0);
+    d.w0_rsvd_lo = 1'b1;
+    post_code(1, d, p, 7);
+
+    // SOFT_ADDR + E - 1 at the top of the address space passes, one byte further fails
+    top = 64'h1_0000_0000_0000;
+    d = make_export(4030, 1024, 2000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'(top - 2000);
+    post_code(2, d, p, 0);
+    d = make_export(4031, 1024, 2000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'(top - 2000 + 1);
+    post_code(3, d, p, 8);
+    d = make_export(4032, 8192, 24588, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'(top - 24588);
+    post_code(0, d, p, 0);
+    d = make_export(4033, 8192, 24588, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'(top - 1);
+    post_code(1, d, p, 8);
+    d = make_export(4034, 1024, 2000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'hFFFF_FFFF_FFFF;
+    post_code(2, d, p, 8);
+    // Without EXPORT the same address is a reserved field, code 7 before code 8
+    d = make_decode(4035, 1024, 2000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'hFFFF_FFFF_FFFF;
+    post_code(3, d, p, 7);
+    // Code 8 of the soft output wins over code 9, and codes 3 and 7 win over it
+    d = make_db(4036, 896, 2000, 0, 1'b0);
+    d.export_soft = 1'b1;
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'hFFFF_FFFF_FF00;
+    post_code(0, d, p, 8);
+    d = make_export(4037, 1024, 1000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'hFFFF_FFFF_FF00;
+    post_code(1, d, p, 3);
+    d = make_export(4038, 1024, 2000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = 48'hFFFF_FFFF_FF00;
+    d.reserved[0] = 32'h1;
+    post_code(2, d, p, 7);
+    // A decode with EXPORT and a low SOFT_ADDR, and one with SOFT_ADDR 0, pass
+    post_code(3, make_export(4039, 1024, 2000, 0), p, 0);
+    d = make_export(4040, 1024, 2000, 0);
+    {d.soft_addr_hi, d.soft_addr_lo} = '0;
+    post_code(0, d, p, 0);
+    wait_all();
+    check_all_done("export validation");
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the export validation");
+  endtask
+
+  // Soft-output export: buffer ownership, read-out, completion order and the interlock
+  task automatic export_flow();
+    desc_t d;
+    plan_t p;
+
+    // Export alone, export with write-back, and neither
+    p = good(300);
+    p.wb_cycles = 700;
+    d = make_export(4100, 1024, 3000, 0);
+    d.pid = 8'd150;
+    post(0, d, p);
+    p = crc_failed(300);
+    p.wb_cycles = 700;
+    d = make_export(4101, 1024, 3000, 1);
+    d.pid = 8'd151;
+    d.harq = 1'b1;
+    post(1, d, p);
+    d = make_decode(4102, 1024, 3000, 2);
+    d.pid = 8'd152;
+    d.harq = 1'b1;
+    post(2, d, good(300));
+    p = crc_failed(300);
+    p.wb_cycles = 700;
+    d = make_export(4103, 1024, 3000, 3);
+    d.pid = 8'd153;
+    post(3, d, p);
+    wait_all();
+    check_all_done("export ownership");
+    check(wb_started.exists(4100) && !wb_record_of[4100],
+          "export alone reads out without a record");
+    check(wb_started.exists(4101) && wb_record_of[4101],
+          "export with write-back reads out once with the record");
+    check(!wb_started.exists(4102), "a job with neither frees its buffer without a read-out");
+    check(wb_started.exists(4103) && !wb_record_of[4103],
+          "a failed export without HARQ writes no record");
+    foreach (wb_started[tag]) begin
+      if (tag >= 4100 && tag <= 4103) begin
+        check(record_cycle.exists(tag) && wb_done_cycle.exists(tag
+              ) && record_cycle[tag] > wb_done_cycle[tag], $sformatf(
+              "record of tag %0d after the end of its read-out", tag));
+      end
+    end
+    check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the export flow");
+
+    // The interlock: an export without a record leaves the process free during its read-out,
+    // an export that writes its record back holds it until the read-out ends
+    p = good(300);
+    p.wb_cycles = 1500;
+    d = make_export(4110, 1024, 3000, 0);
+    d.pid = 8'd160;
+    d.combine = 1'b1;
+    d.harq = 1'b1;
+    post(0, d, p);
+    d = make_decode(4111, 1024, 3000, 1);
+    d.pid = 8'd160;
+    d.combine = 1'b1;
+    post(1, d, good(300));
+    wait_all();
+    check_all_done("export interlock");
+    $display("export interlock: read-out of 4110 %0d to %0d, load of 4111 %0d", wb_started[4110],
+             wb_done_cycle[4110], loads_started[4111]);
+    check(loads_started.exists(4111) && wb_started.exists(4110) && wb_done_cycle.exists(4110
+          ) && loads_started[4111] < wb_done_cycle[4110],
+          "a job of the process loads while an export read-out without a record runs");
+    p = crc_failed(300);
+    p.wb_cycles = 1500;
+    d = make_export(4112, 1024, 3000, 0);
+    d.pid = 8'd161;
+    d.harq = 1'b1;
+    post(2, d, p);
+    d = make_decode(4113, 1024, 3000, 1);
+    d.pid = 8'd161;
+    d.combine = 1'b1;
+    post(3, d, good(300));
+    wait_all();
+    check_all_done("export and write-back interlock");
+    check(loads_started.exists(4113) && wb_done_cycle.exists(4112
+          ) && loads_started[4113] > wb_done_cycle[4112],
+          "a job of the process waits for a read-out that writes the record");
+  endtask
+
+  // Soft-output export: errors, watchdog phases and their pause rules, and aborts
+  task automatic export_faults();
+    desc_t d;
+    plan_t p;
+    qctl.cfg.wdog_limit = 16'd100;
+
+    // Error responses in the read-out, and the phase 5 precedence of the decoded output
+    p = good(200);
+    p.wb_error = 1'b1;
+    p.wb_phase = PhaseSoftOutput;
+    post(0, make_export(4200, 1024, 3000, 0), p);
+    p = good(200);
+    p.wb_error = 1'b1;
+    p.wb_phase = PhaseLlrRead;
+    d = make_export(4201, 1024, 3000, 0);
+    d.combine = 1'b1;
+    d.pid = 8'd170;
+    post(1, d, p);
+    p = crc_failed(200);
+    p.wb_error = 1'b1;
+    p.wb_phase = PhaseRecordWrite;
+    d = make_export(4202, 1024, 3000, 0);
+    d.harq = 1'b1;
+    d.pid = 8'd171;
+    post(2, d, p);
+    p = good(200);
+    p.wb_error = 1'b1;
+    p.wb_phase = PhaseSoftOutput;
+    p.wb_cycles = 50;
+    p.out_cycles = 900;
+    p.status = StatusDmaWriteError;
+    p.flags = '0;
+    post(3, make_export(4203, 1024, 3000, 0), p);
+    wait_all();
+    check_all_done("read-out errors");
+
+    // Watchdog in each phase of the read-out, with and without the soft output requested
+    p = good(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseSoftOutput;
+    p.wb_pending = 1'b1;
+    post(0, make_export(4210, 1024, 3000, 0), p);
+    p = good(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseLlrRead;
+    d = make_export(4211, 1024, 3000, 0);
+    d.combine = 1'b1;
+    d.pid = 8'd172;
+    post(1, d, p);
+    p = good(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseLlrRead;
+    p.wb_pending = 1'b1;
+    d = make_export(4212, 1024, 3000, 0);
+    d.combine = 1'b1;
+    d.pid = 8'd173;
+    post(2, d, p);
+    p = crc_failed(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseRecordWrite;
+    p.wb_pending = 1'b1;
+    d = make_export(4213, 1024, 3000, 0);
+    d.harq = 1'b1;
+    d.pid = 8'd174;
+    post(3, d, p);
+    p = crc_failed(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseRecordWrite;
+    d = make_export(4214, 1024, 3000, 0);
+    d.harq = 1'b1;
+    d.pid = 8'd175;
+    post(0, d, p);
+    wait_all();
+    check_all_done("read-out watchdog");
+
+    // A read-out that works longer than the window, or waits in stretches shorter than it,
+    // never times out
+    p = good(200);
+    p.wb_cycles = 800;
+    p.wb_blips = 6;
+    post(1, make_export(4220, 1024, 3000, 0), p);
+    p = crc_failed(200);
+    p.wb_cycles = 800;
+    p.wb_blips = 4;
+    d = make_export(4221, 1024, 3000, 0);
+    d.harq = 1'b1;
+    d.pid = 8'd176;
+    post(2, d, p);
+    wait_all();
+    check_all_done("read-out pauses");
+
+    // A watchdog stop of the export read-out frees the buffer for the next load
+    p = good(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseSoftOutput;
+    p.wb_pending = 1'b1;
+    post(3, make_export(4230, 1024, 3000, 0), p);
+    post(0, make_decode(4231, 1024, 3000, 0), good(200));
+    wait_all();
+    check_all_done("read-out watchdog stop");
+    check(wb_aborts > 0 && buffer_tag[0] < 0 && buffer_tag[1] < 0,
+          "the stopped read-out frees its buffer");
+    qctl.cfg.wdog_limit = 16'd2000;
+
+    // Queue reset in an export read-out: the read-out stops, no record, the buffer is freed
+    begin
+      int guard;
+      int aborts;
+      p = good(200);
+      p.wb_cycles = 20000;
+      d = make_export(4240, 1024, 3000, 0);
+      post(1, d, p);
+      wait_readout(4240, 50);
+      flushed[key(1, next_index[1]==0?1023 : next_index[1]-1)] = 1'b1;
+      aborts = wb_aborts;
+      qctl.qreset_req[1] <= 1'b1;
+      guard = 0;
+      while (!qctl.qreset_done[1] && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(qctl.qreset_done[1] && wb_aborts == aborts + 1, $sformatf(
+            "queue reset in the export read-out aborts it and ends in %0d cycles", guard));
+      qctl.qreset_req[1] <= 1'b0;
+      wait_all();
+      check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the export reset");
+    end
+  endtask
+
+  // Global reset in an export read-out: every context and buffer comes back free
+  task automatic export_global_reset();
+    desc_t d;
+    plan_t p;
+    int id;
+    p = good(200);
+    p.wb_cycles = 20000;
+    d = make_export(4300, 1024, 3000, 0);
+    post(2, d, p);
+    id = key(2, next_index[2] == 0 ? 1023 : next_index[2] - 1);
+    wait_readout(4300, 50);
+    flushed[id] = 1'b1;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    check(!wb.start_valid && !wb.abort, "no read-out offered in reset");
+    buffer_tag[0] = -1;
+    buffer_tag[1] = -1;
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    check(
+        dut.buf_state[0] == 0 && dut.buf_state[1] == 0 && dut.ctx_state == '0 &&
+          dut.ctx_wb_busy == '0 && dut.ctx_wb_need == '0 && qctl.idle,
+        "global reset in the export read-out frees every buffer and context");
   endtask
 
   initial begin
@@ -1452,11 +1896,11 @@ module wk_sched_tb;
     check_all_done("refused write-back");
     $display("refused write-back: 814 done %0d, held until %0d, 815 done %0d, 816 load %0d",
              wb_done_cycle[814], wb_retired_end[814], wb_done_cycle[815], loads_started[816]);
-    check(wb_done_cycle.exists(815) && wb_retired_end.exists(814) &&
-          wb_done_cycle[815] < wb_retired_end[814],
+    check(wb_done_cycle.exists(815) && wb_retired_end.exists(814
+          ) && wb_done_cycle[815] < wb_retired_end[814],
           "the refused write-back ends while the record writes of another process are held");
-    check(loads_started.exists(816) && loads_started[816] > wb_done_cycle[815] &&
-          loads_started[816] < wb_retired_end[814],
+    check(loads_started.exists(816
+          ) && loads_started[816] > wb_done_cycle[815] && loads_started[816] < wb_retired_end[814],
           "the next job of a refused write-back's process loads before those writes are answered");
 
     // Queue reset during a write-back: no record, the abort goes out and the reset waits
@@ -1649,9 +2093,17 @@ module wk_sched_tb;
     // Log-MAP mode: the LOG_MAP bit, its field code and the mode handed to the units
     log_map_validation();
 
+    // Soft-output export
+    export_validation();
+    export_flow();
+    export_faults();
+
     $display("longest stall-to-record latency %0d cycles with a 100-cycle window",
              max_fault_latency);
     check(max_fault_latency > 100, "every stall case was measured");
+
+    // Last, because it drops the whole block
+    export_global_reset();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

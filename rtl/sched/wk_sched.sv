@@ -1,9 +1,9 @@
 // Job scheduler. Each fetched descriptor holds a job context until its record is handed
 // to the register block. A decode job owns one of the two input buffers from its load until
-// the decode releases it, or, when a HARQ write-back follows, until the buffer has been read
-// out, so the next job loads while the current one decodes. Encode jobs go to the encoder
-// straight from staging, and a job that uses a HARQ record waits in staging for the older
-// jobs of its process.
+// the decode releases it, or, when a HARQ write-back or a soft-output export follows, until
+// the buffer has been read out, so the next job loads while the current one decodes. Encode
+// jobs go to the encoder straight from staging, and a job that uses a HARQ record waits in
+// staging for the older jobs of its process.
 module wk_sched
   import wk_pkg::*;
 (
@@ -56,6 +56,9 @@ module wk_sched
   logic [NumCtx-1:0] ctx_wb_need;
   logic [NumCtx-1:0] ctx_wb_busy;
   logic [NumCtx-1:0] ctx_wb_error;
+  logic [NumCtx-1:0] ctx_wb_record;
+  status_e [NumCtx-1:0] ctx_wb_status;
+  phase_e [NumCtx-1:0] ctx_wb_phase;
   logic [NumCtx-1:0] ctx_stopped;
   logic [NumCtx-1:0][NumCtx-1:0] older;
 
@@ -109,7 +112,10 @@ module wk_sched
   logic wb_abort_sent;
   logic wb_dec_result;
   logic wb_wdog_hit;
+  logic wb_wdog_pending;
   logic [NumCtx-1:0] ctx_rec_hold;
+  logic released_record;
+  logic released_readout;
 
   // Encoder
   logic enc_pick_valid;
@@ -157,6 +163,7 @@ module wk_sched
       .ctx_abort_enc       (ctx_abort_enc),
       .ctx_wb_need         (ctx_wb_need),
       .ctx_wb_busy         (ctx_wb_busy),
+      .ctx_wb_record       (ctx_wb_record),
       .ctx_stopped         (ctx_stopped),
       .ctx_rec_hold        (ctx_rec_hold),
       .older               (older),
@@ -254,10 +261,12 @@ module wk_sched
       .pick         (wb_pick),
       .pick_job     (ctx_job[wb_pick]),
       .pick_buf     (ctx_buf[wb_pick]),
+      .pick_record  (ctx_wb_record[wb_pick]),
       .start        (wb_start),
       .ctx_flush    (ctx_flush),
       .ctx_stopped  (ctx_stopped),
       .ctx_abort_dec(ctx_abort_dec),
+      .ctx_wb_record(ctx_wb_record),
       .active       (wb_active),
       .ctx          (wb_ctx),
       .abort_sent   (wb_abort_sent),
@@ -267,7 +276,7 @@ module wk_sched
   );
 
   // Watchdogs: the loader on its record and LLR bursts and the output drain on the job it
-  // holds. The write-back keeps its own.
+  // holds. The read-out keeps its own.
   assign out_ctx  = dec.waiting_ctx;
   assign out_live = (ctx_state[out_ctx] == CtxOutput) && !ctx_abort_dec[out_ctx];
 
@@ -288,8 +297,17 @@ module wk_sched
   );
 
   assign load_wdog_hit = load_wdog_expire && !load.done;
-  assign out_wdog_hit  = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
+  assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
   assign wb_dec_result = dec.result_valid && dec.result_ctx == wb_ctx;
+
+  // A read-out timeout leaves soft-output writes on AXI once the soft output was requested
+  assign wb_wdog_pending = (wb.waiting_phase == PhaseSoftOutput) ||
+      (wb.pending && (wb.waiting_phase inside {PhaseLlrRead, PhaseRecordWrite}));
+
+  // Read-out after the output pass: the record of a failed HARQ decode, the soft output, or both
+  assign released_record = ctx_job[dec.released_ctx].harq && !dec.released_crc_pass;
+  assign released_readout = (released_record || ctx_job[dec.released_ctx].export_soft) &&
+      !ctx_abort_dec[dec.released_ctx] && !ctx_flush[dec.released_ctx];
 
   // Context and buffer state
   always_ff @(posedge clk) begin
@@ -308,6 +326,7 @@ module wk_sched
       ctx_wb_need <= '0;
       ctx_wb_busy <= '0;
       ctx_wb_error <= '0;
+      ctx_wb_record <= '0;
       ctx_stopped <= '0;
       older <= '0;
       ctx_qid <= '0;
@@ -333,6 +352,7 @@ module wk_sched
         ctx_state[free_ctx] <= CtxFetch;
         ctx_qid[free_ctx] <= fetch.qid;
         ctx_wb_error[free_ctx] <= 1'b0;
+        ctx_wb_record[free_ctx] <= 1'b0;
         ctx_stopped[free_ctx] <= 1'b0;
         for (int j = 0; j < NumCtx; j++) begin
           older[free_ctx][j] <= 1'b0;
@@ -413,14 +433,14 @@ module wk_sched
         dec.start_valid <= 1'b1;
       end
 
-      // Buffer released by the decoder, or kept for the write-back of a failed HARQ decode
+      // Buffer released by the decoder, or kept for its read-out
       if (dec.released && ctx_has_buf[dec.released_ctx]) begin
         ctx_crc_pass[dec.released_ctx] <= dec.released_crc_pass;
         ctx_result[dec.released_ctx].half_iters <= dec.released_half_iters;
         ctx_result[dec.released_ctx].crc_rem <= dec.released_crc_rem;
-        if (ctx_job[dec.released_ctx].harq && !dec.released_crc_pass &&
-            !ctx_abort_dec[dec.released_ctx] && !ctx_flush[dec.released_ctx]) begin
+        if (released_readout) begin
           ctx_wb_need[dec.released_ctx] <= 1'b1;
+          ctx_wb_record[dec.released_ctx] <= released_record;
           buf_state[ctx_buf[dec.released_ctx]] <= BufWriteback;
         end else begin
           ctx_has_buf[dec.released_ctx] <= 1'b0;
@@ -431,9 +451,9 @@ module wk_sched
         end
       end
 
-      // Decode result. The record waits for a write-back that is pending or running. The
+      // Decode result. The record waits for a read-out that is pending or running. The
       // decoder releases the buffer before it sends the result, so the buffer is already free
-      // or kept for the write-back here.
+      // or kept for the read-out here.
       if (dec.result_valid && !ctx_abort_dec[dec.result_ctx] &&
           (ctx_state[dec.result_ctx] inside {CtxDecode, CtxOutput})) begin
         ctx_state[dec.result_ctx] <= CtxWriteback;
@@ -479,13 +499,13 @@ module wk_sched
         ctx_state[dec_abort_ctx] <= CtxRecord;
       end
 
-      // Write-back start, one at a time, from the buffer the job decoded
+      // Read-out start, one at a time, from the buffer the job decoded
       if (wb_start) begin
         ctx_wb_need[wb_pick] <= 1'b0;
         ctx_wb_busy[wb_pick] <= 1'b1;
       end
 
-      // A stopped or reset job skips a write-back that has not started
+      // A stopped or reset job skips a read-out that has not started
       for (int i = 0; i < NumCtx; i++) begin
         if (wb_cancel[i]) begin
           ctx_wb_need[i] <= 1'b0;
@@ -500,7 +520,7 @@ module wk_sched
         buf_state[ctx_buf[wb_ctx]] <= BufFree;
       end
 
-      // Write-back over. A stopped one may leave retired record writes, which hold the
+      // Read-out over. A stopped one may leave retired record writes, which hold the
       // process interlock through ctx_rec_hold.
       if (wb_active && wb.done) begin
         ctx_wb_busy[wb_ctx] <= 1'b0;
@@ -509,35 +529,43 @@ module wk_sched
           buf_state[ctx_buf[wb_ctx]] <= BufFree;
         end
         if (!wb_abort_sent && wb.done_status != StatusOk) begin
-          ctx_wb_error[wb_ctx] <= 1'b1;
+          ctx_wb_error[wb_ctx]  <= 1'b1;
+          ctx_wb_status[wb_ctx] <= wb.done_status;
+          ctx_wb_phase[wb_ctx]  <= wb.done_phase;
         end
       end
 
-      // Record write timeout. The job ends at once and the interlock stays held until the
-      // aborted write-back has its responses. A decode still draining output is cut too.
+      // Read-out timeout. The job ends at once and the interlock stays held until the
+      // aborted record writes have their responses. A decode still draining output is cut too.
       if (wb_wdog_hit) begin
         ctx_stopped[wb_ctx] <= 1'b1;
         ctx_rec_valid[wb_ctx] <= 1'b1;
         ctx_result[wb_ctx].status <= StatusTimeout;
-        ctx_result[wb_ctx].detail <= PhaseRecordWrite;
+        ctx_result[wb_ctx].detail <= wb.waiting_phase;
         if (ctx_state[wb_ctx] == CtxOutput && !ctx_abort_dec[wb_ctx] && !wb_dec_result) begin
           ctx_abort_dec[wb_ctx] <= 1'b1;
           ctx_result[wb_ctx].flags[FlagWritesPending] <= 1'b1;
           ctx_result[wb_ctx].flags[FlagCrcPass] <= ctx_crc_pass[wb_ctx];
           ctx_result[wb_ctx].flags[FlagIlConflict] <= !ctx_job[wb_ctx].entry_cf;
-        end else if (!ctx_abort_dec[wb_ctx]) begin
-          ctx_state[wb_ctx] <= CtxRecord;
+        end else begin
+          if (!ctx_abort_dec[wb_ctx]) begin
+            ctx_state[wb_ctx] <= CtxRecord;
+          end
+          if (wb_wdog_pending) begin
+            ctx_result[wb_ctx].flags[FlagWritesPending] <= 1'b1;
+          end
         end
       end
 
-      // Record of a decode once its write-back is over or skipped
+      // Record of a decode once its read-out is over or skipped. An error of the decoded
+      // output stops the job and keeps its phase 5.
       for (int i = 0; i < NumCtx; i++) begin
         if (ctx_state[i] == CtxWriteback && !ctx_wb_need[i] && !ctx_wb_busy[i]) begin
           ctx_state[i] <= CtxRecord;
           ctx_rec_valid[i] <= 1'b1;
           if (ctx_wb_error[i] && !ctx_stopped[i]) begin
-            ctx_result[i].status <= StatusDmaWriteError;
-            ctx_result[i].detail <= PhaseRecordWrite;
+            ctx_result[i].status <= ctx_wb_status[i];
+            ctx_result[i].detail <= ctx_wb_phase[i];
           end
         end
       end

@@ -75,7 +75,7 @@ module wk_sched_fetch
   logic [KWidth+1:0] ncb;
   logic [SumWidth-1:0] in_end;
   logic [SumWidth-1:0] out_end;
-  logic [10:1] bad;
+  logic [11:1] bad;
   field_e field;
   il_entry_t entry;
   logic entry_cf;
@@ -237,7 +237,20 @@ module wk_sched_fetch
     end
   end
 
-  // Step 2: one flag per field code
+  // Step 1 of the soft-output address check. Only a decode with EXPORT reads the sum.
+  logic [SumWidth-1:0] soft_end;
+
+  always_ff @(posedge clk) begin
+    if (state == FSums && desc.export_soft) begin
+      soft_end <= SumWidth'({desc.soft_addr_hi, desc.soft_addr_lo}) + SumWidth'(desc.e);
+    end
+  end
+
+  // Step 2: one flag per field code. Words 8 and 9 hold SOFT_ADDR only in a decode with EXPORT.
+  logic soft_export;
+
+  assign soft_export = is_decode && desc.export_soft;
+
   always_ff @(posedge clk) begin
     if (state == FChecks) begin
       bad[FieldOpcode] <= (desc.opcode != OpDecode) && (desc.opcode != OpEncode);
@@ -252,18 +265,21 @@ module wk_sched_fetch
       bad[FieldReserved] <= (desc.w0_rsvd_lo != '0) || (desc.w0_rsvd_mid != '0) ||
           (desc.w0_rsvd_hi != '0) || (desc.w1_rsvd != '0) || (desc.w2_rsvd != '0) ||
           (desc.w3_rsvd != '0) || (desc.in_addr_rsvd != '0) || (desc.out_addr_rsvd != '0) ||
-          (desc.reserved != '0);
+          (desc.soft_addr_rsvd != '0) || (desc.reserved != '0) || (!soft_export &&
+          ((desc.soft_addr_lo != '0) || (desc.soft_addr_hi != '0)));
       bad[FieldAddress] <= (in_end[AddrWidth] && in_end[AddrWidth-1:0] != '0) ||
-          (out_end[AddrWidth] && out_end[AddrWidth-1:0] != '0);
+          (out_end[AddrWidth] && out_end[AddrWidth-1:0] != '0) ||
+          (soft_export && soft_end[AddrWidth] && soft_end[AddrWidth-1:0] != '0);
       bad[FieldCirculation] <= desc.code && no_circulation;
       bad[FieldLogMap] <= !is_decode && desc.log_map;
+      bad[FieldExport] <= !is_decode && desc.export_soft;
     end
   end
 
   // First failing field in code order
   always_comb begin
     field = FieldNone;
-    for (int code = 10; code >= 1; code--) begin
+    for (int code = 11; code >= 1; code--) begin
       if (bad[code]) field = field_e'(code);
     end
   end
@@ -315,6 +331,7 @@ module wk_sched_fetch
     fin_job.opcode <= opcode_e'(desc.opcode);
     fin_job.code <= code_e'(desc.code);
     fin_job.log_map <= desc.log_map;
+    fin_job.export_soft <= desc.export_soft;
     fin_job.combine <= desc.combine;
     fin_job.harq <= desc.harq;
     fin_job.ndi <= desc.ndi;
@@ -327,6 +344,7 @@ module wk_sched_fetch
     fin_job.seq <= desc.seq;
     fin_job.in_addr <= {desc.in_addr_hi, desc.in_addr_lo};
     fin_job.out_addr <= {desc.out_addr_hi, desc.out_addr_lo};
+    fin_job.soft_addr <= {desc.soft_addr_hi, desc.soft_addr_lo};
     fin_job.entry <= entry;
     fin_job.entry_cf <= entry_cf;
     if (read_error) begin

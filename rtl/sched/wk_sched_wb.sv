@@ -1,8 +1,9 @@
-// Write-back dispatch of the scheduler. We start the oldest pending write-back, one at a
-// time, stop it with its job or on its own watchdog, and keep the process interlock of a
-// stopped write-back held while its record writes still wait on a retired AXI ID. A
-// write-back that had no request taken by the client sets no hold. The record write client
-// only shows whether any of its IDs is retired, so every hold clears together once none is.
+// Read-out dispatch of the scheduler. We start the oldest pending read-out (record
+// write-back, soft output or both), one at a time, stop it with its job or on its own
+// watchdog, and keep the process interlock of a stopped read-out held while its record
+// writes still wait on a retired AXI ID. A read-out that had no record write taken by the
+// client sets no hold, and neither does a soft output. The record write client only shows
+// whether any of its IDs is retired, so every hold clears together once none is.
 module wk_sched_wb
   import wk_pkg::*;
 (
@@ -16,12 +17,14 @@ module wk_sched_wb
     input  logic [CtxWidth-1:0] pick,
     input  job_t                pick_job,
     input  logic                pick_buf,
+    input  logic                pick_record,
     output logic                start,
 
     // Contexts that stop a running write-back
     input logic [NumCtx-1:0] ctx_flush,
     input logic [NumCtx-1:0] ctx_stopped,
     input logic [NumCtx-1:0] ctx_abort_dec,
+    input logic [NumCtx-1:0] ctx_wb_record,
 
     // Running write-back
     output logic                active,
@@ -37,7 +40,7 @@ module wk_sched_wb
 
   assign start = !wb.start_valid && pick_valid && !active;
 
-  // Record write watchdog
+  // Read-out watchdog
   wk_sched_wdog u_wdog (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -48,7 +51,7 @@ module wk_sched_wb
 
   assign wdog_hit = wdog_expire && !wb.done;
 
-  // A write-back stops with its job, or on a reset of its queue
+  // A read-out stops with its job, or on a reset of its queue
   assign abort_now = active && !wb.start_valid && !abort_sent && !wb.done &&
       (ctx_flush[ctx] || ctx_stopped[ctx] || ctx_abort_dec[ctx]);
 
@@ -88,14 +91,15 @@ module wk_sched_wb
     if (!wb.start_valid) begin
       wb.job <= pick_job;
       wb.buf_sel <= pick_buf;
+      wb.record <= pick_record;
     end
   end
 
-  // Retired record writes of stopped write-backs
+  // Retired record writes of stopped read-outs
   always_ff @(posedge clk) begin
     if (!rst_n || !wb.retired) begin
       ctx_rec_hold <= '0;
-    end else if (active && wb.done && abort_sent && wb.issued) begin
+    end else if (active && wb.done && abort_sent && wb.issued && ctx_wb_record[ctx]) begin
       ctx_rec_hold[ctx] <= 1'b1;
     end
   end
