@@ -23,8 +23,9 @@ static double max_star(double a, double b) {
 static double branch(double a, double p, int u, int c) { return (u == 0 ? a : 0.0) + (c == 0 ? p : 0.0); }
 
 /* One component decoder over the whole block and its tail */
+/* par_llr, when given, gets the a-posteriori LLR of each step's parity bit */
 static void log_map(int k, const double *a, const double *p, const double *tail, double *llr,
-                    double *alpha, double *beta) {
+                    double *par_llr, double *alpha, double *beta) {
   for (int s = 0; s < NUM_STATES; s++) alpha[s] = s ? NEG_INF : 0.0;
   for (int t = 0; t < k; t++) {
     double *now = &alpha[t * NUM_STATES], *next = &alpha[(t + 1) * NUM_STATES];
@@ -54,21 +55,26 @@ static void log_map(int k, const double *a, const double *p, const double *tail,
 
   for (int t = k - 1; t >= 0; t--) {
     double *now = &beta[t * NUM_STATES], *next = &beta[(t + 1) * NUM_STATES];
-    double zero = NEG_INF, one = NEG_INF;
+    double zero = NEG_INF, one = NEG_INF, par_zero = NEG_INF, par_one = NEG_INF;
     for (int s = 0; s < NUM_STATES; s++) {
       now[s] = NEG_INF;
       for (int u = 0; u < 2; u++) {
-        int to = wk_next_state(s, u);
-        double g = branch(a[t], p[t], u, wk_parity(s, u));
+        int to = wk_next_state(s, u), c = wk_parity(s, u);
+        double g = branch(a[t], p[t], u, c);
         now[s] = max_star(now[s], g + next[to]);
         double path = alpha[t * NUM_STATES + s] + g + next[to];
         if (u)
           one = max_star(one, path);
         else
           zero = max_star(zero, path);
+        if (c)
+          par_one = max_star(par_one, path);
+        else
+          par_zero = max_star(par_zero, path);
       }
     }
     llr[t] = zero - one;
+    if (par_llr) par_llr[t] = par_zero - par_one;
     double norm = now[0];
     for (int s = 0; s < NUM_STATES; s++) now[s] -= norm;
   }
@@ -81,10 +87,23 @@ void wk_derate_float(int k, int rv, int e, const double *burst, double *cb) {
   for (int n = 0; n < e; n++) cb[(k0 + n) % ncb] += burst[n];
 }
 
-int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
-                    uint8_t *payload) {
+/* Code extrinsics in circular-buffer order from the planes in stream order */
+static void export_positions(int k, const double *sys, const double *par1, const double *par2,
+                             int ncb, double *x) {
+  for (int p = 0; p < ncb; p++) x[p] = 0.0;
+  for (int i = 0; i < k; i++) {
+    int j = wk_subblock_inv(k, i);
+    x[j] = sys[i];
+    x[k + 2 * j] = par1[i];
+    x[k + 2 * j + 1] = par2[i];
+  }
+}
+
+static int decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                        uint8_t *payload, double *x) {
   size_t n = (size_t)k;
-  double *work = (double *)calloc(7 * n + 2 * (n + 1) * NUM_STATES, sizeof(double));
+  double *work = (double *)calloc(10 * n + 2 * (n + 1) * NUM_STATES, sizeof(double));
+  double *x_sys = work + 7 * n + 2 * (n + 1) * NUM_STATES, *x_par1 = x_sys + n, *x_par2 = x_par1 + n;
   double *ls = work, *lp1 = work + n, *lp2 = work + 2 * n;
   double *ext = work + 3 * n, *a = work + 4 * n;
   double *llr = work + 5 * n, *le_nat = work + 6 * n;
@@ -106,11 +125,18 @@ int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb
   /* le_nat holds the extrinsic of the last decoder in natural order */
   for (int iter = 0; iter < max_iter; iter++) {
     for (int t = 0; t < k; t++) a[t] = ls[t] + le_nat[t];
-    log_map(k, a, lp1, tail, llr, alpha, beta);
+    log_map(k, a, lp1, tail, llr, x ? x_par1 : NULL, alpha, beta);
     for (int t = 0; t < k; t++) ext[t] = llr[t] - a[t];
+    if (x)
+      for (int t = 0; t < k; t++) {
+        x_sys[t] = llr[t] - ls[t];
+        x_par1[t] -= lp1[t];
+      }
 
     for (int t = 0; t < k; t++) a[t] = ls[pi[t]] + ext[pi[t]];
-    log_map(k, a, lp2, tail + 6, llr, alpha, beta);
+    log_map(k, a, lp2, tail + 6, llr, x ? x_par2 : NULL, alpha, beta);
+    if (x)
+      for (int t = 0; t < k; t++) x_par2[t] -= lp2[t];
     for (int t = 0; t < k; t++) {
       le_nat[pi[t]] = llr[t] - a[t];
       bits[pi[t]] = llr[t] < 0.0;
@@ -119,10 +145,21 @@ int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb
 
   int pass = wk_crc24_bits(bits, k, 0xFFFFFFu) == 0;
   wk_pack_bits(k - 24, bits, payload);
+  if (x) export_positions(k, x_sys, x_par1, x_par2, ncb, x);
   free(work);
   free(pi);
   free(bits);
   return pass;
+}
+
+int wk_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                    uint8_t *payload) {
+  return decode_float(k, entry, max_iter, cb_llr, payload, NULL);
+}
+
+int wk_decode_float_export(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                           uint8_t *payload, double *x) {
+  return decode_float(k, entry, max_iter, cb_llr, payload, x);
 }
 
 /* Windowed log-MAP, boundaries as in the fixed-point decoder */
@@ -369,7 +406,7 @@ static double log_floor(double p) { return log(p > DBL_MIN ? p : DBL_MIN); }
    e[32j + t] is the branch probability exp(gamma) of transition t, with gamma as in the
    fixed-point decoder, scaled per couple so that its largest factor is 1. */
 static void db_map(int n, const db_in_f *in, double *e, double *alpha, double *beta,
-                   double *lambda) {
+                   double *lambda, double *bit_llr) {
   int wrap = n < DB_WRAP ? n : DB_WRAP;
   for (int j = 0; j < n; j++) {
     const db_in_f *s = &in[j];
@@ -417,12 +454,28 @@ static void db_map(int n, const db_in_f *in, double *e, double *alpha, double *b
     }
     double l0 = log_floor(p[0]);
     for (int xy = 0; xy < 4; xy++) lambda[4 * j + xy] = log_floor(p[xy]) - l0;
+
+    /* A-posteriori LLRs of A, B, Y and W */
+    if (bit_llr) {
+      double q[4] = {0.0, 0.0, 0.0, 0.0};
+      for (int t = 0; t < 32; t++) {
+        const db_branch_f *br = &db_trellis[t];
+        q[2 * br->y + br->w] += a[br->from] * e[32 * j + t] * b[br->to];
+      }
+      double *out = &bit_llr[4 * j];
+      out[0] = log_floor(p[0] + p[1]) - log_floor(p[2] + p[3]);
+      out[1] = log_floor(p[0] + p[2]) - log_floor(p[1] + p[3]);
+      out[2] = log_floor(q[0] + q[1]) - log_floor(q[2] + q[3]);
+      out[3] = log_floor(q[0] + q[2]) - log_floor(q[1] + q[3]);
+    }
   }
 }
 
-int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
-                       uint8_t *payload) {
+static int db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                           uint8_t *payload, double *x) {
   int n = k / 2;
+  double *bit_llr = x ? (double *)malloc(sizeof(double) * 4 * (size_t)n) : NULL;
+  double *planes = x ? (double *)malloc(sizeof(double) * 3 * (size_t)k) : NULL;
   db_build_trellis();
   double *ls = (double *)malloc(sizeof(double) * 3 * (size_t)k);
   double *lp[2] = {ls + k, ls + 2 * k};
@@ -462,7 +515,17 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
         s->apr01 = apr[3 * c + 1 - x];
         s->apr11 = apr[3 * c + 2];
       }
-      db_map(n, in, e, alpha, beta, lambda);
+      db_map(n, in, e, alpha, beta, lambda, bit_llr);
+      for (int j = 0; x && j < n; j++) {
+        const db_in_f *s = &in[j];
+        const double *out = &bit_llr[4 * j];
+        if (!code) {
+          planes[2 * j] = out[0] - s->la;
+          planes[2 * j + 1] = out[1] - s->lb;
+        }
+        planes[k * (1 + code) + 2 * j] = out[2] - s->ly;
+        planes[k * (1 + code) + 2 * j + 1] = out[3] - s->lw;
+      }
       for (int j = 0; j < n; j++) {
         int c = code ? pi[j] : j, x = code && (j & 1);
         const db_in_f *s = &in[j];
@@ -481,6 +544,9 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
 
   int pass = wk_crc24_bits(bits, k, 0xFFFFFFu) == 0;
   wk_pack_bits(k - 24, bits, payload);
+  if (x) export_positions(k, planes, planes + k, planes + 2 * k, 3 * k, x);
+  free(bit_llr);
+  free(planes);
   free(ls);
   free(in);
   free(e);
@@ -492,4 +558,14 @@ int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double 
   free(pi);
   free(bits);
   return pass;
+}
+
+int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                       uint8_t *payload) {
+  return db_decode_float(k, entry, max_iter, cb_llr, payload, NULL);
+}
+
+int wk_db_decode_float_export(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                              uint8_t *payload, double *x) {
+  return db_decode_float(k, entry, max_iter, cb_llr, payload, x);
 }

@@ -183,6 +183,14 @@ void wk_export_bytes(int code, int k, int rv, int e, const int8_t *xcb, const in
 int wk_db_decode_float(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
                        uint8_t *payload);
 
+/* Floating-point log-MAP decoders of both codes with the export: x gets, for every
+   circular-buffer position, the a-posteriori LLR of the last half-iteration of the decoder
+   that owns the position less the LLR the decoder read there (0 at the binary tail) */
+int wk_decode_float_export(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                           uint8_t *payload, double *x);
+int wk_db_decode_float_export(int k, const wk_entry *entry, int max_iter, const double *cb_llr,
+                              uint8_t *payload, double *x);
+
 /* HARQ records of either code; the header carries the code in FLAGS bit 1. A record of the
    other code is refused with the header, also by a binary job (wk_record_check). */
 void wk_record_header_code(int code, int pid, int ndi, int k, int seq, uint8_t *header);

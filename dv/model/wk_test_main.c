@@ -2250,6 +2250,45 @@ static void test_export_bytes(void) {
         runs, differ_combined);
 }
 
+/* Floating-point export of both codes: a-posteriori signs of a clean burst, the binary tail,
+   and the sign agreement with the fixed-point export on a noisy one */
+static void test_export_float(void) {
+  static double llr_float[NCB_MAX], cb_float[NCB_MAX], x_float[NCB_MAX];
+  for (int code = 0; code < 2; code++) {
+    int k = 1024, ncb = code ? 3 * k : WK_NCB(k), wrong = 0, tail = 0, agree = 0, strong = 0;
+    wk_dec_cfg cfg = code ? db_config(k, 8, 4, 0) : config(k, 8, 4, 0);
+    random_payload(9800 + (uint64_t)code, k);
+    wk_encode_code(code, k, &cfg.entry, payload, cbits);
+    for (int pass = 0; pass < 2; pass++) {
+      double es_n0 = pass ? -4.0 : 2.0;
+      wk_rate_match_code(code, k, 0, ncb, cbits, burst_bits);
+      wk_awgn(9800 + (uint64_t)code, es_n0, 4.0, ncb, burst_bits, burst_llr, llr_float);
+      wk_derate_float_code(code, k, 0, ncb, llr_float, cb_float);
+      wk_derate_code(code, k, 0, ncb, burst_llr, NULL, cb);
+      if (code)
+        wk_db_decode_float_export(k, &cfg.entry, 4, cb_float, decoded, x_float);
+      else
+        wk_decode_float_export(k, &cfg.entry, 4, cb_float, decoded, x_float);
+      for (int p = 3 * k; p < ncb; p++) tail += x_float[p] != 0.0;
+      if (pass == 0) {
+        for (int p = 0; p < 3 * k; p++) wrong += (x_float[p] + cb_float[p] < 0.0) != cbits[p];
+        continue;
+      }
+      wk_dec_res res;
+      wk_decode_export(&cfg, cb, decoded, &res, xcb);
+      for (int p = 0; p < 3 * k; p++)
+        if (abs(xcb[p]) >= 8) {
+          strong++;
+          agree += (xcb[p] > 0) == (x_float[p] > 0.0);
+        }
+    }
+    check(!wrong && !tail && agree > 9 * strong / 10,
+          "floating-point export %s: %d wrong a-posteriori signs at 2 dB, %d nonzero tail "
+          "values, %d of %d strong fixed-point values agree in sign at -4 dB",
+          code ? "double-binary" : "binary", wrong, tail, agree, strong);
+  }
+}
+
 /* Worked examples of log-MAP mode (make model-examples): a noisy burst of each code at 4
    units per nat, traced at the first step of window 1 in half-iteration 0, where the
    metrics start uniform */
@@ -2277,9 +2316,75 @@ static void print_example(int code) {
   printf("\n");
 }
 
+/* Worked examples of the export: the output stage of the same steps in both modes with the
+   export trees, then the soft-output bytes of a wrapping job that combines */
+static void print_export_example(int code, int log_map) {
+  int k = 256, ncb = code ? 3 * k : WK_NCB(k), step = code ? 16 : 32;
+  double es_n0 = -1.0;
+  wk_dec_cfg cfg = code ? db_config(k, 8, 1, 0) : config(k, 8, 1, 0);
+  cfg.log_map = log_map;
+  for (int n = 0; n < (k - 24) / 8; n++) payload[n] = (uint8_t)n;
+  if (code)
+    db_send(k, &cfg.entry, ncb, es_n0, 4.0, EXAMPLE_NOISE_SEED, cb);
+  else
+    send_scaled(k, &cfg.entry, ncb, es_n0, 4.0, EXAMPLE_NOISE_SEED, cb);
+  printf("Export, %s code, K=%d, %s mode, the burst of the log-MAP example, half-iteration 0, "
+         "%s %d:\n",
+         code ? "double-binary" : "binary", k, log_map ? "log-MAP" : "max-log",
+         code ? "couple" : "step", step);
+  void *dec = wk_dec_open(&cfg, cb);
+  wk_dec_trace(dec, stdout, 0, step, step);
+  wk_dec_trace_export(dec, 1);
+  wk_dec_run_half(dec, 0);
+  wk_dec_close(dec);
+  printf("\n");
+}
+
+static void print_export_job(void) {
+  int k = 256, ncb = WK_NCB(k), rv = 3, e = 308, k0 = rv * (ncb / 4);
+  wk_dec_cfg cfg = config(k, 8, 1, 0);
+  for (int n = 0; n < (k - 24) / 8; n++) payload[n] = (uint8_t)n;
+
+  /* Stored record: rv 0 at rate 1/3; the job: rv 3, E = 308, combined with it */
+  wk_encode(k, &cfg.entry, payload, cbits);
+  wk_rate_match(k, 0, ncb, cbits, burst_bits);
+  wk_awgn(EXAMPLE_NOISE_SEED, -4.0, 4.0, ncb, burst_bits, burst_llr, NULL);
+  wk_derate(k, 0, ncb, burst_llr, NULL, stored);
+  wk_rate_match(k, rv, e, cbits, burst_bits);
+  wk_awgn(EXAMPLE_NOISE_SEED + 1, -1.0, 4.0, e, burst_bits, burst_llr, NULL);
+  wk_derate(k, rv, e, burst_llr, stored, cb);
+  wk_dec_res res;
+  wk_decode_export(&cfg, cb, decoded, &res, xcb);
+  wk_export_bytes(WK_CODE_BINARY, k, rv, e, xcb, cb, burst_llr, soft);
+  printf("Export job: binary K=%d, rv %d (k0=%d), E=%d at Es/N0 -1.0 dB and noise seed %d, "
+         "combined with a record of rv 0 and E=%d at -4.0 dB and seed %d, max-log, "
+         "one iteration: %d half-iterations, CRC %s\n",
+         k, rv, k0, e, EXAMPLE_NOISE_SEED + 1, ncb, EXAMPLE_NOISE_SEED, res.half_iters,
+         res.crc_pass ? "passes" : "fails");
+  printf("   j    p  stream     B  stored    C    X    S\n");
+  int first_wrapped = ncb - k0, shown_saturated = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    int from = pass ? 0 : first_wrapped, to = pass ? first_wrapped : e;
+    for (int j = from; j < to; j++) {
+      int p = (k0 + j) % ncb;
+      int saturated = p < 3 * k && abs(stored[p] + ref_sat(burst_llr[j], 31)) > 31;
+      int show = j < from + 4 || (j >= 183 && j <= 184) || (saturated && shown_saturated < 3);
+      if (!show) continue;
+      shown_saturated += saturated && j >= from + 4;
+      const char *stream = p >= 3 * k ? "tail" : p < k ? "sys" : (p - k) & 1 ? "par2" : "par1";
+      printf("%4d %4d  %-6s %4d  %6d %4d %4d %4d\n", j, p, stream, ref_sat(burst_llr[j], 31),
+             stored[p], cb[p], xcb[p], soft[j]);
+    }
+  }
+  printf("\n");
+}
+
 static void print_examples(void) {
   print_example(WK_CODE_BINARY);
   print_example(WK_CODE_DB);
+  for (int code = 0; code < 2; code++)
+    for (int log_map = 0; log_map < 2; log_map++) print_export_example(code, log_map);
+  print_export_job();
 }
 
 int main(int argc, char **argv) {
@@ -2328,6 +2433,7 @@ int main(int argc, char **argv) {
   test_export_decode();
   test_export_saturation();
   test_export_bytes();
+  test_export_float();
 
   if (known) printf("%d known failures, listed in the known issues\n", known);
   printf("%d passed, %d failed\n", passed, failed);
