@@ -8,7 +8,7 @@ MODEL_SMOKE_SV := rtl/pkg/wk_pkg.sv rtl/il/wk_il_default_pkg.sv $(MODEL_DIR)/wk_
 MODEL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-j 2 --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(CURDIR)/$(MODEL_DIR)
 
-.PHONY: test-model ber ber-window model-table model-examples span-db span-logmap
+.PHONY: test-model ber ber-window ber-bicm model-table model-examples span-db span-logmap
 UNIT_TESTS += test-model
 
 $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
@@ -18,6 +18,10 @@ $(MODEL_BUILD)/wk_test: $(MODEL_DIR)/wk_test_main.c $(MODEL_C_SRC) $(MODEL_HDR)
 $(MODEL_BUILD)/wk_ber: $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) $(MODEL_HDR)
 	mkdir -p $(MODEL_BUILD)
 	$(CC) $(MODEL_CC_FLAGS) -pthread -o $@ $(MODEL_DIR)/wk_ber_main.c $(MODEL_C_SRC) -lm
+
+$(MODEL_BUILD)/wk_bicm: $(MODEL_DIR)/wk_bicm_main.c $(MODEL_C_SRC) $(MODEL_HDR)
+	mkdir -p $(MODEL_BUILD)
+	$(CC) $(MODEL_CC_FLAGS) -o $@ $(MODEL_DIR)/wk_bicm_main.c $(MODEL_C_SRC) -lm
 
 $(MODEL_BUILD)/wk_tablegen: $(MODEL_DIR)/wk_tablegen_main.c $(MODEL_DIR)/wk_table.c \
 		$(MODEL_DIR)/wk_code.c $(MODEL_DIR)/wk_table_default.c $(MODEL_HDR)
@@ -98,6 +102,28 @@ ber-window: $(MODEL_BUILD)/wk_ber
 		-i $(MODEL_BER_ITER) -s $(MODEL_WIN_SCALE) -b $(MODEL_WIN_START) -t $(MODEL_WIN_STEP) \
 		-j $(MODEL_BER_WORKERS) -d $(MODEL_WIN_DECODERS) $(if $(ENTRY),-p $(ENTRY)) -c -g \
 		| tee $(MODEL_WIN_LOG)
+
+# Outside CI: iterative demapping over 16-QAM with the soft-output export fed back, K=1024 at
+# rate 1/2. DECODER is fixed (bit-exact export) or float, COMBINE none, own or combined (two
+# bursts, the export against the burst's own LLR or against the combined one), LABEL sp or
+# gray. The blocks of a point are spread over WORKERS processes.
+MODEL_BICM_CODE = $(or $(CODE),binary)
+MODEL_BICM_DECODER = $(or $(DECODER),fixed)
+MODEL_BICM_COMBINE = $(or $(COMBINE),none)
+MODEL_BICM_LABEL = $(or $(LABEL),sp)
+MODEL_BICM_PASSES = $(or $(PASSES),4)
+MODEL_BICM_START = $(or $(START),3)
+MODEL_BICM_STEP = $(or $(STEP),0.1)
+MODEL_BICM_POINTS = $(or $(POINTS),30)
+MODEL_BICM_WORKERS = $(or $(WORKERS),3)
+MODEL_BICM_LOG = $(MODEL_BUILD)/bicm_$(MODEL_BICM_CODE)_$(MODEL_BICM_DECODER)_$(MODEL_BICM_COMBINE)_$(MODEL_BICM_LABEL).log
+
+ber-bicm: $(MODEL_BUILD)/wk_bicm
+	$(MODEL_BUILD)/wk_bicm -x $(MODEL_BICM_CODE) -d $(MODEL_BICM_DECODER) \
+		-c $(MODEL_BICM_COMBINE) -l $(MODEL_BICM_LABEL) -p $(MODEL_BICM_PASSES) \
+		-b $(MODEL_BICM_START) -t $(MODEL_BICM_STEP) -n $(MODEL_BICM_POINTS) \
+		-j $(MODEL_BICM_WORKERS) \
+		| tee $(MODEL_BICM_LOG)
 
 # Regenerates the default table in the RTL and in the model
 model-table: $(MODEL_BUILD)/wk_tablegen
