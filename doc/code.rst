@@ -1016,3 +1016,255 @@ The model test also runs iteration 0 of both codes through a second decoder,
 written from this page apart from the model's decoder, once with the table and
 once with a table of zeros. Its outputs must equal those of the model's
 log-MAP and max-log decoders on the same bursts (``make test-model``).
+
+Soft-output export
+==================
+
+A decode job with EXPORT set hands back, for every position of its burst, the
+extrinsic LLR of that coded bit (interface specification, Soft-output
+export). This section defines the code extrinsic X[p] of every circular-buffer
+position p, which the block computes during the decode, and the bytes that
+are then written. The reference model computes both (``wk_decode_export`` and
+``wk_export_bytes``), and the RTL must match them bit for bit.
+
+The export adds no recursion. It reuses the path sums that the output stage
+already forms for the extrinsics, groups them a second time by the coded bits
+that are not information bits, and reduces each group with the same tree as
+the existing groups. Every max below is ``max*`` in log-MAP mode and plain max
+in max-log mode, exactly as in the output stage, and sat31 limits to
+[-31, 31].
+
+Binary code
+-----------
+
+For the step pair t, t+1 of a half-iteration, with the path sums
+P(u1, u2; s) of the output stage (an(s) plus both branch metrics plus the bn
+of the end state) and LLR[t], LLR[t+1] as defined there:
+
+Systematic
+  XS[t] = sat31(LLR[t] - Ls[t]) and XS[t+1] = sat31(LLR[t+1] - Ls[t+1]),
+  where Ls is the channel systematic LLR of the step, not the input A that
+  includes the scaled a-priori value. XS therefore equals
+  sat31(La + Le), with Le taken before its saturation to [-127, 127].
+
+Parity
+  The 32 paths of the step pair are grouped by their parity bits (c1, c2)
+  instead of their inputs. From a given start state the map from (u1, u2)
+  to (c1, c2) is a bijection, so each parity group again holds exactly one
+  path per start state, and its value Mp(c1, c2) is the group tree of the
+  output stage (pairs of start states 0-1, 2-3, 4-5, 6-7, then the halves,
+  then the root) applied to the same path sums, re-indexed. Then
+
+      Pp[t]   = max(Mp(0,0), Mp(0,1)) - max(Mp(1,0), Mp(1,1))
+      Pp[t+1] = max(Mp(0,0), Mp(1,0)) - max(Mp(0,1), Mp(1,1))
+
+  and XP[t] = sat31(Pp[t] - P[t]), XP[t+1] = sat31(Pp[t+1] - P[t+1]), where
+  P is the channel parity LLR that this half-iteration reads (Lp1 for
+  decoder 1, Lp2 for decoder 2).
+
+The twelve tail positions have no output unit and export 0.
+
+Double-binary code
+------------------
+
+For couple j of a half-iteration, with the four symbol maxima M(xy) of the
+output stage and LA, LB, LY, LW as the step reads them:
+
+Systematic
+  XS[2j]   = sat31(max(M(00), M(01)) - max(M(10), M(11)) - LA)
+
+  XS[2j+1] = sat31(max(M(00), M(10)) - max(M(01), M(11)) - LB)
+
+  Both are positive for a likely 0. The four maxima are the ones the hard
+  decisions already compare.
+
+Parity
+  The 32 branches of the couple are grouped by their redundancy (Y, W). Each
+  group holds exactly eight branches, but not one per start state, so the
+  tree of a group is taken over its eight path sums an(s) + gamma + bn(s')
+  in the order of the branch index n = 4s + xy, pairing the first and
+  second, third and fourth and so on, then the halves, then the root. That
+  gives MY(Y, W), and
+
+      YP = max(MY(0,0), MY(0,1)) - max(MY(1,0), MY(1,1))
+      WP = max(MY(0,0), MY(1,0)) - max(MY(0,1), MY(1,1))
+
+  with XP[2j] = sat31(YP - LY) and XP[2j+1] = sat31(WP - LW).
+
+The new trees are bounded like the existing ones, since they take the same
+path sums and have the same depth, so the 12-bit range of the output stage
+holds for them (Log-MAP mode, Span bound). The model checks every path sum
+and tree value against the 12-bit range as before, and checks in every step
+that each binary parity group has one path per start state and each
+double-binary redundancy group eight branches.
+
+Which half-iteration is exported
+--------------------------------
+
+Every natural half-iteration writes its XS and XP values as the systematic
+and parity-1 planes, indexed by the block bit (the natural step). Every
+interleaved half-iteration writes its XP values as the parity-2 plane in its
+own step order, which is the order of Lp2. The interleaved half's XS values
+are computed but never exported. The last write of each plane stands.
+
+Every half-iteration that runs counts, including the natural half-iteration
+h+1 after which a stop on decoder 2 at h is taken (Stopping and the reported
+count). Its decisions are discarded, but its systematic and parity-1 values
+are exported. A stop on decoder 1 at h exports h and h-1. At the iteration
+limit there is no extra half, and the last two half-iterations are exported.
+
+======================  ====================  ========
+end of the decode       systematic, parity 1  parity 2
+======================  ====================  ========
+stop on decoder 1 at h  h                     h-1
+stop on decoder 2 at h  h+1                   h
+limit, h = 2N-1         h-1                   h
+======================  ====================  ========
+
+Positions and bytes
+-------------------
+
+X[p] is the plane value of the decoder input that position p holds, the
+inverse of the read-back through the sub-block interleaver (Channel LLRs).
+For p < K, X[p] is the systematic plane at the bit that p carries. For
+K <= p < 3K, position K + 2i carries the parity-1 plane and K + 2i + 1 the
+parity-2 plane, at the step that column i carries. X[p] = 0 for the binary
+tail, p >= 3K.
+
+For burst byte j the position is p = (k0 + j) mod Ncb. With B[j] the burst
+byte saturated to [-31, 31] and C[p] the decoder's input LLR at p (combined
+or not), the soft-output byte is
+
+    S[j] = sat31(X[p] + C[p] - B[j])
+
+and S[j] = 0 at the binary tail. Without combining, C[p] = B[j] and the byte
+is X[p].
+
+Export examples
+---------------
+
+The numbers below are printed by the reference model (``make
+model-examples``) from the bursts of the log-MAP examples: K=256, payload
+bytes 0x00 to 0x1C, E = Ncb at Es/N0 = -1 dB, noise seed 2, eight windows,
+half-iteration 0. Each table lists the path sums of the four export groups
+by start state (binary) or in branch order (double-binary), the tree's pairs
+and halves, and the group value.
+
+Binary code, step pair 32
+  The step reads Ls = (-9, 5) and P = (-11, 28), with no a-priori value, so
+  XS is the extrinsic itself. In max-log mode bn = (0, 3, 5, -2, 29, 20, 22,
+  7) and the information groups give LLR[32] = 2 and LLR[33] = 12. The
+  parity groups are:
+
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  group  P(0)  P(1)  P(2)  P(3)  P(4)  P(5)  P(6)  P(7)  pairs           halves  Mp
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  0,0    13    13    39    51    37    29    11    11    13, 51, 37, 11  51, 37  51
+  0,1    9     7     -1    -11   -3    -13   -13   5     9, -1, -3, 5    9, 5    9
+  1,0    33    33    53    41    31    39    31    31    33, 53, 39, 31  53, 39  53
+  1,1    27    29    -9    1     -11   -1    25    7     29, 1, -1, 25   29, 25  29
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+
+  For example, the path from state 0 with inputs (0, 0) has parity bits
+  (0, 0) and keeps its sum 13 at state 0 of group (0,0), and the path from
+  state 3 with inputs (1, 0) also has parity bits (0, 0), so its sum 51
+  lands at state 3 of the same group. The re-indexing is fixed by the
+  trellis and is the same in every step.
+  Pp[32] = max(51, 9) - max(53, 29) = -2 and Pp[33] = max(51, 53) -
+  max(9, 29) = 24, so XP = (-2 - (-11), 24 - 28) = (9, -4) and
+  XS = (2 - (-9), 12 - 5) = (11, 7).
+
+  In log-MAP mode, with bn = (0, 3, 3, 0, 26, 17, 19, 6):
+
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  group  P(0)  P(1)  P(2)  P(3)  P(4)  P(5)  P(6)  P(7)  pairs           halves  Mp
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+  0,0    13    11    36    48    34    28    13    11    15, 48, 35, 15  48, 35  48
+  0,1    6     4     -3    -11   -3    -11   -14   2     8, -2, -2, 2    8, 3    9
+  1,0    31    33    50    38    30    36    31    33    35, 50, 37, 35  50, 39  50
+  1,1    24    26    -9    -1    -9    -1    22    6     28, 0, 0, 22    28, 22  29
+  =====  ====  ====  ====  ====  ====  ====  ====  ====  ==============  ======  ==
+
+  For example max*(13, 11) = 13 + T(2) = 15 and max*(8, 3) = 8 + T(5) = 9.
+  Pp[32] = max*(48, 9) - max*(50, 29) = 48 - 50 = -2 and Pp[33] =
+  max*(48, 50) - max*(9, 29) = 52 - 29 = 23, so XP = (9, -5). With
+  LLR = (2, 10) from the log-MAP example, XS = (11, 5).
+
+Double-binary code, couple 16
+  The couple reads LA = -9, LB = 5, LY = -11 and LW = 3. In max-log mode the
+  symbol maxima are M(00) = 41, M(01) = 25, M(10) = 42 and M(11) = 48, so
+  XS[32] = max(41, 25) - max(42, 48) + 9 = 2 and XS[33] = max(41, 42) -
+  max(25, 48) - 5 = -11. The redundancy groups, in branch order:
+
+  =====  ===  ===  ===  ===  ===  ===  ===  ===  ===============  ======  ==
+  Y, W   1st  2nd  3rd  4th  5th  6th  7th  8th  pairs            halves  MY
+  =====  ===  ===  ===  ===  ===  ===  ===  ===  ===============  ======  ==
+  0,0    -12  5    -17  9    -27  6    -21  42   5, 9, 6, 42      9, 42   42
+  0,1    25   -10  -11  -16  2    -16  -2   -11  25, -11, 2, -2   25, 2   25
+  1,0    -11  12   -5   48   -6   21   -11  25   12, 48, 21, 25   48, 25  48
+  1,1    8    0    4    5    41   -4   5    -10  8, 5, 41, 5      8, 41   41
+  =====  ===  ===  ===  ===  ===  ===  ===  ===  ===============  ======  ==
+
+  YP = max(42, 25) - max(48, 41) = -6 and WP = max(42, 48) - max(25, 41) =
+  7, so XP = (-6 + 11, 7 - 3) = (5, 4).
+
+  In log-MAP mode the symbol maxima are 40, 24, 41 and 47 (Worked examples
+  in log-MAP mode), so XS[32] = max*(40, 24) - max*(41, 47) + 9 =
+  40 - 48 + 9 = 1 and XS[33] = max*(40, 41) - max*(24, 47) - 5 =
+  43 - 47 - 5 = -9. The redundancy groups:
+
+  =====  ===  ===  ===  ===  ===  ===  ===  ===  ===============  ======  ==
+  Y, W   1st  2nd  3rd  4th  5th  6th  7th  8th  pairs            halves  MY
+  =====  ===  ===  ===  ===  ===  ===  ===  ===  ===============  ======  ==
+  0,0    -12  4    -17  8    -27  5    -21  41   4, 8, 5, 41      9, 41   41
+  0,1    24   -10  -12  -16  1    -16  -3   -11  24, -11, 1, -2   24, 3   24
+  1,0    -11  11   -5   47   -6   20   -11  24   11, 47, 20, 24   47, 25  47
+  1,1    7    0    3    5    40   -4   4    -10  8, 7, 40, 4      10, 40  40
+  =====  ===  ===  ===  ===  ===  ===  ===  ===  ===============  ======  ==
+
+  YP = max*(41, 24) - max*(47, 40) = 41 - 48 = -7 and WP = max*(41, 47) -
+  max*(24, 40) = 48 - 40 = 8, so XP = (4, 5).
+
+Soft-output bytes of a combining job
+  A binary job with K=256, redundancy version 3 (k0 = 585) and E=308 is
+  combined with a stored record from a rate-1/3 burst of redundancy version 0
+  (Es/N0 = -4 dB, seed 2), the job's own burst being sent at -1 dB with seed
+  3. It runs one iteration in max-log mode and passes its CRC. The read-out
+  writes the wrapped piece first (bytes 195 to 307 from positions 0 to 112),
+  then bytes 0 to 194 from positions 585 to 779:
+
+  ===  ===  ======  ===  ======  ===  ===  ===
+  j    p    stream  B    stored  C    X    S
+  ===  ===  ======  ===  ======  ===  ===  ===
+  195  0    sys     17   4       21   31   31
+  196  1    sys     19   -9      10   2    -7
+  197  2    sys     7    6       13   7    13
+  198  3    sys     -3   -7      -10  5    -2
+  200  5    sys     31   13      31   0    0
+  209  14   sys     25   7       31   25   31
+  210  15   sys     -31  -6      -31  -11  -11
+  0    585  par2    -18  0       -18  -20  -20
+  1    586  par1    6    3       9    9    12
+  2    587  par2    -30  -10     -31  -26  -27
+  3    588  par1    9    0       9    14   14
+  183  768  tail    31   9       31   0    0
+  184  769  tail    7    12      19   0    0
+  ===  ===  ======  ===  ======  ===  ===  ===
+
+  Byte 196 shows why the export is taken against the burst's own LLR: the
+  stored LLR of -9 pulls the position towards 1, and S = 2 + 10 - 19 = -7
+  passes that on to the demapper, while X alone would say 2. At bytes 200,
+  209 and 210 the combined LLR saturates (13 + 31, 7 + 25 and -6 - 31), so
+  the byte keeps only what survived the saturation: 0 + 31 - 31 = 0 and
+  25 + 31 - 25 = 31. Bytes 183 and 184 are tail positions and are 0.
+
+The model test checks the export in several ways (``make test-model``). A
+second implementation written from this page, beside the log-MAP reference
+decoder, must give the same XS and XP in every step of both half-iterations
+of iteration 0, for both codes and modes. A whole decode with the export
+must give the same payload and counts as one without it, and the same X as
+the step fields of the last natural and interleaved half-iterations, at
+K = 256, 1024, 6144 and 8192 and in runs that stop on decoder 1, on decoder
+2 and at the limit. The soft-output bytes are checked against a separate
+walk in read-out order, with and without combining, in every redundancy
+version and with raw burst bytes up to 127.
