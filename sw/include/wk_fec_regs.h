@@ -32,6 +32,7 @@
 #define WK_CAPS_QUEUES_SHIFT 8
 #define WK_CAPS_QUEUES_MASK 0x00000F00u
 #define WK_CAPS_LOG_MAP (1u << 12) /* decode jobs take the log-MAP option */
+#define WK_CAPS_SOFT_OUT (1u << 13) /* decode jobs take the soft-output export */
 #define WK_CAPS_KMAX64_SHIFT 16
 #define WK_CAPS_KMAX64_MASK 0x00FF0000u
 #define WK_CAPS_VERSION_SHIFT 24
@@ -42,8 +43,9 @@
 #define WK_CAPS_MAJOR_MASK 0xF0000000u
 #define WK_CAPS_VERSION_1_1 0x11u
 #define WK_CAPS_VERSION_1_2 0x12u
-#define WK_CAPS_FULL 0x12801408u
-#define WK_CAPS_TWO_DECODERS 0x12801402u
+#define WK_CAPS_VERSION_1_3 0x13u
+#define WK_CAPS_FULL 0x13803408u
+#define WK_CAPS_TWO_DECODERS 0x13803402u
 
 /* CTRL and STATUS */
 #define WK_CTRL_ENABLE (1u << 0)
@@ -158,6 +160,7 @@ typedef struct {
 #define WK_DESC_EARLY_TERM (1u << 11)
 #define WK_DESC_CODE (1u << 12) /* 0 binary code, 1 double-binary tail-biting code */
 #define WK_DESC_LOG_MAP (1u << 13) /* decode: 0 max-log-MAP, 1 log-MAP correction */
+#define WK_DESC_EXPORT (1u << 14) /* decode: write the soft output to SOFT_ADDR */
 #define WK_DESC_MAX_ITER_SHIFT 16
 #define WK_DESC_MAX_ITER_MASK 0x001F0000u
 #define WK_DESC_RV_SHIFT 24
@@ -185,6 +188,11 @@ typedef struct {
 #define WK_DESC_OUT_ADDR_LO 6
 #define WK_DESC_OUT_ADDR_HI 7
 #define WK_DESC_ADDR_HI_MASK 0x0000FFFFu
+
+/* Words 8 and 9: SOFT_ADDR of a decode with EXPORT, reserved otherwise. Words 10 to 15 are
+   reserved. */
+#define WK_DESC_SOFT_ADDR_LO 8
+#define WK_DESC_SOFT_ADDR_HI 9
 
 #define WK_OP_DECODE 1u
 #define WK_OP_ENCODE 2u
@@ -250,6 +258,7 @@ typedef struct {
 #define WK_FIELD_ADDRESS 8u
 #define WK_FIELD_CIRCULATION 9u
 #define WK_FIELD_LOG_MAP 10u
+#define WK_FIELD_EXPORT 11u
 
 /* DETAIL of DMA errors and TIMEOUT: phases */
 #define WK_PHASE_DESC_READ 1u
@@ -261,6 +270,7 @@ typedef struct {
 #define WK_PHASE_ENCODED_OUTPUT 7u
 #define WK_PHASE_DECODE 8u
 #define WK_PHASE_ENCODE 9u
+#define WK_PHASE_SOFT_OUTPUT 10u
 
 /* HARQ record header, byte offsets within the record */
 #define WK_SB_HEADER_BYTES 32u
