@@ -89,6 +89,7 @@ module wk_fec
   wk_dma_wr_if wr_output ();
   wk_dma_wr_if wr_record ();
   wk_dma_wr_if wr_encoded ();
+  wk_dma_wr_if wr_soft ();
 
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
   wk_siso_ctl_if siso_ctl ();
@@ -186,6 +187,7 @@ module wk_fec
       .wr_output   (wr_output.dma),
       .wr_record   (wr_record.dma),
       .wr_encoded  (wr_encoded.dma),
+      .wr_soft     (wr_soft.dma),
       .wr_abandoned(wr_abandoned)
   );
 
@@ -206,13 +208,14 @@ module wk_fec
   wk_rate_recovery #(
       .NumSiso(NumSiso)
   ) u_rate_recovery (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load  (load.unit),
-      .llr_rd(rd_llr.client),
-      .llr_wr(llr_wr.unit),
-      .llr_rb(llr_rb.unit),
-      .sb    (sb.rr)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (load.unit),
+      .llr_rd  (rd_llr.client),
+      .llr_wr  (llr_wr.unit),
+      .llr_rb  (llr_rb.unit),
+      .sb      (sb.rr),
+      .dma_soft(wr_soft.client)
   );
 
   wk_softbuf u_softbuf (
