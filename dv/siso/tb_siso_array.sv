@@ -10,6 +10,10 @@ module tb_siso_array;
   localparam int DbFill = 56;
   localparam int MaxReports = 10;
 
+  // Model output fields of the soft-output export
+  localparam int OutExportSys = 3;
+  localparam int OutExportPar = 4;
+
   // Channels of the stimulus generator
   localparam int ChanRandom = 0;
   localparam int ChanZero = 1;
@@ -62,6 +66,7 @@ module tb_siso_array;
   int current_k = 0;
   code_e current_code = CodeBinary;
   bit current_log_map = 1'b0;
+  bit current_export = 1'b0;
   int current_seed = 0;
   int current_h = 0;
   bit checking = 1'b0;
@@ -73,6 +78,9 @@ module tb_siso_array;
   int unsigned saturated_apr = 0;
   int unsigned clipped_apr = 0;
   int unsigned saturated_llr = 0;
+  int unsigned exports_seen = 0;
+  int unsigned export_high = 0;
+  int unsigned export_low = 0;
   int last_worst = 0;
 
   // Memory side: read data SisoRdLatency non-stalled cycles after the request
@@ -209,6 +217,58 @@ module tb_siso_array;
     end
   end
 
+  // Every export write against the model. An export job writes with every extrinsic write,
+  // and a job without export never writes one.
+  always @(posedge clk) begin
+    if (rst_n && checking && !smem.stall && (smem.wr_valid || smem.exp_valid)) begin
+      if (smem.exp_valid != (smem.wr_valid && current_export)) begin
+        if (mismatches < MaxReports) begin
+          $display("MISMATCH K=%0d seed=%0d h=%0d: exp_valid %0d with wr_valid %0d, export %0d",
+                   current_k, current_seed, current_h, smem.exp_valid, smem.wr_valid,
+                   current_export);
+        end
+        mismatches++;
+      end else if (smem.exp_valid) begin
+        exports_seen <= exports_seen + 1;
+        if (smem.exp_pair != smem.wr_pair || smem.exp_parity2 != 1'(current_h % 2)) begin
+          if (mismatches < MaxReports) begin
+            $display("MISMATCH K=%0d seed=%0d h=%0d: export pair %0d parity2 %0d, write pair %0d",
+                     current_k, current_seed, current_h, smem.exp_pair, smem.exp_parity2,
+                     smem.wr_pair);
+          end
+          mismatches++;
+        end
+        for (int lane = 0; lane < NumSiso; lane++) begin
+          for (int e = 0; e < 2; e++) begin
+            int t;
+            int exp_sys;
+            int exp_par;
+            int got_sys;
+            int got_par;
+            bit natural;
+            t = lane * seg_len + 2 * int'(smem.exp_pair) + e;
+            natural = (current_h % 2 == 0);
+            exp_sys = wk_dpi_dec_out(dec, OutExportSys, t);
+            exp_par = wk_dpi_dec_out(dec, OutExportPar, t);
+            got_sys = int'(signed'(smem.exp_sys[lane][e]));
+            got_par = int'(signed'(smem.exp_par[lane][e]));
+            if (exp_par == LlrMax || (natural && exp_sys == LlrMax)) export_high++;
+            if (exp_par == -LlrMax || (natural && exp_sys == -LlrMax)) export_low++;
+            if (got_par != exp_par || (natural && got_sys != exp_sys)) begin
+              if (mismatches < MaxReports) begin
+                $display("MISMATCH K=%0d seed=%0d h=%0d step=%0d lane=%0d: %s, expected %s",
+                         current_k, current_seed, current_h, t, lane,
+                         $sformatf("export sys %0d par %0d", got_sys, got_par),
+                         $sformatf("sys %0d par %0d", exp_sys, exp_par));
+              end
+              mismatches++;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // A stored value whose scaled a-priori value the double-binary clip of the mode limits
   function automatic bit apr_clipped(int stored);
     int magnitude;
@@ -247,6 +307,7 @@ module tb_siso_array;
     smem.tail_llr <= tail;
     ctl.code <= current_code;
     ctl.log_map <= current_log_map;
+    ctl.export_soft <= current_export;
     ctl.job_start <= 1'b1;
     @(posedge clk);
     ctl.job_start <= 1'b0;
@@ -294,6 +355,7 @@ module tb_siso_array;
     pairs = seg_len / 2;
     current_h = h;
     writes_seen = 0;
+    exports_seen = 0;
     @(posedge clk);
     ctl.hi_interleaved <= h[0];
     ctl.hi_iter <= 4'(h / 2);
@@ -327,6 +389,11 @@ module tb_siso_array;
     if (writes_seen != pairs) begin
       $display("ERROR K=%0d h=%0d: %0d writes checked, expected %0d", current_k, h, writes_seen,
                pairs);
+      errors++;
+    end
+    if (exports_seen != (current_export ? pairs : 0)) begin
+      $display("ERROR K=%0d h=%0d: %0d export writes checked, expected %0d", current_k, h,
+               exports_seen, current_export ? pairs : 0);
       errors++;
     end
   endtask
@@ -394,7 +461,7 @@ module tb_siso_array;
   // A job with abort_half at zero or more is aborted inside that half-iteration and ends
   // there, so that the next job starts on what the abort left behind
   task automatic run_case(case_t c, code_e code, bit with_abort, bit log_map = 1'b0,
-                          int abort_half = -1);
+                          int abort_half = -1, bit export_soft = 1'b1);
     int errors;
     int cycles;
     int active_cycles;
@@ -407,6 +474,7 @@ module tb_siso_array;
     string budget_name;
     string code_note;
     string mode_note;
+    string export_note;
     string timing;
     string counts;
     string spans;
@@ -443,6 +511,9 @@ module tb_siso_array;
     saturated_apr = 0;
     clipped_apr = 0;
     saturated_llr = 0;
+    export_high = 0;
+    export_low = 0;
+    current_export = export_soft;
     stall_percent = c.stall_percent;
 
     open_decode(c);
@@ -506,6 +577,14 @@ module tb_siso_array;
       $display("ERROR K=%0d: no saturated channel LLR was read", c.k);
       case_errors++;
     end
+    if (export_soft && c.channel == ChanStrong && abort_half < 0
+        && (export_high == 0 || export_low == 0)) begin
+      $display("ERROR K=%0d: the exports did not saturate both ways", c.k);
+      case_errors++;
+    end
+    export_note = export_soft ? $sformatf(
+        ", %0d exports at +%0d and %0d at -%0d", export_high, LlrMax, export_low, LlrMax)
+        : ", no export";
     last_worst = worst;
     timing = $sformatf(
         "%0d cycles per half-iteration (fill %0d, budget %s = %0d)",
@@ -523,9 +602,10 @@ module tb_siso_array;
     );
     spans = $sformatf("largest compare span %0d (model %0d)", u_dut.u_chk.max_span, model_span);
     $display(
-        "%s %s%sK=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s, %s, %0d errors",
+        "%s %s%sK=%0d NumSiso=%0d %s seed=%0d stall=%0d%% %0d iterations%s: %s, %s%s, %s, %0d errors",
         case_errors == 0 ? "PASS" : "FAIL", mode_note, code_note, c.k, NumSiso, channel_name,
-        c.seed, c.stall_percent, c.iterations, abort_note, timing, counts, spans, case_errors);
+        c.seed, c.stall_percent, c.iterations, abort_note, timing, counts, export_note, spans,
+        case_errors);
     if (case_errors == 0) passed++;
     else failed++;
   endtask
@@ -578,6 +658,7 @@ module tb_siso_array;
 
   // The same job in max-log, log-MAP and max-log mode on the same decoders without a reset.
   // The mode changes no clock count, so all three take the same cycles per half-iteration.
+  // The last run has no export, which changes no clock count either.
   // The model must first decode the job differently in the two modes, or an array that kept
   // its old mode would pass.
   task automatic run_mode_change(case_t c, code_e code);
@@ -593,7 +674,7 @@ module tb_siso_array;
     if (diffs > 0) passed++;
     else failed++;
     for (int n = 0; n < 3; n++) begin
-      run_case(c, code, 1'b0, n == 1);
+      run_case(c, code, 1'b0, n == 1, -1, n != 2);
       worst[n] = last_worst;
     end
     verdict = (worst[1] == worst[0] && worst[2] == worst[0]) ? "PASS" : "FAIL";
@@ -604,10 +685,11 @@ module tb_siso_array;
     else failed++;
   endtask
 
-  // A log-MAP job aborted inside half-iteration abort_half, then a max-log job of the same code
+  // A log-MAP export job aborted inside half-iteration abort_half, then a max-log job of the
+  // same code without export
   task automatic run_abort_then_max_log(case_t aborted, case_t next, code_e code, int abort_half);
     run_case(aborted, code, 1'b0, 1'b1, abort_half);
-    run_case(next, code, 1'b0, 1'b0);
+    run_case(next, code, 1'b0, 1'b0, -1, 1'b0);
   endtask
 
   case_t cases[$];
@@ -619,6 +701,7 @@ module tb_siso_array;
     ctl.job_start = 1'b0;
     ctl.code = CodeBinary;
     ctl.log_map = 1'b0;
+    ctl.export_soft = 1'b0;
     ctl.hi_start = 1'b0;
     ctl.hi_interleaved = 1'b0;
     ctl.hi_iter = '0;

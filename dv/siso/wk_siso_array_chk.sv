@@ -30,6 +30,11 @@ module wk_siso_array_chk
     input logic [NumSiso-1:0][1:0][ExtWidth-1:0] wr_ext,
     input logic [NumSiso-1:0][1:0] wr_dec,
     input logic [NumSiso-1:0][1:0] wr_oth,
+    input logic exp_valid,
+    input logic exp_parity2,
+    input logic [PairWidth-1:0] exp_pair,
+    input logic [NumSiso-1:0][1:0][LlrWidth-1:0] exp_sys,
+    input logic [NumSiso-1:0][1:0][LlrWidth-1:0] exp_par,
 
     // Inside the array
     input logic rd_expected,
@@ -163,6 +168,31 @@ module wk_siso_array_chk
   else begin
     failures++;
     $error("write changed during a stall");
+  end
+
+  // Exports go with the extrinsic writes, at the same pair, and hold while stalled. The
+  // parity-2 flag follows hi_start, which may come in a stall between half-iterations.
+  a_exp_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      exp_valid |-> wr_valid && exp_pair == wr_pair)
+  else begin
+    failures++;
+    $error("export of pair %0d with write valid %0b of pair %0d", exp_pair, wr_valid, wr_pair);
+  end
+
+  a_exp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) stall && exp_valid |=> $stable(
+      exp_valid
+  ) && $stable(
+      exp_parity2
+  ) && $stable(
+      exp_sys
+  ) && $stable(
+      exp_par
+  ))
+  else begin
+    failures++;
+    $error("export changed during a stall");
   end
 
   // hi_done: a pulse, once per half-iteration, after every read and write

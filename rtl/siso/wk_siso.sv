@@ -1,10 +1,8 @@
-// One radix-4 decoder (window) of the array, max-log-MAP or log-MAP per job.
-// Step pairs, or couples of the double-binary code, arrive in descending order
-// inside a sub-window and run the backward recursion at once, while their inputs
-// and the beta after each go into a two-half reversal buffer. One sub-window
-// later the forward recursion reads them back in ascending order and feeds the
-// output unit. The array sequences both passes, and this module holds only the
-// datapath.
+// One radix-4 decoder (window) of the array, max-log-MAP or log-MAP per job. Step pairs,
+// or couples of the double-binary code, arrive in descending order inside a sub-window and
+// run the backward recursion at once, while their inputs and the beta after each go into a
+// two-half reversal buffer. One sub-window later the forward recursion reads them back in
+// ascending order and feeds the output unit. The array sequences both passes.
 module wk_siso
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -41,7 +39,9 @@ module wk_siso
     output logic [1:0][ExtWidth-1:0] wr_ext,
     output logic [ExtWidth-1:0] wr_ext11,
     output logic [1:0] wr_dec,
-    output logic [1:0] wr_oth
+    output logic [1:0] wr_oth,
+    output logic [1:0][LlrWidth-1:0] exp_sys,
+    output logic [1:0][LlrWidth-1:0] exp_par
 );
   localparam int RevWidth = $bits(rev_entry_t);
   localparam int ScaleWidth = ExtWidth + 2;
@@ -113,6 +113,7 @@ module wk_siso
   // holds the value of 10 and rd_apr[1] that of 01
   sym_vec_t sym_in;
   sym_vec_t sym_q2;
+  logic [1:0][LlrWidth-1:0] sys_q2;
   logic [1:0][LlrWidth-1:0] par_q2;
   logic [1:0] oth_q2;
 
@@ -133,6 +134,7 @@ module wk_siso
   always_ff @(posedge clk) begin
     if (adv) begin
       sym_q2 <= sym_in;
+      sys_q2 <= sys_q;
       par_q2 <= par_q1;
       oth_q2 <= oth_q1;
     end
@@ -142,6 +144,7 @@ module wk_siso
   trans_vec_t bwd_trans;
   trans_vec_t bwd_trans_q;
   sym_vec_t sym_q3;
+  logic [1:0][LlrWidth-1:0] sys_q3;
   logic [1:0][LlrWidth-1:0] par_q3;
   logic [1:0] oth_q3;
 
@@ -156,6 +159,7 @@ module wk_siso
     if (adv) begin
       bwd_trans_q <= bwd_trans;
       sym_q3 <= sym_q2;
+      sys_q3 <= sys_q2;
       par_q3 <= par_q2;
       oth_q3 <= oth_q2;
     end
@@ -209,6 +213,7 @@ module wk_siso
 
   assign rev_wdata.beta = beta_full;
   assign rev_wdata.sym  = sym_q3;
+  assign rev_wdata.sys  = sys_q3;
   assign rev_wdata.par  = par_q3;
   assign rev_wdata.oth  = oth_q3;
 
@@ -230,6 +235,8 @@ module wk_siso
   trans_vec_t fwd_trans_q;
   metric_vec_t fwd_beta_q;
   sym_vec_t fwd_sym_q;
+  logic [1:0][LlrWidth-1:0] fwd_sys_q;
+  logic [1:0][LlrWidth-1:0] fwd_par_q;
   logic [1:0] fwd_oth_q;
 
   wk_siso_branch u_fwd_branch (
@@ -244,6 +251,8 @@ module wk_siso
       fwd_trans_q <= fwd_trans;
       fwd_beta_q  <= rev_rdata.beta;
       fwd_sym_q   <= rev_rdata.sym;
+      fwd_sys_q   <= rev_rdata.sys;
+      fwd_par_q   <= rev_rdata.par;
       fwd_oth_q   <= rev_rdata.oth;
     end
   end
@@ -301,10 +310,14 @@ module wk_siso
       .branch       (fwd_trans_q),
       .sym          (fwd_sym_q),
       .oth_in       (fwd_oth_q),
+      .sys_in       (fwd_sys_q),
+      .par_in       (fwd_par_q),
       .ext          (wr_ext),
       .ext11        (wr_ext11),
       .dec          (wr_dec),
-      .oth          (wr_oth)
+      .oth          (wr_oth),
+      .exp_sys      (exp_sys),
+      .exp_par      (exp_par)
   );
 
 endmodule

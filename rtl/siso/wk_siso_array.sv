@@ -21,6 +21,10 @@
 //   hi_done         the cycle after the last write, hi_start + P + 52 for the
 //                   double-binary code and hi_start + P + 36 for the binary code
 //
+// A job with export_soft set writes the soft-output exports of every pair or couple
+// with its extrinsic write, in the same cycle and at the same pair, and marks those of
+// an interleaved half-iteration as parity 2.
+//
 // For example the double-binary code at K=576 with eight decoders has P = 36 and
 // reads couples 31, 30, ..., 0, 35, 34, 33, 32 in slots 0 to 35. The counts above
 // assume ctl.busy low at hi_start. The first request waits for the tail metrics of
@@ -78,14 +82,17 @@ module wk_siso_array
   // copy would see it a cycle after the memories and the address generator do.
   assign adv = !smem.stall;
 
-  // Mode of the job
+  // Mode and export of the job
   logic log_map_q;
+  logic export_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log_map_q <= 1'b0;
+      export_q  <= 1'b0;
     end else if (ctl.job_start) begin
       log_map_q <= ctl.log_map;
+      export_q  <= ctl.export_soft;
     end
   end
 
@@ -259,6 +266,9 @@ module wk_siso_array
   assign smem.rd_pair = bwd_q[0].pair;
   assign smem.wr_valid = fwd_q[FwdDelay].valid;
   assign smem.wr_pair = fwd_q[FwdDelay].pair;
+  assign smem.exp_valid = fwd_q[FwdDelay].valid && export_q;
+  assign smem.exp_parity2 = code_q;
+  assign smem.exp_pair = fwd_q[FwdDelay].pair;
 
   // Tail metrics, binary jobs only
   logic tail_start;
@@ -359,7 +369,9 @@ module wk_siso_array
         .wr_ext       (smem.wr_ext[lane]),
         .wr_ext11     (smem.wr_ext11[lane]),
         .wr_dec       (smem.wr_dec[lane]),
-        .wr_oth       (smem.wr_oth[lane])
+        .wr_oth       (smem.wr_oth[lane]),
+        .exp_sys      (smem.exp_sys[lane]),
+        .exp_par      (smem.exp_par[lane])
     );
   end
 

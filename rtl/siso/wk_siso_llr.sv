@@ -1,10 +1,10 @@
-// Output unit of one decoder: LLRs, extrinsics and decisions of a step pair or couple.
-// Alpha and beta are normalized to state 0, every radix-4 path gets its exact
-// integer metric, and four groups are reduced by fixed trees of pairwise max*:
-// (u1, u2) for the binary code and the couple value xy for the double-binary code.
-// The correction of max* is zero in max-log mode, so both modes share the trees and
-// the depth. Every stage is registered and the unit advances only with adv, so its
-// latency is LlrStages advancing cycles from the forward recursion.
+// Output unit of one decoder: LLRs, extrinsics, decisions and soft-output exports of a
+// step pair or couple. Alpha and beta are normalized to state 0, every radix-4 path gets
+// its exact integer metric, and eight groups are reduced by fixed trees of pairwise max*.
+// Four group the paths by (u1, u2), or by the couple value xy, and the other four group
+// the same path sums by the two parity bits, or by (Y, W). The correction of max* is zero
+// in max-log mode, so both modes share the trees and the depth. Every stage is registered
+// and the unit advances only with adv, so its latency is LlrStages advancing cycles.
 module wk_siso_llr
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -19,20 +19,30 @@ module wk_siso_llr
     input trans_vec_t branch,
     input sym_vec_t sym,
     input logic [1:0] oth_in,
+    input logic [1:0][LlrWidth-1:0] sys_in,
+    input logic [1:0][LlrWidth-1:0] par_in,
 
     output logic [1:0][ExtWidth-1:0] ext,
     output logic [ExtWidth-1:0] ext11,
     output logic [1:0] dec,
-    output logic [1:0] oth
+    output logic [1:0] oth,
+    output logic [1:0][LlrWidth-1:0] exp_sys,
+    output logic [1:0][LlrWidth-1:0] exp_par
 );
   localparam int NumGroups = 4;
+  localparam int NumTrees = 2 * NumGroups;
+  localparam int ParityTree = NumGroups;
   localparam int GroupSize = NumStates;
+  localparam int ChannelStages = LlrStages - 1;
 
   typedef logic signed [MetricWidth-1:0] norm_t;
   typedef logic signed [PathSumWidth-1:0] path_sum_t;
   typedef logic signed [LlrSumWidth-1:0] llr_t;
 
   typedef logic signed [PathSumWidth:0] path_diff_t;
+
+  // Channel LLRs of a step pair or couple as read, systematic in 0 and parity in 1
+  typedef logic [1:0][1:0][LlrWidth-1:0] channel_t;
 
   // Pairwise max* of exact sums. The trees add at most 4 * 3 to a sum, which the path sum
   // width leaves room for.
@@ -55,6 +65,24 @@ module wk_siso_llr
     if (value < -llr_t'(ExtMax)) return ExtWidth'(-ExtMax);
     return unsigned'(value[ExtWidth-1:0]);
   endfunction
+
+  function automatic logic [LlrWidth-1:0] saturate_llr(llr_t value);
+    if (value > llr_t'(LlrMax)) return LlrWidth'(LlrMax);
+    if (value < -llr_t'(LlrMax)) return LlrWidth'(-LlrMax);
+    return unsigned'(value[LlrWidth-1:0]);
+  endfunction
+
+  // Channel LLRs beside the first seven stages
+  channel_t [ChannelStages-1:0] channel_q;
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      channel_q[0] <= {par_in, sys_in};
+      for (int stage = 1; stage < ChannelStages; stage++) begin
+        channel_q[stage] <= channel_q[stage-1];
+      end
+    end
+  end
 
   // Stage 1: normalized metrics, and the part of each soft value that the extrinsic
   // leaves out. That is the systematic plus a-priori value of each binary step, and
@@ -87,13 +115,12 @@ module wk_siso_llr
   // 2*u1 + u2 of the binary code is path 2*u1 + u2, and group xy of the double-binary code
   // the path with couple value xy. Leaf s takes the path from state s, so the double-binary
   // code takes it from the slot that holds state s.
-  path_sum_t [NumGroups-1:0][GroupSize-1:0] path_sum_q;
+  path_sum_t [NumTrees-1:0][GroupSize-1:0] path_sum_q;
+  path_sum_t [NumGroups-1:0][GroupSize-1:0] slot_sum;
   logic [2:0][StepWidth-1:0] prior_q2;
   logic [1:0] oth_q2;
 
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
-    path_sum_t [GroupSize-1:0] slot_sum;
-
     for (genvar start = 0; start < GroupSize; start++) begin : g_start
       localparam int End = path_end(start, group);
       localparam int DbPath = db_couple_path(group);
@@ -110,8 +137,8 @@ module wk_siso_llr
         assign beta_sel   = double_binary ? beta_norm_q[DbEnd] : beta_norm_q[End];
       end
 
-      assign slot_sum[start] = path_sum_t'(alpha_norm_q[start]) + path_sum_t'(signed'(branch_sel))
-          + path_sum_t'(beta_sel);
+      assign slot_sum[group][start] = path_sum_t'(alpha_norm_q[start])
+          + path_sum_t'(signed'(branch_sel)) + path_sum_t'(beta_sel);
     end
 
     for (genvar leaf = 0; leaf < GroupSize; leaf++) begin : g_leaf
@@ -119,7 +146,26 @@ module wk_siso_llr
 
       always_ff @(posedge clk) begin
         if (adv) begin
-          path_sum_q[group][leaf] <= double_binary ? slot_sum[DbSlot] : slot_sum[leaf];
+          path_sum_q[group][leaf] <=
+              double_binary ? slot_sum[group][DbSlot] : slot_sum[group][leaf];
+        end
+      end
+    end
+  end
+
+  // The same path sums by parity bits (c1, c2) of a step pair, leaf s from state s, or by
+  // redundancy (Y, W) of a couple, leaves in ascending natural branch number
+  for (genvar group = 0; group < NumGroups; group++) begin : g_parity_group
+    for (genvar leaf = 0; leaf < GroupSize; leaf++) begin : g_leaf
+      localparam int Path = parity_path(leaf, group);
+      localparam int DbBranch = db_redundancy_branch(group, leaf);
+      localparam int DbCouple = DbBranch % 4;
+      localparam int DbSlot = db_state_slot(DbBranch / 4);
+
+      always_ff @(posedge clk) begin
+        if (adv) begin
+          path_sum_q[ParityTree+group][leaf] <=
+              double_binary ? slot_sum[DbCouple][DbSlot] : slot_sum[Path][leaf];
         end
       end
     end
@@ -133,13 +179,13 @@ module wk_siso_llr
   end
 
   // Stage 3: leaves 2i and 2i+1
-  path_sum_t [NumGroups-1:0][3:0] quarter_q;
+  path_sum_t [NumTrees-1:0][3:0] quarter_q;
   logic [2:0][StepWidth-1:0] prior_q3;
   logic [1:0] oth_q3;
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      for (int group = 0; group < NumGroups; group++) begin
+      for (int group = 0; group < NumTrees; group++) begin
         for (int pair = 0; pair < 4; pair++) begin
           quarter_q[group][pair] <=
               max_star(path_sum_q[group][2*pair], path_sum_q[group][2*pair+1], log_map);
@@ -151,13 +197,13 @@ module wk_siso_llr
   end
 
   // Stage 4: leaves 0 to 3 and 4 to 7
-  path_sum_t [NumGroups-1:0][1:0] half_q;
+  path_sum_t [NumTrees-1:0][1:0] half_q;
   logic [2:0][StepWidth-1:0] prior_q4;
   logic [1:0] oth_q4;
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      for (int group = 0; group < NumGroups; group++) begin
+      for (int group = 0; group < NumTrees; group++) begin
         for (int half = 0; half < 2; half++) begin
           half_q[group][half] <=
               max_star(quarter_q[group][2*half], quarter_q[group][2*half+1], log_map);
@@ -169,13 +215,13 @@ module wk_siso_llr
   end
 
   // Stage 5: group values M(g)
-  path_sum_t [NumGroups-1:0] group_q;
+  path_sum_t [NumTrees-1:0] group_q;
   logic [2:0][StepWidth-1:0] prior_q5;
   logic [1:0] oth_q5;
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      for (int group = 0; group < NumGroups; group++) begin
+      for (int group = 0; group < NumTrees; group++) begin
         group_q[group] <= max_star(half_q[group][0], half_q[group][1], log_map);
       end
       prior_q5 <= prior_q4;
@@ -188,24 +234,31 @@ module wk_siso_llr
   path_sum_t [NumGroups-1:0] group_q6;
   path_sum_t [1:0] zero_max_q;
   path_sum_t [1:0] one_max_q;
+  path_sum_t [1:0] parity_zero_q;
+  path_sum_t [1:0] parity_one_q;
   logic [2:0][StepWidth-1:0] prior_q6;
   logic [1:0] oth_q6;
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      zero_max_q[0] <= max_star(group_q[0], group_q[1], log_map);
-      one_max_q[0]  <= max_star(group_q[2], group_q[3], log_map);
-      zero_max_q[1] <= max_star(group_q[0], group_q[2], log_map);
-      one_max_q[1]  <= max_star(group_q[1], group_q[3], log_map);
-      group_q6      <= group_q;
-      prior_q6      <= prior_q5;
-      oth_q6        <= oth_q5;
+      zero_max_q[0]    <= max_star(group_q[0], group_q[1], log_map);
+      one_max_q[0]     <= max_star(group_q[2], group_q[3], log_map);
+      zero_max_q[1]    <= max_star(group_q[0], group_q[2], log_map);
+      one_max_q[1]     <= max_star(group_q[1], group_q[3], log_map);
+      parity_zero_q[0] <= max_star(group_q[ParityTree], group_q[ParityTree+1], log_map);
+      parity_one_q[0]  <= max_star(group_q[ParityTree+2], group_q[ParityTree+3], log_map);
+      parity_zero_q[1] <= max_star(group_q[ParityTree], group_q[ParityTree+2], log_map);
+      parity_one_q[1]  <= max_star(group_q[ParityTree+1], group_q[ParityTree+3], log_map);
+      group_q6         <= group_q[NumGroups-1:0];
+      prior_q6         <= prior_q5;
+      oth_q6           <= oth_q5;
     end
   end
 
   // Stage 7: bit LLRs, which give the decisions of both codes, and the soft values of the
   // extrinsics: the bit LLRs again, or Lambda(xy) = M(xy) - M(00) of the values 10, 01 and 11
   llr_t [1:0] llr_q;
+  llr_t [1:0] parity_llr_q;
   llr_t [1:0] bit_llr;
   llr_t [2:0] symbol_llr;
   llr_t [2:0] soft_q;
@@ -225,6 +278,7 @@ module wk_siso_llr
     if (adv) begin
       for (int e = 0; e < 2; e++) begin
         llr_q[e] <= bit_llr[e];
+        parity_llr_q[e] <= llr_t'(parity_zero_q[e]) - llr_t'(parity_one_q[e]);
       end
       soft_q   <= double_binary ? symbol_llr : {llr_t'(0), bit_llr};
       prior_q7 <= prior_q6;
@@ -232,8 +286,9 @@ module wk_siso_llr
     end
   end
 
-  // Stage 8: saturated extrinsics and decisions. The binary code writes zero to the value
-  // of 11.
+  // Stage 8: saturated extrinsics, decisions and exports. The binary code writes zero to
+  // the value of 11. An export is the bit LLR less the channel LLR as read, so for a binary
+  // step the systematic export keeps the scaled a-priori value.
   llr_t [2:0] extrinsic;
 
   always_comb begin
@@ -250,6 +305,12 @@ module wk_siso_llr
       end
       ext11 <= saturate(extrinsic[2]);
       oth   <= oth_q7;
+      for (int e = 0; e < 2; e++) begin
+        exp_sys[e] <= saturate_llr(llr_q[e] - llr_t'(signed'(channel_q[ChannelStages-1][0][e])));
+        exp_par[e] <= saturate_llr(
+            parity_llr_q[e] - llr_t'(signed'(channel_q[ChannelStages-1][1][e]))
+        );
+      end
     end
   end
 

@@ -153,14 +153,14 @@ package wk_siso_pkg;
     return branch;
   endfunction
 
-  // Step inputs after the a-priori scaling. A binary step pair uses sym[1:0] for the
-  // systematic plus a-priori value of each step. A couple keeps G(xy) in sym[xy].
+  // Step inputs after the a-priori scaling, Ls + La of a binary step or G(xy) of a couple
   typedef logic [NumSymbols-1:0][StepWidth-1:0] sym_vec_t;
 
   // Reversal buffer word: inputs of a step pair or couple and the beta after it
   typedef struct packed {
     metric_vec_t beta;
     sym_vec_t sym;
+    logic [1:0][LlrWidth-1:0] sys;
     logic [1:0][LlrWidth-1:0] par;
     logic [1:0] oth;
   } rev_entry_t;
@@ -301,6 +301,32 @@ package wk_siso_pkg;
       branch[b] = metric_t'(signed'(sym[b[3:2]])) + redundancy[b[1:0]];
     end
     return branch;
+  endfunction
+
+  // Radix-4 path from start whose two parity bits are c1 c2. The bits of each step follow
+  // its input bit one to one, so every start state has one path per parity group.
+  function automatic int parity_path(int start, int parities);
+    for (int path = 0; path < NumPaths; path++) begin
+      int u1 = (path >>> 1) & 1;
+      int u2 = path & 1;
+      int c1 = parity(start, u1);
+      int c2 = parity(next_state(start, u1), u2);
+      if (2 * c1 + c2 == parities) return path;
+    end
+    return 0;
+  endfunction
+
+  // Double-binary branch 4*state + xy, natural states, that is leaf leaf of redundancy
+  // group 2*Y + W. A group holds eight branches, two from each of four states.
+  function automatic int db_redundancy_branch(int redundancy, int leaf);
+    int count = 0;
+    for (int branch = 0; branch < 4 * NumStates; branch++) begin
+      if (db_redundancy(branch / 4, branch % 4) == redundancy) begin
+        if (count == leaf) return branch;
+        count++;
+      end
+    end
+    return 0;
   endfunction
 
 endpackage
