@@ -15,6 +15,13 @@ module tb_deccore;
   localparam int JobWatchdog = 200000;
   localparam int MaxReports = 8;
 
+  // Model output fields of the soft-output export, and its planes in the bench
+  localparam int OutExportSys = 3;
+  localparam int OutExportPar = 4;
+  localparam int PlaneSys = 0;
+  localparam int PlanePar1 = 1;
+  localparam int PlanePar2 = 2;
+
   // Fill and drain allowance of a half-iteration per code
   localparam int BinaryFill = 40;
   localparam int DoubleBinaryFill = 56;
@@ -66,6 +73,7 @@ module tb_deccore;
     bit need_cf;
     bit hold_drain;
     bit mode_check;
+    bit export_soft;
   } case_t;
 
   // Job record
@@ -107,6 +115,9 @@ module tb_deccore;
     int clipped_apr;
     int saturated_llr;
     int mode_diffs;
+    int exports_checked;
+    int export_high;
+    int export_low;
   } job_rec_t;
 
   case_t cases[$];
@@ -226,6 +237,7 @@ module tb_deccore;
     c.need_cf = 1'b0;
     c.hold_drain = 1'b0;
     c.mode_check = 1'b0;
+    c.export_soft = 1'b0;
     cases.push_back(c);
   endfunction
 
@@ -245,6 +257,10 @@ module tb_deccore;
   // in both modes, which must differ
   function automatic void set_mode_check();
     cases[$].mode_check = 1'b1;
+  endfunction
+
+  function automatic void set_export();
+    cases[$].export_soft = 1'b1;
   endfunction
 
   function automatic void set_entry(int p, int q0, int q1, int q2, int q3);
@@ -329,14 +345,86 @@ module tb_deccore;
     end
     if (NumSiso == 8) begin
       add_lm_cases_n8();
+      add_export_cases_n8();
     end else begin
       add_lm_cases_n2();
+      add_export_cases_n2();
     end
     if (long_run) begin
       add_sweep(48);
       add_db_sweep(24);
       add_mode_sweep(24);
     end
+  endfunction
+
+  // Export jobs of both codes and modes, stopped on decoder 1, on decoder 2 and at the limit,
+  // with early termination on and off, mixed with jobs without export
+  function automatic void add_export_cases_n8();
+    add_case("x_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 3100, WantDecoder1);
+    set_export();
+    add_case("x_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 3200, WantDecoder2);
+    set_export();
+    add_case("k512_after_export", 512, 2, 1, ChanAwgn, -1.0, 3250);
+    add_case("x_k1024_limit_et_off", 1024, 3, 0, ChanAwgn, -1.0, 3260);
+    set_export();
+    add_case("x_k1024_limit_et", 1024, 3, 1, ChanAwgn, -5.0, 3270, WantLimit);
+    set_export();
+    add_case("x_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 3280);
+    set_export();
+    add_case("x_lm_k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 3300, WantDecoder2);
+    set_log_map();
+    set_export();
+    add_case("x_lm_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 3400, WantDecoder1);
+    set_log_map();
+    set_export();
+    add_case("x_lm_k8192_saturated", 8192, 3, 0, ChanSaturated, 0.0, 3450);
+    set_log_map();
+    set_export();
+    add_db_case("x_db_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 3500, WantDecoder1);
+    set_export();
+    add_db_case("x_db_k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 3600, WantDecoder2);
+    set_export();
+    add_db_case("x_db_k1024_limit", 1024, 3, 1, ChanAwgn, -5.0, 3700, WantLimit);
+    set_export();
+    add_db_case("x_db_k6144_et_off", 6144, 4, 0, ChanAwgn, -1.0, 3750);
+    set_export();
+    add_db_case("x_lm_db_k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 3800, WantDecoder2);
+    set_log_map();
+    set_export();
+    add_db_case("x_lm_db_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 3900, WantDecoder1);
+    set_log_map();
+    set_export();
+    add_db_case("x_lm_db_k1024_saturated", 1024, 4, 0, ChanSaturated, 0.0, 3950);
+    set_log_map();
+    set_export();
+    add_case("x_k512_abort_decode", 512, 8, 0, ChanAwgn, -1.0, 3960);
+    set_export();
+    cases[$].abort_at = AbortDecode;
+    cases[$].abort_cycles = 150;
+    add_case("k512_after_export_abort", 512, 2, 1, ChanAwgn, -1.0, 3970);
+  endfunction
+
+  function automatic void add_export_cases_n2();
+    add_case("x_n2_k512_stop_dec2", 512, 8, 1, ChanAwgn, -3.0, 4100, WantDecoder2);
+    set_export();
+    add_case("x_n2_k1024_stop_dec1", 1024, 8, 1, ChanAwgn, -3.5, 4200, WantDecoder1);
+    set_log_map();
+    set_export();
+    add_case("n2_k512_after_export", 512, 2, 1, ChanAwgn, -1.0, 4250);
+    add_case("x_n2_k1024_saturated", 1024, 3, 0, ChanSaturated, 0.0, 4300);
+    set_export();
+    add_case("x_n2_k4032_limit1", 4032, 1, 1, ChanAwgn, -1.0, 4350);
+    set_export();
+    add_db_case("x_n2_db_k512_stop_dec1", 512, 8, 1, ChanAwgn, -3.0, 4400, WantDecoder1);
+    set_export();
+    add_db_case("x_n2_db_k1024_stop_dec2", 1024, 8, 1, ChanAwgn, -3.5, 4500, WantDecoder2);
+    set_log_map();
+    set_export();
+    add_db_case("x_n2_db_k1024_limit_et_off", 1024, 3, 0, ChanAwgn, -1.0, 4600);
+    set_export();
+    add_db_case("x_n2_db_k1024_saturated", 1024, 3, 0, ChanSaturated, 0.0, 4700);
+    set_log_map();
+    set_export();
   endfunction
 
   // Log-MAP decodes of both codes, with max-log jobs between them so that the mode changes
@@ -1268,6 +1356,7 @@ module tb_deccore;
     dec.job.k <= KWidth'(jobs[j].c.k);
     dec.job.max_iter <= 5'(jobs[j].c.max_iter);
     dec.job.early_term <= jobs[j].c.early_term;
+    dec.job.export_soft <= jobs[j].c.export_soft;
     dec.job.out_addr <= AddrWidth'(OutBase + OutStride * j);
     dec.buf_sel <= 1'(jobs[j].buf_sel);
     dec.start_valid <= 1'b1;
@@ -1340,6 +1429,7 @@ module tb_deccore;
                    jobs[decode_job].exp_crc_pass
                    ));
         end
+        check_export_planes(decode_job);
       end
       if (siso_ctl.hi_start) begin
         if (jobs[decode_job].num_hi == 0) begin
@@ -1384,6 +1474,11 @@ module tb_deccore;
   bit monitor_on;
   int monitor_seg;
   int read_pairs  [$];
+
+  // Export planes of the monitored job as the array wrote them, and as the model's last
+  // half-iteration of each decoder left them
+  byte written_x  [3][KMax];
+  byte expected_x [3][KMax];
 
   function automatic string code_name(int code);
     return (code == int'(CodeDoubleBinary)) ? "double-binary" : "binary";
@@ -1511,6 +1606,125 @@ module tb_deccore;
     end
   endfunction
 
+  // Export writes: with every extrinsic write of an export job and never otherwise, at the
+  // write's pair, parity 2 in interleaved half-iterations, and bit-exact with the model
+  function automatic void check_export(int j);
+    chandle model;
+    int h;
+    bit natural;
+    bit wanted;
+    model = step_model[j];
+    h = jobs[j].model_half - 1;
+    natural = (h % 2 == 0);
+    wanted = jobs[j].c.export_soft && siso_mem.wr_valid;
+    if (siso_mem.exp_valid != wanted) begin
+      monitor_fail(j, $sformatf(
+                   "exp_valid %0d with wr_valid %0d, export %0d",
+                   siso_mem.exp_valid,
+                   siso_mem.wr_valid,
+                   jobs[j].c.export_soft
+                   ));
+      return;
+    end
+    if (!wanted) return;
+    if (siso_mem.exp_pair != siso_mem.wr_pair || siso_mem.exp_parity2 == natural) begin
+      monitor_fail(j, $sformatf(
+                   "export at pair %0d parity2 %0d, write at pair %0d",
+                   siso_mem.exp_pair,
+                   siso_mem.exp_parity2,
+                   siso_mem.wr_pair
+                   ));
+    end
+    jobs[j].exports_checked++;
+    for (int lane = 0; lane < NumSiso; lane++) begin
+      for (int e = 0; e < 2; e++) begin
+        int t;
+        int got [2];
+        int want[2];
+        t = lane * monitor_seg + 2 * int'(siso_mem.exp_pair) + e;
+        got[0] = int'(signed'(siso_mem.exp_sys[lane][e]));
+        got[1] = int'(signed'(siso_mem.exp_par[lane][e]));
+        want[0] = wk_dpi_dec_out(model, OutExportSys, t);
+        want[1] = wk_dpi_dec_out(model, OutExportPar, t);
+        if (want[1] == LlrMax || (natural && want[0] == LlrMax)) jobs[j].export_high++;
+        if (want[1] == -LlrMax || (natural && want[0] == -LlrMax)) jobs[j].export_low++;
+        if (natural) begin
+          written_x[PlaneSys][t]  = 8'(got[0]);
+          written_x[PlanePar1][t] = 8'(got[1]);
+        end else begin
+          written_x[PlanePar2][t] = 8'(got[1]);
+        end
+        if (got[1] != want[1] || (natural && got[0] != want[0])) begin
+          monitor_fail(j, $sformatf(
+                       "export decoder %0d pair %0d step %0d: sys %0d par %0d, model %0d %0d",
+                       lane,
+                       siso_mem.exp_pair,
+                       t,
+                       got[0],
+                       got[1],
+                       want[0],
+                       want[1]
+                       ));
+        end
+      end
+    end
+  endfunction
+
+  // The model's export values of the half-iteration just run become the expected planes
+  function automatic void take_model_export(int j, int h);
+    for (int t = 0; t < jobs[j].c.k; t++) begin
+      if (h % 2 == 0) begin
+        expected_x[PlaneSys][t]  = 8'(wk_dpi_dec_out(step_model[j], OutExportSys, t));
+        expected_x[PlanePar1][t] = 8'(wk_dpi_dec_out(step_model[j], OutExportPar, t));
+      end else begin
+        expected_x[PlanePar2][t] = 8'(wk_dpi_dec_out(step_model[j], OutExportPar, t));
+      end
+    end
+  endfunction
+
+  // At release, every half-iteration that was started ran to its end: the job ran the
+  // half-iterations that its stop implies, a stop on decoder 2 at h with the natural h+1,
+  // and the written planes are those of each decoder's last half-iteration
+  function automatic void check_export_planes(int j);
+    int delivered;
+    int limit;
+    int halves;
+    int planes;
+    int wrong;
+    delivered = jobs[j].exp_half_iters;
+    limit = jobs[j].c.max_iter;
+    if (jobs[j].c.code == int'(CodeBinary) && !jobs[j].lk_cf && ConflictBudget / jobs[j].c.k < limit)
+    begin
+      limit = ConflictBudget / jobs[j].c.k;
+    end
+    halves = (delivered % 2 == 1 || delivered == 2 * limit) ? delivered : delivered + 1;
+    if (jobs[j].num_hi != halves) begin
+      job_fail(j, $sformatf(
+               "%0d half-iterations started for %0d delivered, expected %0d",
+               jobs[j].num_hi,
+               delivered,
+               halves
+               ));
+    end
+    if (!jobs[j].c.export_soft) return;
+    planes = (halves > 1) ? 3 : 2;
+    wrong = 0;
+    for (int plane = 0; plane < planes; plane++) begin
+      for (int t = 0; t < jobs[j].c.k; t++) begin
+        if (written_x[plane][t] != expected_x[plane][t]) begin
+          if (wrong < MaxReports) begin
+            $display("MISMATCH job %0d (%s): export plane %0d position %0d is %0d, model %0d", j,
+                     jobs[j].c.name, plane, t, written_x[plane][t], expected_x[plane][t]);
+          end
+          wrong++;
+        end
+      end
+    end
+    if (wrong != 0) begin
+      job_fail(j, $sformatf("%0d export plane values differ from the model at release", wrong));
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       monitor_on = 1'b0;
@@ -1531,6 +1745,15 @@ module tb_deccore;
         end
         if (monitor_on) begin
           wk_dpi_dec_run_half(step_model[decode_job], jobs[decode_job].model_half);
+          if (jobs[decode_job].model_half == 0) begin
+            for (int plane = 0; plane < 3; plane++) begin
+              for (int t = 0; t < KMax; t++) begin
+                written_x[plane][t]  = 8'sd127;
+                expected_x[plane][t] = -8'sd127;
+              end
+            end
+          end
+          take_model_export(decode_job, jobs[decode_job].model_half);
         end
         jobs[decode_job].model_half++;
       end
@@ -1547,6 +1770,9 @@ module tb_deccore;
         end
         if (siso_mem.wr_valid) begin
           check_write(monitor_job, int'(siso_mem.wr_pair));
+        end
+        if (siso_mem.wr_valid || siso_mem.exp_valid) begin
+          check_export(monitor_job);
         end
       end
     end
@@ -1778,6 +2004,17 @@ module tb_deccore;
                  jobs[j].saturated_llr,
                  jobs[j].saturated_ext
                  ));
+      end
+    end
+    if (jobs[j].c.export_soft) begin
+      if (jobs[j].exports_checked != steps) begin
+        job_fail(j, $sformatf("%0d export writes checked for %0d", jobs[j].exports_checked, steps));
+      end
+      $display("%s: %0d export writes checked, %0d values at +%0d and %0d at -%0d", jobs[j].c.name,
+               jobs[j].exports_checked, jobs[j].export_high, LlrMax, jobs[j].export_low, LlrMax);
+      if (jobs[j].c.channel == ChanSaturated && (jobs[j].export_high == 0 || jobs[j].export_low == 0))
+      begin
+        job_fail(j, "the exports did not saturate both ways");
       end
     end
     wk_dpi_dec_close(step_model[j]);

@@ -335,6 +335,7 @@ module wk_iter_ctrl
       mctl.entry <= dec.job.entry;
       sctl.code <= dec.job.code;
       sctl.log_map <= dec.job.log_map;
+      sctl.export_soft <= dec.job.export_soft;
       sctl.seg_len <= SegLenWidth'(dec.job.k >> LaneShift);
     end
     if (prepare) begin

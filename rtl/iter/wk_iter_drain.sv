@@ -343,6 +343,9 @@ module wk_iter_drain
   assign out_wr.dat_count = out_count;
   assign out_wr.dat_last = out_last;
 
+  // The drain streams to the end of its request after an error, and the DMA drops the rest
+  assign out_wr.stop = 1'b0;
+
   // Result slot
   assign crc_pass = (drain_job.crc_rem == '0);
 
