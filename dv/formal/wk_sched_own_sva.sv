@@ -296,13 +296,14 @@ module wk_sched_own_sva
     else $error("context %0d: held by the encoder in state %0d", i, ctx_state[i]);
 
     // Process interlock among the jobs that read or write their record. A job whose decode
-    // has ended and whose read-out writes the soft output alone no longer takes part.
+    // result is in and whose read-out writes the soft output alone no longer takes part.
     assign uses_record = ctx_job[i].opcode == OpDecode && (ctx_job[i].combine || ctx_job[i].harq);
     assign past_staging = (unit_state(
         ctx_state[i]
-    ) && !(ctx_state[i] == CtxWriteback && soft_only)) || (load_run && int'(load_run_ctx) == i) ||
-        dec_holds[i] || (wb_run && int'(wb_run_ctx) == i && !soft_only) || ctx_abort_load[i] ||
-        ctx_abort_dec[i] || ((ctx_wb_need[i] || ctx_wb_busy[i]) && !soft_only) || ctx_rec_hold[i];
+    ) && !(ctx_state[i] == CtxWriteback && ctx_job[i].export_soft && !ctx_wb_record[i])) ||
+        (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
+        (wb_run && int'(wb_run_ctx) == i && !soft_only) || ctx_abort_load[i] || ctx_abort_dec[i] ||
+        ((ctx_wb_need[i] || ctx_wb_busy[i]) && !soft_only) || ctx_rec_hold[i];
 
     for (genvar j = i + 1; j < NumCtx; j++) begin : g_other
       a_interlock_pair :

@@ -39,6 +39,7 @@ module wk_sched_fetch
   logic encode;
   logic combine;
   logic harq;
+  logic export_soft;
   logic pid;
 
   logic running;
@@ -68,7 +69,7 @@ module wk_sched_fetch
     end
   end
 
-  // A staged job sets COMBINE or HARQ only on a decode, as validation demands
+  // A staged job sets COMBINE, HARQ or EXPORT only on a decode, as validation demands
   always_ff @(posedge clk) begin
     fin_ctx <= ctx;
     fin_drop <= drop;
@@ -81,6 +82,7 @@ module wk_sched_fetch
     fin_job.opcode <= encode ? OpEncode : OpDecode;
     fin_job.combine <= combine && (record || !encode);
     fin_job.harq <= harq && (record || !encode);
+    fin_job.export_soft <= export_soft && (record || !encode);
     fin_job.pid <= PidWidth'(pid);
     fin_job.k <= KWidth'(256);
     fin_job.e <= EWidth'(512);

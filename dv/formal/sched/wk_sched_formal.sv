@@ -1,4 +1,4 @@
-// Proof wrapper of wk_sched: buffer ownership, the write-back hold, encode contexts and the
+// Proof wrapper of wk_sched: buffer ownership, the read-out hold, encode contexts and the
 // process interlock. The units around the scheduler are small models that keep their side of
 // each handshake and otherwise answer freely, in any order the interfaces allow.
 module wk_sched_formal
@@ -23,6 +23,7 @@ module wk_sched_formal
     input logic [7:0] desc_opcode,
     input logic       desc_combine,
     input logic       desc_harq,
+    input logic       desc_export,
     input logic       desc_pid,
     input logic       desc_dat_error,
     input logic       desc_axi_pending,
@@ -52,6 +53,8 @@ module wk_sched_formal
     input logic       wb_release,
     input logic       wb_end,
     input logic [7:0] wb_status,
+    input logic       wb_soft_phase,
+    input logic       wb_pending,
     input logic       wb_waiting,
     input logic       wb_issued,
     input logic       wb_retired,
@@ -142,6 +145,7 @@ module wk_sched_formal
     desc.opcode = desc_opcode;
     desc.combine = desc_combine;
     desc.harq = desc_harq;
+    desc.export_soft = desc_export;
     desc.pid = PidWidth'(desc_pid);
     desc.k = KWidth'(256);
     desc.e = EWidth'(512);
@@ -294,7 +298,7 @@ module wk_sched_formal
     end
   end
 
-  // Soft-buffer manager: one write-back at a time, read-out ends at most once, then done
+  // Soft-buffer manager: one read-out at a time, which ends at most once, then done
   logic wb_busy;
   logic wb_released_sent;
 
@@ -315,6 +319,9 @@ module wk_sched_formal
   assign wb.released = wb_release && wb_busy && !wb_released_sent;
   assign wb.done = wb_end && wb_busy;
   assign wb.done_status = status_e'(wb_status);
+  assign wb.done_phase = wb_soft_phase ? PhaseSoftOutput : PhaseRecordWrite;
+  assign wb.waiting_phase = wb_soft_phase ? PhaseSoftOutput : PhaseRecordWrite;
+  assign wb.pending = wb_pending && wb_busy;
   assign wb.busy = wb_busy;
   assign wb.waiting = wb_waiting && wb_busy;
   assign wb.issued = wb_issued;
@@ -386,6 +393,8 @@ module wk_sched_formal
   logic [NumCtx-1:0] ctx_has_buf;
   logic [NumCtx-1:0] ctx_buf;
   logic [NumCtx-1:0] ctx_stuck;
+  logic [NumCtx-1:0] soft_only;
+  logic [NumCtx-1:0] soft_job;
   logic [NumCtx-1:0] uses_record;
   logic [NumCtx-1:0][PidWidth-1:0] pid;
   logic [NumBufs-1:0][2:0] buf_state;
@@ -393,8 +402,14 @@ module wk_sched_formal
   assign ctx_state = u_dut.ctx_state;
   assign ctx_has_buf = u_dut.ctx_has_buf;
   assign ctx_buf = u_dut.ctx_buf;
-  assign ctx_stuck = u_dut.ctx_abort_load | u_dut.ctx_abort_dec | u_dut.ctx_wb_need |
-      u_dut.ctx_wb_busy | u_dut.ctx_rec_hold;
+  // A read-out that writes the soft output alone holds no process, nor does its job once
+  // the decode result is in
+  assign soft_only = (u_dut.ctx_wb_need | u_dut.ctx_wb_busy) & ~u_dut.ctx_wb_record;
+  for (genvar i = 0; i < NumCtx; i++) begin : g_soft
+    assign soft_job[i] = u_dut.ctx_job[i].export_soft && !u_dut.ctx_wb_record[i];
+  end
+  assign ctx_stuck = u_dut.ctx_abort_load | u_dut.ctx_abort_dec |
+      ((u_dut.ctx_wb_need | u_dut.ctx_wb_busy) & u_dut.ctx_wb_record) | u_dut.ctx_rec_hold;
   assign buf_state = u_dut.buf_state;
   for (genvar i = 0; i < NumCtx; i++) begin : g_job
     assign uses_record[i] = u_dut.ctx_job[i].opcode == OpDecode &&
@@ -475,6 +490,7 @@ module wk_sched_formal
   endfunction
 
   logic [NumCtx-1:0] held;
+  logic [NumCtx-1:0] held_record;
   logic [NumCtx-1:0] past_staging;
   logic [NumBufs-1:0] loading;
   logic [NumBufs-1:0] write_back;
@@ -484,7 +500,11 @@ module wk_sched_formal
     for (int i = 0; i < NumCtx; i++) begin
       held[i] = (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
           (wb_run && int'(wb_run_ctx) == i);
-      past_staging[i] = ctx_state[i] inside {[CtxLoad : CtxWriteback]} || held[i] || ctx_stuck[i];
+      held_record[i] = (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
+          (wb_run && int'(wb_run_ctx) == i && !soft_only[i]);
+      past_staging[i] = (ctx_state[i] inside {[CtxLoad : CtxWriteback]} &&
+                         !(ctx_state[i] == CtxWriteback && soft_job[i])) || held_record[i] ||
+          ctx_stuck[i];
     end
     for (int b = 0; b < NumBufs; b++) begin
       loading[b] = load_run && load_run_buf == 1'(b);
@@ -544,6 +564,33 @@ module wk_sched_formal
     end
   end
 
+  // Read-out: it writes the record, the soft output or both, one owner holds the buffer
+  // through it, it ends holding no buffer, and only one that writes the record holds the
+  // process after a stop
+  logic [NumCtx-1:0] wb_busy_q;
+  logic [NumCtx-1:0] rec_hold_q;
+
+  always_ff @(posedge clk) begin
+    wb_busy_q  <= u_dut.ctx_wb_busy;
+    rec_hold_q <= u_dut.ctx_rec_hold;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (wb.start_valid) begin
+        assert (wb.record || wb.job.export_soft);
+        assert (!wb.record || wb.job.harq);
+      end
+      for (int i = 0; i < NumCtx; i++) begin
+        if ((u_dut.ctx_wb_need[i] || u_dut.ctx_wb_busy[i]) && ctx_has_buf[i]) begin
+          assert (buf_state[ctx_buf[i]] == BufWriteback);
+        end
+        if (!init && wb_busy_q[i] && !u_dut.ctx_wb_busy[i]) assert (!ctx_has_buf[i]);
+        if (!init && !rec_hold_q[i] && u_dut.ctx_rec_hold[i]) assert (u_dut.ctx_wb_record[i]);
+      end
+    end
+  end
+
   // Contexts held by units, and the encoder's payload buffers
   always_comb begin
     if (rst_n) begin
@@ -596,7 +643,15 @@ module wk_sched_formal
   end
 
   logic pid_pair_held;
+  logic soft_pass;
   always_comb begin
+    soft_pass = 1'b0;
+    for (int i = 0; i < NumCtx; i++) begin
+      if (soft_only[i] && u_dut.ctx_wb_busy[i] && uses_record[i] && load.start_valid &&
+          uses_record[load.job.ctx] && pid[load.job.ctx] == pid[i]) begin
+        soft_pass = 1'b1;
+      end
+    end
     pid_pair_held = 1'b0;
     for (int i = 0; i < NumCtx; i++) begin
       for (int j = 0; j < NumCtx; j++) begin
@@ -616,6 +671,8 @@ module wk_sched_formal
       cover (freed_after_readout && grant[wb_run_buf]);
       cover (pid_pair_held);
       cover (pid_pair_held && load.start_valid);
+      cover (soft_pass);
+      cover (wb.start_valid && wb.record && wb.job.export_soft);
       cover (&enc.slot_busy);
       cover (&enc.slot_busy && load_run);
       cover (grants[0] == 2'd2 || grants[1] == 2'd2);
