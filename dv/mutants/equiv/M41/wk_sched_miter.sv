@@ -67,8 +67,11 @@ module wk_sched_miter
     input logic    wb_released,
     input logic    wb_done,
     input status_e wb_done_status,
+    input phase_e  wb_done_phase,
+    input logic    wb_pending,
     input logic    wb_busy,
     input logic    wb_waiting,
+    input phase_e  wb_waiting_phase,
     input logic    wb_issued,
     input logic    wb_retired,
 
@@ -226,6 +229,9 @@ module wk_sched_miter
   assign wb_gold.released = wb_released;
   assign wb_gold.done = wb_done;
   assign wb_gold.done_status = wb_done_status;
+  assign wb_gold.done_phase = wb_done_phase;
+  assign wb_gold.pending = wb_pending;
+  assign wb_gold.waiting_phase = wb_waiting_phase;
   assign wb_gold.busy = wb_busy;
   assign wb_gold.waiting = wb_waiting;
   assign wb_gold.issued = wb_issued;
@@ -297,6 +303,9 @@ module wk_sched_miter
   assign wb_mutant.released = wb_released;
   assign wb_mutant.done = wb_done;
   assign wb_mutant.done_status = wb_done_status;
+  assign wb_mutant.done_phase = wb_done_phase;
+  assign wb_mutant.pending = wb_pending;
+  assign wb_mutant.waiting_phase = wb_waiting_phase;
   assign wb_mutant.busy = wb_busy;
   assign wb_mutant.waiting = wb_waiting;
   assign wb_mutant.issued = wb_issued;
@@ -390,7 +399,8 @@ module wk_sched_miter
 
   assign dec_payload_same = (dec_gold.job == dec_mutant.job) &&
       (dec_gold.buf_sel == dec_mutant.buf_sel);
-  assign wb_payload_same = (wb_gold.job == wb_mutant.job) && (wb_gold.buf_sel == wb_mutant.buf_sel);
+  assign wb_payload_same = (wb_gold.job == wb_mutant.job) &&
+      (wb_gold.buf_sel == wb_mutant.buf_sel) && (wb_gold.record == wb_mutant.record);
   assign enc_payload_same = (enc_gold.job == enc_mutant.job);
   assign payloads_same = dec_payload_same && wb_payload_same && enc_payload_same;
 
@@ -413,6 +423,9 @@ module wk_sched_miter
         (u_gold.ctx_wb_need == u_mutant.ctx_wb_need) &&
         (u_gold.ctx_wb_busy == u_mutant.ctx_wb_busy) &&
         (u_gold.ctx_wb_error == u_mutant.ctx_wb_error) &&
+        (u_gold.ctx_wb_record == u_mutant.ctx_wb_record) &&
+        (u_gold.ctx_wb_status == u_mutant.ctx_wb_status) &&
+        (u_gold.ctx_wb_phase == u_mutant.ctx_wb_phase) &&
         (u_gold.ctx_stopped == u_mutant.ctx_stopped) && (u_gold.older == u_mutant.older) &&
         (u_gold.buf_state == u_mutant.buf_state);
     for (int i = 0; i < NumCtx; i++) begin
@@ -442,6 +455,7 @@ module wk_sched_miter
       (u_gold.u_fetch.entry_ok == u_mutant.u_fetch.entry_ok) &&
       (u_gold.u_fetch.entry_cf == u_mutant.u_fetch.entry_cf) &&
       (u_gold.u_fetch.no_circulation == u_mutant.u_fetch.no_circulation) &&
+      (u_gold.u_fetch.soft_end == u_mutant.u_fetch.soft_end) &&
       (u_gold.u_fetch.fin_valid == u_mutant.u_fetch.fin_valid) &&
       (u_gold.u_fetch.fin_ctx == u_mutant.u_fetch.fin_ctx) &&
       (u_gold.u_fetch.fin_drop == u_mutant.u_fetch.fin_drop) &&

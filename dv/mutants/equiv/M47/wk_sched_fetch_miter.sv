@@ -166,6 +166,7 @@ module wk_sched_fetch_miter
       (u_gold.is_decode == u_mutant.is_decode) && (u_gold.e_times5 == u_mutant.e_times5) &&
       (u_gold.k_times6 == u_mutant.k_times6) && (u_gold.ncb == u_mutant.ncb) &&
       (u_gold.in_end == u_mutant.in_end) && (u_gold.out_end == u_mutant.out_end) &&
+      (u_gold.soft_end == u_mutant.soft_end) &&
       (u_gold.bad == u_mutant.bad) && (u_gold.entry == u_mutant.entry) &&
       (u_gold.entry_ok == u_mutant.entry_ok) && (u_gold.entry_cf == u_mutant.entry_cf) &&
       (gold.read_done == mutant.read_done) && (gold.fin_valid == mutant.fin_valid) &&
