@@ -366,8 +366,9 @@ copy.
      - 4
 
 The properties read the design's own state (context states, buffer states,
-which context holds which buffer, the abort and write-back flags and the jobs'
-opcode, COMBINE, HARQ and PID) and the ghost state of
+which context holds which buffer, the abort and read-out flags, whether a
+read-out writes the record, and the jobs' opcode, COMBINE, HARQ, EXPORT and
+PID) and the ghost state of
 ``wk_sched_own_track``. The track follows the unit handshakes alone. It
 records the owner of a buffer from the load offer until the buffer is next
 free, and which buffer and context rate recovery, the decoder and the
@@ -396,6 +397,13 @@ below, and the proof wrapper holds the same ones as immediate assertions.
    * - A buffer in write-back, or with a read-out that has not ended, is
        neither offered to nor used by a load or a decode.
      - ``a_wb_hold``
+   * - A read-out writes the record, the soft output or both, and the record
+       only for a job with HARQ. While a read-out is due or running, the buffer
+       its job holds is in write-back, the read-out ends holding no buffer, and
+       only a read-out that writes the record keeps its process held after a
+       stop.
+     - ``a_readout_due``, ``a_readout_owner``, ``a_readout_ends_free``,
+       ``a_soft_no_hold``
    * - A context is neither freed nor refetched while rate recovery, the
        decoder or the soft-buffer manager holds its job.
      - ``a_ctx_held``
@@ -407,8 +415,11 @@ below, and the proof wrapper holds the same ones as immediate assertions.
    * - No two contexts with COMBINE or HARQ set and the same PID are past
        staging at once. A context is past staging in the load, ready,
        decode, output and write-back states, and while an aborted load or
-       decode, a due or running write-back, or a unit in the track still
-       holds its job.
+       decode, a due or running read-out that writes the record, held record
+       writes of a stopped read-out, or a unit in the track still holds its
+       job. An export job whose decode result is in and whose read-out writes
+       the soft output alone is not past staging, because the interlock does
+       not wait for a soft output.
      - ``a_interlock_pair``
 
 The descriptor fetch takes ten cycles per descriptor, so the real fetch
@@ -419,14 +430,17 @@ stopped it. The short tasks therefore replace ``wk_sched_fetch`` by
 ``wk_sched_fetch_stub.sv``. The stub takes one fetch at a time into the
 context that the scheduler reserved, like the real fetch, and ends it after
 one or more cycles with a staged job, a record or a drop. The job is a decode
-or an encode with any COMBINE and HARQ bits and a PID of 0 or 1, and COMBINE
-and HARQ are set on a staged job only for a decode, as validation demands.
+or an encode with any COMBINE, HARQ and EXPORT bits and a PID of 0 or 1, and
+these bits are set on a staged job only for a decode, as validation demands.
 Besides these fields, the scheduler's control reads only a job's queue and
 context. So, up to the two PID values, every sequence of fetch outcomes of
 the real unit is one of the stub's, and the short tasks check the rest of the
 scheduler against more behaviour, not less. With the stub, every
 reachability goal is hit by step 14, so the 15-step bound covers the first
-instance of each, and no more. ``bmc_full`` keeps the real fetch and checks
+instance of each, and no more. The two goals of the soft-output export, a
+read-out that writes both the record and the soft output and a load of a
+job of the same process while a read-out writes the soft output alone, are
+hit at steps 11 and 12. ``bmc_full`` keeps the real fetch and checks
 the same properties for the first 22 steps, which guards the real fetch's
 hand-over to the context logic rather than the buffer rules.
 
