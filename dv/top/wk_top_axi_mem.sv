@@ -42,6 +42,7 @@ module wk_top_axi_mem
     logic [1:0] resp;
     longint unsigned ready;
     int gate;
+    int log;
   } burst_t;
 
   typedef struct {
@@ -53,6 +54,7 @@ module wk_top_axi_mem
     int hold;
     int rule;
     int gate;
+    int log;
   } write_t;
 
   typedef struct {
@@ -238,6 +240,7 @@ module wk_top_axi_mem
       mem_line[line_addr] = line;
       mem_written[line_addr] = written | beat.strb;
     end
+    if (aw_queue[0].log >= 0) log_strobes(aw_queue[0].log, line_addr, beat.strb);
     if (beat.last != (aw_queue[0].beats == aw_queue[0].len)) begin
       $display("[%0d] ERROR WLAST %0b on beat %0d of a %0d-beat burst at 0x%012h", cycle,
                beat.last, aw_queue[0].beats, aw_queue[0].len + 1, aw_queue[0].addr);
@@ -256,6 +259,7 @@ module wk_top_axi_mem
         b.ready += longint'(aw_queue[0].hold);
       end
       b.gate = aw_queue[0].gate;
+      b.log  = aw_queue[0].log;
       if (b.gate >= 0) note_hold(b.gate, b.ready);
       resp_queue[aw_queue[0].id].push_back(b);
       void'(aw_queue.pop_front());
@@ -301,6 +305,7 @@ module wk_top_axi_mem
           b.ready += longint'(hold);
         end
         b.gate = gate;
+        b.log  = -1;
         if (gate >= 0) note_hold(gate, b.ready);
         read_queue[arid].push_back(b);
         begin
@@ -368,6 +373,7 @@ module wk_top_axi_mem
         w.gate = -1;
         apply_faults(1'b1, int'(awid), awaddr, w.len, w.resp, w.hold, w.rule, w.gate);
         check_record_write(awaddr, w.len);
+        w.log = log_write(int'(awid), awaddr, w.len, w.resp);
         aw_queue.push_back(w);
         begin
           automatic bus_event_t event_record;
@@ -406,6 +412,7 @@ module wk_top_axi_mem
                    head.resp);
         end
         note_beat(1'b1, head.addr, head.len, head.resp, 1'b1);
+        if (head.log >= 0) wr_log[head.log].b_cycle = cycle;
         void'(resp_queue[b_id].pop_front());
         if (head.resp == AxiRespOkay) snap_record(head.addr, head.len);
         b_busy = 1'b0;

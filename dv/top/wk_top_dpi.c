@@ -247,6 +247,41 @@ int wk_top_hq_record_load(int code, int k, int rv, int e, const svOpenArrayHandl
                         hq_llrs(cb));
 }
 
+/* Decode of one export job in its own mode, with its expected soft-output bytes. cb is the
+ * buffer that the decoder reads (combined when the job combines), burst the raw burst bytes. */
+int wk_top_se_expect(int code, int log_map, int k, int nwin, int p, int q0, int q1, int q2,
+                     int q3, int max_iter, int early_term, int rv, int e,
+                     const svOpenArrayHandle cb, const svOpenArrayHandle burst,
+                     const svOpenArrayHandle payload_bytes, const svOpenArrayHandle soft_bytes,
+                     int *half_iters, int *crc_pass, int *crc_rem, int *conflict) {
+  static int8_t xcb[TOP_MAX_NCB];
+  wk_dec_cfg cfg;
+  wk_dec_res res;
+  int rc;
+  memset(&cfg, 0, sizeof cfg);
+  memset(&res, 0, sizeof res);
+  memset(xcb, 0, sizeof xcb);
+  cfg.k = k;
+  cfg.nwin = nwin;
+  cfg.entry.p = p;
+  cfg.entry.q[0] = q0;
+  cfg.entry.q[1] = q1;
+  cfg.entry.q[2] = q2;
+  cfg.entry.q[3] = q3;
+  cfg.max_iter = max_iter;
+  cfg.early_term = early_term;
+  cfg.code = code == WK_CODE_DB ? WK_CODE_DB : WK_CODE_BINARY;
+  cfg.log_map = log_map != 0;
+  rc = wk_decode_export(&cfg, hq_llrs(cb), hq_bytes(payload_bytes), &res, xcb);
+  *half_iters = res.half_iters;
+  *crc_pass = res.crc_pass;
+  *crc_rem = (int)res.crc_rem;
+  *conflict = res.conflict;
+  if (rc < 0) return rc;
+  wk_export_bytes(cfg.code, k, rv, e, xcb, hq_llrs(cb), hq_llrs(burst), hq_llrs(soft_bytes));
+  return rc;
+}
+
 #ifdef __cplusplus
 }
 #endif

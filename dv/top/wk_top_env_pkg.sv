@@ -211,6 +211,16 @@ package wk_top_env_pkg;
       return mode < 0 ? pick_log_map() : mode != 0;
     endfunction
 
+    // Share of decode jobs with EXPORT, 0 for none. As with lm_pct, no random draw is taken at
+    // 0, so the runs without exports keep their seeds.
+    int se_pct = 0;
+
+    function bit pick_export();
+      if (se_pct <= 0) return 1'b0;
+      if (se_pct >= 100) return 1'b1;
+      return $urandom_range(99) < se_pct;
+    endfunction
+
     // Register access
     task reg_write(input int addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
       logic [1:0] resp;
@@ -403,6 +413,7 @@ package wk_top_env_pkg;
               "%s: %0d of %0d output bytes wrong", where, bad_bytes, job.out_bytes));
       end
       if (job.rec_check) check_harq_record(job);
+      if (job.export_soft) check_soft(job);
     endfunction
 
     // Records written into a ring never overtake the firmware
@@ -631,6 +642,7 @@ package wk_top_env_pkg;
         expect_mode_decode(job);
       end
       allow(job.out_addr, job.out_bytes);
+      se_attach(job, 1'b0);
       return job;
     endfunction
 
@@ -709,9 +721,312 @@ package wk_top_env_pkg;
       end
       stray = stray_writes();
       check(stray == 0, $sformatf("%0d bytes written outside every output buffer and ring", stray));
+      stray = soft_strays();
+      check(stray == 0, $sformatf("%0d soft-output bursts outside their buffers", stray));
       check(check_errors == 0, $sformatf("%0d checker failures", check_errors));
     endtask
 
+
+    // Soft-output export
+
+    byte se_soft[NcbMax];
+    byte unsigned se_payload[KMax/8];
+    bit se_armed;
+    int se_armed_misalign;
+
+    // Makes the next decode job built by decode_job or harq_job an export job, with its soft
+    // output misaligned by the given bytes (drawn when negative)
+    function void se_arm(int misalign = -1);
+      se_armed = 1'b1;
+      se_armed_misalign = misalign;
+    endfunction
+
+    // Called by the job builders while the model still holds the job's buffers: hq_cb and
+    // hq_llr for a HARQ job, the generator's own for the others
+    function void se_attach(wk_top_job job, bit from_harq);
+      int misalign = -1;
+      if (job.opcode != OpDecode) return;
+      if (se_armed) begin
+        se_armed = 1'b0;
+        misalign = se_armed_misalign;
+      end else if (!pick_export()) begin
+        return;
+      end
+      if (!from_harq) begin
+        wk_top_cb_copy(hq_cb);
+        for (int i = 0; i < job.e; i++) hq_llr[i] = byte'(wk_top_llr(i));
+      end
+      make_export(job, misalign);
+    endfunction
+
+    // Circular-buffer position of soft-output byte j
+    function int soft_position(wk_top_job job, int j);
+      int length = ncb(job.k, job.code);
+      return (job.rv * length / 4 + j) % length;
+    endfunction
+
+    // Turns a decode job into an export job whose expected soft output the model computes from
+    // the buffer its decoder reads (hq_cb) and its raw burst (hq_llr)
+    function void make_export(wk_top_job job, int misalign = -1);
+      int index = job.k / KStep - 1;
+      int p;
+      int q[4];
+      int half_iters;
+      int crc_pass;
+      int crc_rem;
+      int conflict;
+      int rc;
+      int bad = 0;
+      if (misalign < 0) misalign = $urandom_range(63);
+      job.export_soft = 1'b1;
+      job.soft_addr = alloc(job.e, misalign);
+      job.soft_check = 1'b1;
+      allow(job.soft_addr, job.e);
+      soft_region(job.soft_addr, job.e);
+      table_entry(job.code, index, p, q);
+      rc = wk_top_se_expect(
+          int'(job.code),
+          int'(job.log_map),
+          job.k,
+          nwin,
+          p,
+          q[0],
+          q[1],
+          q[2],
+          q[3],
+          job.max_iter,
+          int'(job.early_term),
+          job.rv,
+          job.e,
+          hq_cb,
+          hq_llr,
+          se_payload,
+          se_soft,
+          half_iters,
+          crc_pass,
+          crc_rem,
+          conflict
+      );
+      check(rc >= 0, $sformatf("model refused the export decode of %s", job.name()));
+      job.expect_soft = new[job.e];
+      foreach (job.expect_soft[j]) job.expect_soft[j] = 8'(se_soft[j]);
+
+      // The export changes nothing else of the decode
+      foreach (job.expect_out[i]) if (job.expect_out[i] != se_payload[i]) bad++;
+      check(bad == 0 && 8'(half_iters) == job.half_iters && 24'(crc_rem) == job.crc_rem &&
+                (crc_pass != 0) == job.flags[FlagCrcPass], $sformatf(
+            "%s: the model's export decode differs from its decode (%0d payload bytes, %0d half-iterations)",
+            job.name(),
+            bad,
+            half_iters
+            ));
+    endfunction
+
+    // Moves the soft-output buffer of a job, for jobs at the ends of the address space
+    function void soft_move(wk_top_job job, addr_t addr);
+      job.soft_addr = addr;
+      allow(addr, job.e);
+      soft_region(addr, job.e);
+    endfunction
+
+    function logic [7:0] soft_read(wk_top_job job, int j);
+      return mem_read_byte(job.soft_addr + addr_t'(j));
+    endfunction
+
+    // Write-log entries of a job's soft output, in AW order: every logged burst since the job
+    // was posted whose strobes reach into its buffer
+    function void soft_bursts(wk_top_job job, ref int list[$]);
+      longint lo = longint'(job.soft_addr);
+      longint hi = lo + longint'(job.e);
+      list.delete();
+      foreach (wr_log[i]) begin
+        if (wr_log[i].aw_cycle < job.posted_cycle || wr_log[i].first < 0) continue;
+        if (wr_log[i].last >= lo && wr_log[i].first < hi) list.push_back(i);
+      end
+    endfunction
+
+    // Last B response of a job's soft output, 0 when none
+    function longint unsigned soft_last_response(wk_top_job job);
+      int list[$];
+      longint unsigned last = 0;
+      soft_bursts(job, list);
+      foreach (list[n]) if (wr_log[list[n]].b_cycle > last) last = wr_log[list[n]].b_cycle;
+      return last;
+    endfunction
+
+    // AW handshake of the write that carried a job's completion record, 0 when none
+    function longint unsigned record_aw_cycle(wk_top_job job);
+      addr_t line = record_addr(job.queue, job.index) >> 5;
+      longint unsigned written = record_cycle(job.queue, job.index);
+      longint unsigned found = 0;
+      if (written == 0) written = cycle;
+      foreach (aw_events[i]) begin
+        if ((aw_events[i].addr >> 5) == line && aw_events[i].cycle <= written)
+          found = aw_events[i].cycle;
+      end
+      return found;
+    endfunction
+
+    // Scoreboard of a finished export job: the bytes against the model after a decode, the
+    // writes inside the buffer, in two pieces and before the completion record
+    function void check_soft(wk_top_job job);
+      longint lo = longint'(job.soft_addr);
+      longint hi = lo + longint'(job.e);
+      int length = ncb(job.k, job.code);
+      int k0 = job.rv * length / 4;
+      int split = length - k0;
+      bit wraps = k0 + job.e > length;
+      bit decoded = job.status == StatusOk || job.status == StatusCrcFail;
+      bit unwrapped_seen = 1'b0;
+      longint next_byte[2] = '{-1, -1};
+      longint unsigned completion = record_aw_cycle(job);
+      longint unsigned last_response = 0;
+      int open_bursts = 0;
+      int list[$];
+      string where = job.name();
+      soft_bursts(job, list);
+
+      foreach (list[n]) begin
+        wr_burst_t burst = wr_log[list[n]];
+        longint first = burst.first - lo;
+        longint last = burst.last - lo;
+        int piece = wraps && first >= split;
+        if (!soft_id(burst.id)) begin
+          check(0, $sformatf(
+                "%s: write on ID %0d at 0x%012h reaches into the soft output", where, burst.id,
+                burst.addr));
+          continue;
+        end
+        check(first >= 0 && last < job.e, $sformatf(
+              "%s: soft-output burst at 0x%012h writes bytes %0d to %0d of a buffer of %0d",
+              where,
+              burst.addr,
+              first,
+              last,
+              job.e
+              ));
+        if (wraps && first < split && last >= split) begin
+          check(0, $sformatf(
+                "%s: soft-output burst at 0x%012h holds bytes %0d to %0d of both pieces",
+                where,
+                burst.addr,
+                first,
+                last
+                ));
+        end
+        if (piece == 0) unwrapped_seen = 1'b1;
+        else if (unwrapped_seen) begin
+          check(0, $sformatf(
+                "%s: wrapped-piece burst of byte %0d issued at %0d after the unwrapped piece began",
+                where,
+                first,
+                burst.aw_cycle
+                ));
+        end
+        if (first <= next_byte[piece]) begin
+          check(0, $sformatf(
+                "%s: soft-output burst of byte %0d issued after the one of byte %0d", where, first,
+                next_byte[piece]));
+        end
+        next_byte[piece] = first;
+        if (burst.b_cycle == 0) open_bursts++;
+        else if (burst.b_cycle > last_response) last_response = burst.b_cycle;
+      end
+
+      // A job that never decoded writes no soft output
+      if (!decoded && job.half_iters == 0) begin
+        check(list.size() == 0, $sformatf(
+              "%s: %0d soft-output bursts of a job that did not decode", where, list.size()));
+      end
+
+      // Every record but a TIMEOUT waits for the soft output's responses
+      if (job.status != StatusTimeout && list.size() != 0) begin
+        check(open_bursts == 0 && completion > last_response, $sformatf(
+              "%s: completion issued at %0d, last soft-output response at %0d, %0d without one",
+              where,
+              completion,
+              last_response,
+              open_bursts
+              ));
+      end
+
+      if (decoded && job.soft_check) begin
+        int bad = 0;
+        for (int j = 0; j < job.e; j++) begin
+          addr_t addr = job.soft_addr + addr_t'(j);
+          if (!mem_byte_written(addr) || mem_read_byte(addr) != job.expect_soft[j]) begin
+            if (bad < 4) begin
+              note($sformatf(
+                   "%s: soft byte %0d (position %0d) at SOFT_ADDR+%0d: model %0d, block %0d%s",
+                   where,
+                   j,
+                   soft_position(
+                       job, j
+                   ),
+                   j,
+                   $signed(
+                       job.expect_soft[j]
+                   ),
+                   $signed(
+                       mem_read_byte(addr)
+                   ),
+                   mem_byte_written(
+                       addr
+                   ) ? "" : " (never written)"
+                   ));
+            end
+            bad++;
+          end
+        end
+        check(bad == 0, $sformatf(
+              "%s: %0d of %0d soft-output bytes differ from the model", where, bad, job.e));
+      end
+    endfunction
+
+    // Bursts on the soft-output IDs outside every soft-output buffer, and bursts of other IDs
+    // that write into one
+    function int soft_strays();
+      int stray = 0;
+      foreach (wr_log[i]) begin
+        bit bad;
+        if (wr_log[i].first < 0) continue;
+        if (soft_id(wr_log[i].id)) begin
+          bad = soft_holding(wr_log[i].first, wr_log[i].last) < 0;
+        end else begin
+          bad = 1'b0;
+          foreach (soft_lo[r]) begin
+            if (wr_log[i].last >= longint'(soft_lo[r]) && wr_log[i].first < longint'(soft_hi[r]))
+              bad = 1'b1;
+          end
+        end
+        if (bad) begin
+          if (stray < 4) begin
+            $display("[%0d] ERROR write on ID %0d at 0x%012h, bytes 0x%012h to 0x%012h", cycle,
+                     wr_log[i].id, wr_log[i].addr, wr_log[i].first, wr_log[i].last);
+          end
+          stray++;
+        end
+      end
+      return stray;
+    endfunction
+
+    // Decode jobs with EXPORT, built as decode_job and harq_job build them
+    function wk_top_job export_decode(int q, int k, int e, int rv, int max_iter, bit early_term,
+                                      channel_e channel, real snr, int misalign = 0,
+                                      bit code = 1'b0, int mode = -1, int soft_misalign = -1);
+      se_arm(soft_misalign);
+      return decode_job(q, k, e, rv, max_iter, early_term, channel, snr, misalign, code, mode);
+    endfunction
+
+    function wk_top_job export_harq(int q, wk_top_packet pkt, int rv, int e, int max_iter,
+                                    bit early_term, bit combine, bit harq, real snr,
+                                    channel_e channel = ChanAwgn, int seed = -1,
+                                    int misalign = 0, int mode = -1, real scale = 0.0,
+                                    int soft_misalign = -1);
+      se_arm(soft_misalign);
+      return harq_job(q, pkt, rv, e, max_iter, early_term, combine, harq, snr, channel, seed,
+                      misalign, mode, scale);
+    endfunction
 
     `include "wk_top_tests.svh"
 

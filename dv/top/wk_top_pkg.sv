@@ -149,6 +149,31 @@ package wk_top_pkg;
     output byte cb[]
   );
 
+  // Export decode of either code and mode, with the job's E soft-output bytes
+  import "DPI-C" function int wk_top_se_expect(
+    input int code,
+    input int log_map,
+    input int k,
+    input int nwin,
+    input int p,
+    input int q0,
+    input int q1,
+    input int q2,
+    input int q3,
+    input int max_iter,
+    input int early_term,
+    input int rv,
+    input int e,
+    input byte cb[],
+    input byte burst[],
+    output byte unsigned payload[],
+    output byte soft_bytes[],
+    output int half_iters,
+    output int crc_pass,
+    output int crc_rem,
+    output int conflict
+  );
+
   import "DPI-C" function int wk_top_llr(input int index);
   import "DPI-C" function void wk_top_cb_copy(output byte cb[]);
   import "DPI-C" function void wk_top_llr_scale(input real scale);
@@ -326,6 +351,8 @@ package wk_top_pkg;
     logic [15:0] seq;
     addr_t in_addr;
     addr_t out_addr;
+    bit export_soft;
+    addr_t soft_addr;
     logic [31:0] extra_word[int];
     int out_bytes;
     logic [7:0] expect_out[];
@@ -349,6 +376,10 @@ package wk_top_pkg;
     bit rec_written;
     logic [7:0] expect_rec[];
 
+    // Soft output: E bytes compared at completion when soft_check is set and the job decoded
+    bit soft_check;
+    logic [7:0] expect_soft[];
+
     // Seen
     longint unsigned posted_cycle;
     bit done;
@@ -364,7 +395,8 @@ package wk_top_pkg;
           4'(rv),
           3'd0,
           5'(max_iter),
-          2'd0,
+          1'b0,
+          export_soft,
           log_map,
           code,
           early_term,
@@ -380,6 +412,8 @@ package wk_top_pkg;
         5: value = {16'd0, in_addr[47:32]};
         6: value = out_addr[31:0];
         7: value = {16'd0, out_addr[47:32]};
+        8: value = soft_addr[31:0];
+        9: value = {16'd0, soft_addr[47:32]};
         default: value = '0;
       endcase
       if (extra_word.exists(w)) value = value ^ extra_word[w];
@@ -393,6 +427,7 @@ package wk_top_pkg;
       if (harq) flags = {flags, " HARQ"};
       if (code) flags = {flags, " DB"};
       if (log_map) flags = {flags, " LOG_MAP"};
+      if (export_soft) flags = {flags, " EXPORT"};
       return $sformatf(
           "q%0d[%0d] tag %04h K=%0d E=%0d rv=%0d%s", queue, index, tag, k, e, rv, flags
       );
@@ -443,6 +478,78 @@ package wk_top_pkg;
     addr_t first = {addr[AddrWidth-1:5], 5'd0};
     addr_t last = first + addr_t'((len + 1) * BeatBytes - 1);
     return (last >= lo) && (first < hi);
+  endfunction
+
+  // Soft-output buffers and the write bursts that concern them. The memory model logs every
+  // burst on the soft-output IDs (interface specification, AXI IDs and held responses) and
+  // every other burst that touches a soft-output buffer, with the bytes its strobes cover.
+  localparam int SoftIdFirst = 8;
+  localparam int SoftIdLast = 9;
+
+  typedef struct {
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+    int id;
+    addr_t addr;
+    int len;
+    logic [1:0] resp;
+    longint first;
+    longint last;
+  } wr_burst_t;
+
+  wr_burst_t wr_log[$];
+  longint unsigned soft_lo[$];
+  longint unsigned soft_hi[$];
+
+  function automatic bit soft_id(int id);
+    return id >= SoftIdFirst && id <= SoftIdLast;
+  endfunction
+
+  // A buffer may end exactly at 2^48, so the bounds are kept as longint
+  function automatic void soft_region(addr_t lo, int bytes);
+    soft_lo.push_back(longint'(lo));
+    soft_hi.push_back(longint'(lo) + longint'(bytes));
+  endfunction
+
+  function automatic bit soft_touched(addr_t addr, int len);
+    longint unsigned first = longint'({addr[AddrWidth-1:5], 5'd0});
+    longint unsigned last = first + longint'((len + 1) * BeatBytes - 1);
+    foreach (soft_lo[i]) if (last >= soft_lo[i] && first < soft_hi[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Soft-output buffer that holds the byte range [first, last], or -1
+  function automatic int soft_holding(longint first, longint last);
+    foreach (soft_lo[i]) begin
+      if (first >= longint'(soft_lo[i]) && last < longint'(soft_hi[i])) return i;
+    end
+    return -1;
+  endfunction
+
+  // Index of a new burst in the write log, or -1 when it concerns no soft output
+  function automatic int log_write(int id, addr_t addr, int len, logic [1:0] resp);
+    wr_burst_t entry;
+    if (!soft_id(id) && !soft_touched(addr, len)) return -1;
+    entry.aw_cycle = cycle;
+    entry.b_cycle = 0;
+    entry.id = id;
+    entry.addr = addr;
+    entry.len = len;
+    entry.resp = resp;
+    entry.first = -1;
+    entry.last = -1;
+    wr_log.push_back(entry);
+    return wr_log.size() - 1;
+  endfunction
+
+  function automatic void log_strobes(int index, addr_t line_addr, strb_t strb);
+    for (int b = 0; b < BeatBytes; b++) begin
+      if (strb[b]) begin
+        longint addr = longint'({line_addr, 5'd0}) + longint'(b);
+        if (wr_log[index].first < 0 || addr < wr_log[index].first) wr_log[index].first = addr;
+        if (addr > wr_log[index].last) wr_log[index].last = addr;
+      end
+    end
   endfunction
 
   // Records that a test writes into memory before a job reads them

@@ -333,6 +333,7 @@ function wk_top_job harq_job(int q, wk_top_packet pkt, int rv, int e, int max_it
     foreach (job.expect_rec[i]) job.expect_rec[i] = hq_record[i];
     pkt.record = job.expect_rec;
   end
+  se_attach(job, 1'b1);
   return job;
 endfunction
 
