@@ -116,3 +116,10 @@ test-top: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
 
 perf: $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top
 	$(call top_run,$(TOP_PERF_RUNS))
+
+# Soft-output export
+TOP_CI_RUNS += se_decode:501:8 se_decode:502:2 se_stop:503:8 se_stop:504:2 \
+	se_saturated:505:8 se_saturated:506:2 se_combine:507:8 se_combine:508:2 \
+	se_writeback:509:8 se_writeback:510:2 se_validation:511:8 se_validation:512:2 \
+	se_caps:513:8 se_caps:514:2 se_mixed:515:8 se_mixed:516:2 \
+	se_random_mixed:517:8 se_random_mixed:518:8 se_random_mixed:519:2
