@@ -28,6 +28,8 @@ module wk_siso_order
     output logic [ExtWidth-1:0] wr_ext11,
     output logic [1:0] wr_dec,
     output logic [1:0] wr_oth,
+    output logic [1:0][LlrWidth-1:0] exp_sys,
+    output logic [1:0][LlrWidth-1:0] exp_par,
 
     // The array checks only the order's sign, at elaboration
     output logic [31:0] order,

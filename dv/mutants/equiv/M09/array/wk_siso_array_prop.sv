@@ -15,6 +15,7 @@ module wk_siso_array_prop
     input logic hi_interleaved,
     input code_e code,
     input logic log_map,
+    input logic export_soft,
     input logic [3:0] hi_iter,
     input logic [SegLenWidth-1:0] seg_len,
     input logic abort,
@@ -42,6 +43,7 @@ module wk_siso_array_prop
   assign ctl.hi_interleaved = hi_interleaved;
   assign ctl.code = code;
   assign ctl.log_map = log_map;
+  assign ctl.export_soft = export_soft;
   assign ctl.hi_iter = hi_iter;
   assign ctl.seg_len = seg_len;
   assign ctl.abort = abort;

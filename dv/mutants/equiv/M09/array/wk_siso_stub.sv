@@ -29,7 +29,9 @@ module wk_siso
     output logic [1:0][ExtWidth-1:0] wr_ext,
     output logic [ExtWidth-1:0] wr_ext11,
     output logic [1:0] wr_dec,
-    output logic [1:0] wr_oth
+    output logic [1:0] wr_oth,
+    output logic [1:0][LlrWidth-1:0] exp_sys,
+    output logic [1:0][LlrWidth-1:0] exp_par
 );
   (* anyseq *) metric_vec_t fresh_beta;
   (* anyseq *) metric_vec_t fresh_alpha;
@@ -37,12 +39,16 @@ module wk_siso
   (* anyseq *) logic [ExtWidth-1:0] fresh_ext11;
   (* anyseq *) logic [1:0] fresh_dec;
   (* anyseq *) logic [1:0] fresh_oth;
+  (* anyseq *) logic [1:0][LlrWidth-1:0] fresh_exp_sys;
+  (* anyseq *) logic [1:0][LlrWidth-1:0] fresh_exp_par;
 
   assign beta_end = fresh_beta;
   assign wr_ext = fresh_ext;
   assign wr_ext11 = fresh_ext11;
   assign wr_dec = fresh_dec;
   assign wr_oth = fresh_oth;
+  assign exp_sys = fresh_exp_sys;
+  assign exp_par = fresh_exp_par;
 
   logic stepped_q;
   metric_vec_t alpha_end_q;

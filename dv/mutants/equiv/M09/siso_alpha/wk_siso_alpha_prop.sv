@@ -50,7 +50,9 @@ module wk_siso_alpha_prop
       .wr_ext       (),
       .wr_ext11     (),
       .wr_dec       (),
-      .wr_oth       ()
+      .wr_oth       (),
+      .exp_sys      (),
+      .exp_par      ()
   );
 
   logic init = 1'b1;

@@ -39,6 +39,12 @@ select -assert-count 1 wk_fec/w:siso_ctl.log_map %ci1 wk_fec/c:u_iter_ctrl %i
 select -assert-none wk_fec/w:siso_ctl.log_map %ci1 wk_fec/w:siso_ctl.log_map %d wk_fec/c:u_iter_ctrl %d
 select -assert-count 1 wk_fec/w:siso_ctl.log_map %co1 wk_fec/c:u_siso_array %i
 
+# siso_ctl.export_soft, driven by u_iter_ctrl alone and read by u_siso_array
+select -assert-count 1 wk_fec/w:siso_ctl.export_soft
+select -assert-count 1 wk_fec/w:siso_ctl.export_soft %ci1 wk_fec/c:u_iter_ctrl %i
+select -assert-none wk_fec/w:siso_ctl.export_soft %ci1 wk_fec/w:siso_ctl.export_soft %d wk_fec/c:u_iter_ctrl %d
+select -assert-count 1 wk_fec/w:siso_ctl.export_soft %co1 wk_fec/c:u_siso_array %i
+
 # siso_ctl.hi_iter, driven by u_iter_ctrl alone and read by u_siso_array
 select -assert-count 1 wk_fec/w:siso_ctl.hi_iter
 select -assert-count 1 wk_fec/w:siso_ctl.hi_iter %ci1 wk_fec/c:u_iter_ctrl %i
@@ -101,6 +107,12 @@ select -assert-count 1 wk_fec/w:siso_ctl.log_map
 select -assert-count 1 wk_fec/w:siso_ctl.log_map %ci1 wk_fec/c:u_iter_ctrl %i
 select -assert-none wk_fec/w:siso_ctl.log_map %ci1 wk_fec/w:siso_ctl.log_map %d wk_fec/c:u_iter_ctrl %d
 select -assert-count 1 wk_fec/w:siso_ctl.log_map %co1 wk_fec/c:u_siso_array %i
+
+# siso_ctl.export_soft, driven by u_iter_ctrl alone and read by u_siso_array
+select -assert-count 1 wk_fec/w:siso_ctl.export_soft
+select -assert-count 1 wk_fec/w:siso_ctl.export_soft %ci1 wk_fec/c:u_iter_ctrl %i
+select -assert-none wk_fec/w:siso_ctl.export_soft %ci1 wk_fec/w:siso_ctl.export_soft %d wk_fec/c:u_iter_ctrl %d
+select -assert-count 1 wk_fec/w:siso_ctl.export_soft %co1 wk_fec/c:u_siso_array %i
 
 # siso_ctl.hi_iter, driven by u_iter_ctrl alone and read by u_siso_array
 select -assert-count 1 wk_fec/w:siso_ctl.hi_iter
