@@ -32,6 +32,8 @@ typedef struct {
   int iterations;
   int combine;
   int labelling;
+  int log_map;
+  double apriori_scale;
   double start_db;
   double step_db;
   int points;
@@ -156,6 +158,7 @@ static int run_block(const bicm_setup *setup, double es_n0_db, uint64_t seed) {
   cfg.entry = setup->entry;
   cfg.max_iter = setup->iterations;
   cfg.code = code;
+  cfg.log_map = setup->log_map;
 
   for (int pass = 1; pass <= setup->passes; pass++) {
     for (int b = 0; b < bursts; b++) demap(e, rx[b], n0, apriori[b], llr[b]);
@@ -196,12 +199,12 @@ static int run_block(const bicm_setup *setup, double es_n0_db, uint64_t seed) {
         if (code != WK_CODE_DB && p >= 3 * k)
           apriori[b][n] = 0.0;
         else if (setup->fixed)
-          apriori[b][n] =
-              (setup->combine == EXPORT_COMBINED ? xcb[p] : soft[n]) / UNITS_PER_NAT;
+          apriori[b][n] = setup->apriori_scale *
+                          (setup->combine == EXPORT_COMBINED ? xcb[p] : soft[n]) / UNITS_PER_NAT;
         else
-          apriori[b][n] = setup->combine == EXPORT_COMBINED
-                              ? x_float[p]
-                              : x_float[p] + cb_float[p] - llr[b][n];
+          apriori[b][n] = setup->apriori_scale * (setup->combine == EXPORT_COMBINED
+                                                      ? x_float[p]
+                                                      : x_float[p] + cb_float[p] - llr[b][n]);
       }
     }
   }
@@ -278,7 +281,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: wk_bicm [-x binary|db] [-k K] [-d fixed|float] [-c none|own|combined]\n"
           "               [-l sp|gray] [-p passes] [-i iterations] [-b start dB] [-t step dB]\n"
-          "               [-n points] [-j workers] [-m errors] [-M blocks]\n");
+          "               [-n points] [-j workers] [-m errors] [-M blocks] [-L]\n"
+          "               [-a a-priori scale]\n");
   exit(2);
 }
 
@@ -295,9 +299,10 @@ int main(int argc, char **argv) {
   setup.workers = 3;
   setup.min_errors = 100;
   setup.max_blocks = 60000;
+  setup.apriori_scale = 1.0;
 
   int opt;
-  while ((opt = getopt(argc, argv, "x:k:d:c:l:p:i:b:t:n:j:m:M:")) != -1) {
+  while ((opt = getopt(argc, argv, "x:k:d:c:l:p:i:b:t:n:j:m:M:La:")) != -1) {
     switch (opt) {
       case 'x': setup.code = strcmp(optarg, "db") == 0 ? WK_CODE_DB : WK_CODE_BINARY; break;
       case 'k': setup.k = atoi(optarg); break;
@@ -316,6 +321,8 @@ int main(int argc, char **argv) {
       case 'j': setup.workers = atoi(optarg); break;
       case 'm': setup.min_errors = atoi(optarg); break;
       case 'M': setup.max_blocks = atoi(optarg); break;
+      case 'L': setup.log_map = 1; break;
+      case 'a': setup.apriori_scale = atof(optarg); break;
       default: usage();
     }
   }
@@ -339,8 +346,11 @@ int main(int argc, char **argv) {
          setup.code ? "double-binary" : "binary", setup.k, setup.e,
          setup.labelling == LABEL_GRAY ? "Gray" : "set-partitioning",
          setup.fixed ? "fixed-point" : "floating-point",
-         setup.fixed ? "max-log, 4 units per nat" : "log-MAP", setup.passes, setup.iterations,
-         export_names[setup.combine], setup.workers);
+         setup.fixed ? (setup.log_map ? "log-MAP, 4 units per nat" : "max-log, 4 units per nat")
+                     : "log-MAP",
+         setup.passes, setup.iterations, export_names[setup.combine], setup.workers);
+  if (setup.apriori_scale != 1.0)
+    printf("bicm: the demapper scales its a-priori input by %.3g\n", setup.apriori_scale);
   fflush(stdout);
 
   static bicm_point point[MAX_POINTS];
