@@ -15,6 +15,7 @@ dv/formal/wk_sched_own_sva.sv
 dv/sched/wk_sched_bind.sv
 dv/sched/wk_rr_checker.sv
 dv/sched/wk_rr_combine_checker.sv
+dv/sched/wk_rr_soft_checker.sv
 dv/sched/wk_rr_bind.sv
 dv/sb/wk_softbuf_checker.sv
 dv/sb/wk_softbuf_bind.sv

@@ -29,6 +29,7 @@ module tb_sb;
   wk_dma_rd_if llr_rd ();
   wk_dma_rd_if rec_rd ();
   wk_dma_wr_if rec_wr ();
+  wk_dma_wr_if soft_wr ();
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
   wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
   cfg_t cfg;
@@ -41,8 +42,9 @@ module tb_sb;
       .load  (load.unit),
       .llr_rd(llr_rd.client),
       .llr_wr(llr_wr.unit),
-      .llr_rb(llr_rb.unit),
-      .sb    (sb.rr)
+      .llr_rb  (llr_rb.unit),
+      .sb      (sb.rr),
+      .dma_soft(soft_wr.client)
   );
 
   wk_softbuf u_sb (
@@ -73,6 +75,12 @@ module tb_sb;
       .port (rec_wr.dma)
   );
 
+  tb_sb_wr_dma u_soft_dma (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (soft_wr.dma)
+  );
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > CycleLimit) begin
@@ -85,6 +93,8 @@ module tb_sb;
   // LLR buffers: writes from the load, two-cycle read-back for the write-back
   logic [LlrWidth-1:0] lmem[2][3][MaxSegLen][NumSiso];
   logic [LlrWidth-1:0] ltail[2][NumTail];
+  logic [LlrWidth-1:0] xmem[2][3][MaxSegLen][NumSiso];
+  logic [1:0][NumSiso-1:0][LlrWidth-1:0] rb_pipe_exp;
   int bad_writes = 0;
   logic [1:0] rb_pipe_valid;
   logic [1:0][NumSiso-1:0][LlrWidth-1:0] rb_pipe_data;
@@ -107,13 +117,16 @@ module tb_sb;
       offset = 2 * int'(llr_rb.pair) + int'(llr_rb.odd);
       for (int d = 0; d < NumSiso; d++) begin
         rb_pipe_data[0][d] <= lmem[llr_rb.buf_sel][llr_rb.stream][offset][d];
+        rb_pipe_exp[0][d]  <= xmem[llr_rb.buf_sel][llr_rb.stream][offset][d];
       end
     end
     rb_pipe_data[1] <= rb_pipe_data[0];
+    rb_pipe_exp[1]  <= rb_pipe_exp[0];
   end
 
   assign llr_rb.data_valid = rb_pipe_valid[1];
   assign llr_rb.data = rb_pipe_data[1];
+  assign llr_rb.exp_data = rb_pipe_exp[1];
   always_comb begin
     for (int m = 0; m < NumTail; m++) llr_rb.tail[m] = ltail[llr_rb.buf_sel][m];
   end
@@ -207,6 +220,10 @@ module tb_sb;
     int seq;
     bit combine;
     bit code;
+    bit record;
+    bit export_soft;
+    longint in_addr;
+    longint soft_addr;
   } job_s;
 
   typedef struct {
@@ -249,8 +266,11 @@ module tb_sb;
   endtask
 
   // Burst in memory and the model's expected buffer
+  longint last_in_addr;
+
   task automatic make_burst(input job_s job, output longint in_addr);
     in_addr = (longint'($urandom_range(1023)) << 20) + longint'($urandom_range(4095));
+    last_in_addr = in_addr;
     for (int n = 0; n < job.e; n++) begin
       burst[n] = byte'($urandom_range(90) - 45);
       mem[in_addr+n] = burst[n];
@@ -289,10 +309,20 @@ module tb_sb;
   endtask
 
   // Write-back of buffer buf_sel, abort after abort_after cycles when not negative
+  phase_e wb_phase;
+  int wb_done_cycle;
+
   task automatic run_wb(input job_s job, input bit buf_sel, input int abort_after,
                         output status_e status, output int cycles, output int released_at);
     int start_cycle;
     wb.job <= '0;
+    wb.record <= job.record;
+    wb.job.export_soft <= job.export_soft;
+    wb.job.combine <= job.combine;
+    wb.job.e <= EWidth'(job.e);
+    wb.job.rv <= 2'(job.rv);
+    wb.job.in_addr <= AddrWidth'(job.in_addr);
+    wb.job.soft_addr <= AddrWidth'(job.soft_addr);
     wb.job.code <= code_e'(job.code);
     wb.job.k <= KWidth'(job.k);
     wb.job.pid <= PidWidth'(job.pid);
@@ -312,6 +342,8 @@ module tb_sb;
     end
     wb.abort <= 1'b0;
     status = wb.done_status;
+    wb_phase = wb.done_phase;
+    wb_done_cycle = u_soft_dma.now;
     wb_issued = wb.issued;
     cycles = cycle - start_cycle;
     repeat (4) @(posedge clk);
@@ -362,6 +394,10 @@ module tb_sb;
     job.seq = $urandom_range(65535);
     job.combine = combine;
     job.code = 1'b0;
+    job.record = 1'b1;
+    job.export_soft = 1'b0;
+    job.in_addr = 0;
+    job.soft_addr = 0;
     return job;
   endfunction
 
@@ -477,6 +513,8 @@ module tb_sb;
     end
   endtask
 
+  `include "tb_sb_export.svh"
+
   initial begin
     load_result_s result;
     load_result_s plain;
@@ -498,6 +536,7 @@ module tb_sb;
     wb.abort = 1'b0;
     wb.job = '0;
     wb.buf_sel = 1'b0;
+    wb.record = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -754,6 +793,7 @@ module tb_sb;
     end
 
     db_records();
+    export_tests();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -13,6 +13,8 @@ module tb_sb_rd_dma
   int error_beat = -1;
   bit stall = 1'b0;
   int requests = 0;
+  int now = 0;
+  int error_cycle = -1;
 
   longint addr;
   int left;
@@ -25,6 +27,7 @@ module tb_sb_rd_dma
   assign port.axi_pending = active && left > 0;
 
   always @(posedge clk) begin
+    now <= now + 1;
     port.axi_beat <= 1'b0;
     if (!rst_n) begin
       active <= 1'b0;
@@ -56,6 +59,7 @@ module tb_sb_rd_dma
           port.axi_beat  <= 1'b1;
           port.dat_data  <= '0;
           if (beat == error_beat) begin
+            error_cycle <= now + 1;
             port.dat_error <= 1'b1;
             port.dat_last <= 1'b1;
             port.dat_count <= '0;

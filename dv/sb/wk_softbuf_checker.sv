@@ -70,16 +70,18 @@ module wk_softbuf_checker
       sb.ro_buf
   ));
 
-  // An aborted read-out may drop its word
+  // A read-out that is aborted or stopped by an error may drop its word
   logic ro_stopping;
+  logic ro_halt;
+  assign ro_halt = sb.ro_abort || sb.ro_stop || sb.so_error || sb.rb_error;
   always_ff @(posedge clk) begin
     if (!rst_n || sb.ro_done) ro_stopping <= 1'b0;
-    else if (sb.ro_abort) ro_stopping <= 1'b1;
+    else if (ro_halt) ro_stopping <= 1'b1;
   end
 
   a_wb_word_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sb.wb_valid && !sb.wb_ready && !sb.ro_abort && !ro_stopping |=> sb.wb_valid);
+      sb.wb_valid && !sb.wb_ready && !ro_halt && !ro_stopping |=> sb.wb_valid);
 
   a_wb_word_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,6 +96,41 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sb.wb_valid && sb.wb_last |->
       sb.wb_count == ((sb.ro_code == CodeDoubleBinary) ? 4'd8 : 4'd4));
+
+  // Stop rule of the record write: no beat on offer while stopped, and a stop only on a
+  // request that the client runs
+  a_wr_no_beat_at_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.stop |-> !rec_wr.dat_valid);
+
+  a_wr_stop_in_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr.stop |-> rec_wr.busy || rec_wr.done);
+
+  // A read-out without record issues no record write, so the process interlock never
+  // holds for it
+  logic record_job;
+  always_ff @(posedge clk) begin
+    if (!rst_n) record_job <= 1'b0;
+    else if (wb.start_valid && wb.start_ready) record_job <= wb.record;
+  end
+
+  a_export_only_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !wb_idle && !record_job |-> !rec_wr.req_valid && !wb.issued);
+
+  // Status and phase agree, and the soft output is over at done
+  a_done_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.done |-> (wb.done_status == StatusOk) == (wb.done_phase == PhaseNone));
+
+  a_done_soft_over :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> !wb.pending);
+
+  a_pending_view :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.pending == sb.so_pending);
+
+  a_waiting_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.waiting |-> wb.waiting_phase inside {PhaseRecordWrite, PhaseSoftOutput, PhaseLlrRead});
 
   // Record beats reach rate recovery only after an accepted header
   logic hdr_accepted;

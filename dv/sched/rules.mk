@@ -12,11 +12,13 @@ SCHED_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_fetch_if.sv rtl/if/wk_dma_rd_if.sv r
 SCHED_TB_DEPS := $(filter-out -f rtl/sched/sched.f,$(SCHED_TB_SRC)) rtl/sched/sched.f \
 	$(wildcard rtl/sched/*.sv)
 
-RR_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_llr_wr_if.sv \
+RR_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_dma_rd_if.sv rtl/if/wk_dma_wr_if.sv \
+	rtl/if/wk_llr_wr_if.sv \
 	rtl/if/wk_llr_rb_if.sv rtl/if/wk_sb_if.sv rtl/common/wk_ram_1r1w.sv -f rtl/rr/rr.f dv/model/wk_model_dpi_pkg.sv dv/sched/wk_rr_checker.sv \
-	dv/sched/wk_rr_combine_checker.sv dv/sched/wk_rr_bind.sv dv/sched/wk_rr_tb.sv
+	dv/sched/wk_rr_combine_checker.sv dv/sched/wk_rr_soft_checker.sv dv/sched/wk_rr_bind.sv \
+	dv/sched/wk_rr_tb.sv
 RR_TB_DEPS := $(filter-out -f rtl/rr/rr.f,$(RR_TB_SRC)) rtl/rr/rr.f $(wildcard rtl/rr/*.sv) \
-	$(MODEL_SRC)
+	dv/sched/wk_rr_tb_readout.svh $(MODEL_SRC)
 
 UNIT_TESTS += test-sched
 .PHONY: test-sched
@@ -29,7 +31,7 @@ $(SCHED_BUILD)/sched/Vwk_sched_tb: $(SCHED_TB_DEPS)
 $(SCHED_BUILD)/rr%/Vwk_rr_tb: $(RR_TB_DEPS)
 	mkdir -p $(@D)
 	$(VERILATOR) $(SCHED_SIM_FLAGS) --top-module wk_rr_tb -GNumSiso=$* --Mdir $(SCHED_BUILD)/rr$* \
-		-o Vwk_rr_tb -LDFLAGS -lm $(RR_TB_SRC) $(MODEL_SRC)
+		-o Vwk_rr_tb -LDFLAGS -lm -Idv/sched $(RR_TB_SRC) $(MODEL_SRC)
 
 # Every test runs even when an earlier one fails. A mutant copy (WK_STOP_ON_FAIL) builds
 # each bench only after the one before has passed.

@@ -17,7 +17,7 @@ bind wk_rate_recovery wk_rr_checker u_checker (
     .req_busy        (llr_rd.busy),
     .req_beat        (llr_rd.axi_beat || (combine && sb.rd_beat)),
     .req_abort       (abort_pending),
-    .load_stopped    (abort_seen || failed),
+    .load_stopped    (abort_seen || failed || ro_halt),
     .waiting         (load.waiting),
     .load_done       (load.done),
     .llr_valid       (llr_wr.valid),
@@ -44,7 +44,7 @@ bind wk_rr_combine wk_rr_combine_checker #(
     .clk        (clk),
     .rst_n      (rst_n),
     .queue_count(queue_count),
-    .chunk_valid(chunk_valid),
+    .chunk_valid(chunk_valid && burst_on),
     .chunk_take (chunk_take),
     .readout    (readout),
     .combine    (combine),
@@ -54,4 +54,22 @@ bind wk_rr_combine wk_rr_combine_checker #(
     .chunk_npos (chunk_npos),
     .rec_valid  (rec_valid),
     .rec_ready  (rec_ready)
+);
+
+bind wk_rr_soft wk_rr_soft_checker #(
+    .QueueBytes(QueueBytes),
+    .FillWidth (FillWidth)
+) u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pending   (pending),
+    .stopping  (stopping),
+    .abort     (abort),
+    .fill      (fill),
+    .pop       (pop),
+    .word_bytes(word_bytes),
+    .dma       (dma),
+    .req_addr  (dma.req_addr),
+    .req_len   (dma.req_len),
+    .dat_count (dma.dat_count)
 );

@@ -1,4 +1,5 @@
-// Rate recovery unit test against the reference model's de-rate-matching
+// Rate recovery unit test against the reference model's de-rate-matching, and of its
+// read-out with the record stream and the soft output
 module wk_rr_tb;
   import wk_pkg::*;
 
@@ -34,6 +35,7 @@ module wk_rr_tb;
   wk_llr_wr_if #(.NumSiso(NumSiso)) llr_wr ();
   wk_llr_rb_if #(.NumSiso(NumSiso)) llr_rb ();
   wk_sb_if sb ();
+  wk_dma_wr_if soft_wr ();
 
   wk_rate_recovery #(
       .NumSiso(NumSiso)
@@ -43,20 +45,11 @@ module wk_rr_tb;
       .load  (load.unit),
       .llr_rd(llr_rd.client),
       .llr_wr(llr_wr.unit),
-      .llr_rb(llr_rb.unit),
-      .sb    (sb.rr)
+      .llr_rb  (llr_rb.unit),
+      .sb      (sb.rr),
+      .dma_soft(soft_wr.client)
   );
 
-  // No read-out here: that side of the soft-buffer manager stays idle (dv/sb covers it)
-  assign llr_rb.data_valid = 1'b0;
-  assign llr_rb.data = '0;
-  assign llr_rb.tail = '0;
-  assign sb.ro_valid = 1'b0;
-  assign sb.ro_buf = 1'b0;
-  assign sb.ro_k = '0;
-  assign sb.ro_code = CodeBinary;
-  assign sb.ro_abort = 1'b0;
-  assign sb.wb_ready = 1'b0;
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -286,6 +279,8 @@ module wk_rr_tb;
     end
   endfunction
 
+  longint last_addr;
+
   // One complete load checked against the model
   task automatic load_and_check(input int k, input int e, input int rv, input bit buf_sel,
                                 output int cycles);
@@ -295,6 +290,7 @@ module wk_rr_tb;
     int errors;
     seg_len = k / NumSiso;
     addr = (longint'($urandom) << 12) + longint'($urandom_range(4095));
+    last_addr = addr;
     for (int n = 0; n < e; n++) begin
       burst[n] = byte'($urandom);
       mem[addr+n] = burst[n];
@@ -354,6 +350,8 @@ module wk_rr_tb;
             "combining load K=%0d took %0d of %0d record bytes", k, rec_taken, rec_ncb));
     end
   endtask
+
+  `include "wk_rr_tb_readout.svh"
 
   initial begin
     int cycles;
@@ -476,6 +474,8 @@ module wk_rr_tb;
     load_and_check(2112, 3 * 2112, 3, 1'b1, cycles);
     code_next = 1'b0;
     load_and_check(256, 780, 3, 1'b0, cycles);
+
+    readout_tests();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -1,5 +1,6 @@
-// Rate recovery to soft-buffer manager: the record stream of a combining load and the
-// read-out stream of a write-back. The code of the job sets Ncb and the record's CODE flag.
+// Rate recovery to soft-buffer manager: the record stream of a combining load, and the
+// read-out of a decoded job, which streams the record back here and writes the soft output
+// on its own DMA client. The code of the job sets Ncb and the record's CODE flag.
 interface wk_sb_if;
   import wk_pkg::*;
 
@@ -39,6 +40,22 @@ interface wk_sb_if;
   code_e ro_code;
   logic ro_abort;
 
+  // Soft output of the read-out
+  logic ro_record;
+  logic ro_export;
+  logic ro_combine;
+  logic [EWidth-1:0] ro_e;
+  logic [1:0] ro_rv;
+  logic [AddrWidth-1:0] ro_in_addr;
+  logic [AddrWidth-1:0] ro_soft_addr;
+  logic ro_stop;
+  logic so_abort;
+  logic so_pending;
+  logic so_waiting;
+  logic so_error;
+  logic rb_waiting;
+  logic rb_error;
+
   logic wb_valid;
   logic wb_ready;
   logic [WordBytes*8-1:0] wb_data;
@@ -74,6 +91,20 @@ interface wk_sb_if;
       input ro_k,
       input ro_code,
       input ro_abort,
+      input ro_record,
+      input ro_export,
+      input ro_combine,
+      input ro_e,
+      input ro_rv,
+      input ro_in_addr,
+      input ro_soft_addr,
+      input ro_stop,
+      input so_abort,
+      output so_pending,
+      output so_waiting,
+      output so_error,
+      output rb_waiting,
+      output rb_error,
       output wb_valid,
       input wb_ready,
       output wb_data,
@@ -109,6 +140,20 @@ interface wk_sb_if;
       output ro_k,
       output ro_code,
       output ro_abort,
+      output ro_record,
+      output ro_export,
+      output ro_combine,
+      output ro_e,
+      output ro_rv,
+      output ro_in_addr,
+      output ro_soft_addr,
+      output ro_stop,
+      output so_abort,
+      input so_pending,
+      input so_waiting,
+      input so_error,
+      input rb_waiting,
+      input rb_error,
       input wb_valid,
       output wb_ready,
       input wb_data,
@@ -132,6 +177,13 @@ interface wk_sb_if;
       input ro_ready,
       input ro_buf,
       input ro_abort,
+      input ro_record,
+      input ro_export,
+      input ro_stop,
+      input so_abort,
+      input so_pending,
+      input so_error,
+      input rb_error,
       input wb_valid,
       input wb_ready,
       input wb_count,

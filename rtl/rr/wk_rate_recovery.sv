@@ -5,6 +5,8 @@
 // burst in the same order. The walk cuts chunks of up to eight positions, byte queues
 // supply their LLRs, and the column store turns them into whole words. A write-back
 // read-out runs the store backwards and takes the unit ahead of a load not yet started.
+// The same walk feeds the record stream and the soft output of an export job, and one that
+// combines reads its burst again, as a load does, to take it off the combined LLR.
 // The job's code sets the buffer: Ncb = 3K+12 with the 12 tail positions after the parity
 // columns for the binary code, Ncb = 3K and no tail for the double-binary code, whose load
 // writes no tail LLR.
@@ -20,7 +22,8 @@ module wk_rate_recovery
     wk_dma_rd_if.client llr_rd,
     wk_llr_wr_if.unit   llr_wr,
     wk_llr_rb_if.unit   llr_rb,
-    wk_sb_if.rr         sb
+    wk_sb_if.rr         sb,
+    wk_dma_wr_if.client dma_soft
 );
   localparam int SegWidth = (NumSiso > 1) ? $clog2(NumSiso) : 1;
   localparam int SegLog = $clog2(NumSiso);
@@ -69,6 +72,9 @@ module wk_rate_recovery
   logic [SeqWidth-1:0] job_seq;
   code_e job_code;
   logic job_db;
+  logic [AddrWidth-1:0] job_soft_addr;
+  logic job_record;
+  logic job_export;
 
   // Derived sizes
   logic [RowWidth-1:0] rows;
@@ -96,6 +102,8 @@ module wk_rate_recovery
   logic rec_crc_ok;
   logic rec_abort_sent;
   phase_e fail_phase;
+  logic reread;
+  logic ro_halt;
 
   // Byte queues and combining
   logic all_in;
@@ -114,6 +122,20 @@ module wk_rate_recovery
   logic ro_empty;
   logic [1:0] half_full;
   logic abort_req;
+
+  // Soft output
+  logic [ChunkWidth-1:0][LlrWidth-1:0] ro_out_exp;
+  logic [ChunkWidth-1:0][LlrWidth-1:0] ro_burst;
+  logic [ChunkWidth-1:0] ro_flags;
+  logic ro_out_tail;
+  logic soft_valid;
+  logic [ChunkWidth-1:0] soft_keep;
+  logic [ChunkWidth-1:0][7:0] soft_data;
+  logic soft_room;
+  logic soft_handed;
+  logic soft_error;
+  logic soft_halt;
+  logic soft_abort;
 
   // Control
   logic walk_start;
@@ -175,6 +197,9 @@ module wk_rate_recovery
       abort_seen <= 1'b0;
       readout <= 1'b0;
       combine <= 1'b0;
+      reread <= 1'b0;
+      job_record <= 1'b0;
+      job_export <= 1'b0;
       discarded <= 1'b0;
       fail_phase <= PhaseLlrRead;
       rec_done_seen <= 1'b0;
@@ -192,11 +217,17 @@ module wk_rate_recovery
             job_buf <= sb.ro_buf;
             readout <= 1'b1;
             combine <= 1'b0;
+            reread <= sb.ro_export && sb.ro_combine;
+            job_record <= sb.ro_record;
+            job_export <= sb.ro_export;
           end else if (load.start_valid) begin
             state   <= StSizes;
             job_buf <= load.buf_sel;
             readout <= 1'b0;
             combine <= load.job.combine;
+            reread <= 1'b0;
+            job_record <= 1'b0;
+            job_export <= 1'b0;
           end
         end
         StSizes:  state <= StOffset;
@@ -209,7 +240,7 @@ module wk_rate_recovery
           end else if (!walk_active && !chunk_valid && !combine_busy && store_idle
                        && all_in && req_state == ReqComplete) begin
             if (readout) begin
-              if (ro_empty && !ro_out_valid) begin
+              if (ro_empty && !ro_out_valid && !soft_valid && (!job_export || soft_handed)) begin
                 state <= StDone;
               end
             end else if (combine) begin
@@ -274,9 +305,10 @@ module wk_rate_recovery
     if (state == StIdle && sb.ro_valid) begin
       job_k <= sb.ro_k;
       job_code <= sb.ro_code;
-      job_e <= '0;
-      job_rv <= '0;
-      job_in_addr <= '0;
+      job_e <= sb.ro_export ? sb.ro_e : '0;
+      job_rv <= sb.ro_export ? sb.ro_rv : '0;
+      job_in_addr <= sb.ro_in_addr;
+      job_soft_addr <= sb.ro_soft_addr;
     end else if (state == StIdle && load.start_valid) begin
       job_k <= load.job.k;
       job_code <= load.job.code;
@@ -322,8 +354,11 @@ module wk_rate_recovery
   assign unwrapped_len = wraps ? XferLenWidth'(head_len) : XferLenWidth'(job_e);
   assign walk_start = (state == StLaunch) && !abort_seen;
 
-  // Abort and error stop the walk at once
-  assign stop = (state == StRun) && (failed || abort_seen);
+  // Abort and error stop the walk at once. A read-out also stops at an error of the soft
+  // output or of the record write. The soft output's error flag is cleared when a read-out
+  // is taken, so a read-out without export never sees the flag of an earlier one.
+  assign ro_halt = readout && ((job_export && soft_error) || sb.ro_stop);
+  assign stop = (state == StRun) && (failed || abort_seen || ro_halt);
 
   // Record read of a combining load, started early so the header is in before the walk
   always_ff @(posedge clk) begin
@@ -350,7 +385,8 @@ module wk_rate_recovery
   assign sb.rd_seq = job_seq;
 
   // Burst requests: the wrapped piece first because it holds the lowest positions
-  assign abort_req = (readout ? 1'b0 : load.abort) || (sb.rd_done && sb.rd_error && combine);
+  assign abort_req = (readout ? (sb.ro_abort || abort_seen || ro_halt) : load.abort)
+      || (sb.rd_done && sb.rd_error && combine);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -362,7 +398,7 @@ module wk_rate_recovery
       llr_rd.abort <= 1'b0;
       case (req_state)
         ReqNone: begin
-          if (walk_start && !readout) begin
+          if (walk_start && (!readout || reread)) begin
             llr_rd.req_valid <= 1'b1;
             req_state <= wraps ? ReqWrapped : ReqUnwrapped;
           end else if (state == StLaunch) begin
@@ -440,7 +476,10 @@ module wk_rate_recovery
   // Walk stalls for bytes of the burst and of the record, and for a free store half. A
   // read-out stalls for a filled half and for room in the packer.
   assign walk_hold = (state != StRun) || (readout ?
-      ((!walk_in_tail && !half_full[walk_fill_buf]) || !ro_room) :
+      ((!walk_in_tail && !half_full[walk_fill_buf]) || (job_record && !ro_room) ||
+       (job_export && !soft_room) ||
+       (reread && walk_need_bytes && !all_in &&
+        queue_avail < QueueCountWidth'(unsigned'(ChunkWidth)))) :
       ((walk_need_bytes && !all_in && queue_avail < QueueCountWidth'(unsigned'(ChunkWidth))) ||
        (combine && !rec_all_in && rec_avail < QueueCountWidth'(unsigned'(ChunkWidth))) ||
        (!walk_in_tail && buf_claimed[walk_fill_buf])));
@@ -491,6 +530,7 @@ module wk_rate_recovery
       .readout         (readout),
       .combine         (combine),
       .start           (walk_start),
+      .burst_on        (!readout || reread),
       .burst_len       (job_e),
       .ncb             (ncb),
       .burst_valid     (llr_rd.dat_valid),
@@ -518,6 +558,8 @@ module wk_rate_recovery
       .chunk_col_base  (chunk_col_base),
       .chunk_tail_index(chunk_tail_index),
       .chunk_npos      (chunk_npos),
+      .ro_flags        (ro_flags),
+      .ro_burst        (ro_burst),
       .busy            (combine_busy),
       .st_valid        (st_valid),
       .st_region       (st_region),
@@ -560,6 +602,7 @@ module wk_rate_recovery
       .half_full       (half_full),
       .out_valid       (ro_out_valid),
       .out_llr         (ro_out_llr),
+      .out_exp         (ro_out_exp),
       .llr_wr          (llr_wr),
       .llr_rb          (llr_rb)
   );
@@ -575,7 +618,7 @@ module wk_rate_recovery
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (state == StIdle || stop),
-      .in_valid (ro_out_valid),
+      .in_valid (ro_out_valid && job_record),
       .in_count (ro_out_count),
       .in_llr   (ro_out_llr),
       .flush    (ro_flush),
@@ -588,6 +631,71 @@ module wk_rate_recovery
       .out_count(sb.wb_count),
       .out_last (sb.wb_last)
   );
+
+  // Soft output: S = sat(X + C - B) where the job combines, X otherwise, 0 in the tail
+  function automatic logic [7:0] soft_byte(input logic [LlrWidth-1:0] code_ext,
+                                           input logic [LlrWidth-1:0] llr,
+                                           input logic [LlrWidth-1:0] burst, input logic sub);
+    logic signed [LlrWidth+1:0] sum;
+    sum = (LlrWidth + 2)'(signed'(code_ext));
+    if (sub) begin
+      sum = sum + (LlrWidth + 2)'(signed'(llr)) - (LlrWidth + 2)'(signed'(burst));
+    end
+    if (sum > signed'((LlrWidth + 2)'(LlrMax))) return 8'(LlrMax);
+    if (sum < -signed'((LlrWidth + 2)'(LlrMax))) return 8'(-LlrMax);
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    ro_out_tail <= (chunk_region == 2'd2);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == StIdle || stop) begin
+      soft_valid <= 1'b0;
+    end else begin
+      soft_valid <= ro_out_valid && job_export;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    soft_keep <= ro_flags;
+    for (int j = 0; j < ChunkWidth; j++) begin
+      soft_data[j] <= ro_out_tail ? '0 :
+          soft_byte(ro_out_exp[j], ro_out_llr[j], ro_burst[j], reread);
+    end
+  end
+
+  // The soft output outlives the walk until its last response, so it latches its pieces
+  assign soft_halt  = sb.ro_stop || (readout && failed);
+  assign soft_abort = sb.so_abort || (readout && abort_seen);
+
+  wk_rr_soft u_soft (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         ((state == StIdle) && sb.ro_valid),
+      .start         (walk_start && readout && job_export),
+      .wraps         (wraps),
+      .wrapped_addr  (job_soft_addr + AddrWidth'(head_len)),
+      .wrapped_len   (wrapped_len),
+      .unwrapped_addr(job_soft_addr),
+      .unwrapped_len (unwrapped_len),
+      .halt          (soft_halt),
+      .abort         (soft_abort),
+      .in_valid      (soft_valid),
+      .in_keep       (soft_keep),
+      .in_data       (soft_data),
+      .in_flight     (2'(chunk_valid) + 2'(ro_out_valid) + 2'(soft_valid)),
+      .room          (soft_room),
+      .pending       (sb.so_pending),
+      .handed        (soft_handed),
+      .waiting       (sb.so_waiting),
+      .error         (soft_error),
+      .dma           (dma_soft)
+  );
+
+  assign sb.so_error = soft_error;
+  assign sb.rb_error = readout && failed && (state != StIdle);
 
   // Status towards the scheduler and the soft-buffer manager
   logic llr_pending;
@@ -609,6 +717,7 @@ module wk_rate_recovery
       load.waiting <= 1'b0;
       load.waiting_phase <= PhaseLlrRead;
       sb.ro_done <= 1'b0;
+      sb.rb_waiting <= 1'b0;
     end else begin
       load.done <= (state == StDone) && !readout;
       load.done_status <= failed ? StatusDmaReadError : StatusOk;
@@ -619,6 +728,7 @@ module wk_rate_recovery
       load.waiting_phase <= (rec_pending && (rec_hold || !llr_pending)) ? PhaseRecordRead :
           PhaseLlrRead;
       sb.ro_done <= (state == StDone) && readout;
+      sb.rb_waiting <= readout && reread && (state == StRun) && llr_pending && !llr_rd.axi_beat;
     end
   end
 

@@ -1,7 +1,8 @@
 // LLR source of the rate recovery unit, between the walk and the column store. The burst
 // and, for a combining load, the stored record fill one byte queue each. Each chunk of the
 // walk takes its burst bytes and one record byte per position, and the store gets their
-// saturated sum two cycles later. In a read-out the walk's chunk goes straight to the store.
+// saturated sum two cycles later. In a read-out the walk's chunk goes straight to the store,
+// and an export that combines takes its burst bytes again to subtract them.
 module wk_rr_combine
   import wk_pkg::*;
 #(
@@ -24,6 +25,7 @@ module wk_rr_combine
     input logic                readout,
     input logic                combine,
     input logic                start,
+    input logic                burst_on,
     input logic [  EWidth-1:0] burst_len,
     input logic [PosWidth-1:0] ncb,
 
@@ -57,6 +59,10 @@ module wk_rr_combine
     input logic [           4:0] chunk_col_base,
     input logic [           3:0] chunk_tail_index,
     input logic [CountWidth-1:0] chunk_npos,
+
+    // Burst LLRs of the read-out's chunk, one cycle after it
+    output logic [ChunkWidth-1:0]               ro_flags,
+    output logic [ChunkWidth-1:0][LlrWidth-1:0] ro_burst,
 
     // Chunk to the store
     output logic                                busy,
@@ -105,6 +111,7 @@ module wk_rr_combine
   logic [3:0] llr_tail_index;
   logic [ChunkWidth-1:0][LlrWidth-1:0] llr_data;
   logic [ChunkWidth-1:0][LlrWidth-1:0] llr_stored;
+  logic [ChunkWidth-1:0] llr_flags;
 
   // Combining stage
   logic mix_valid;
@@ -153,7 +160,7 @@ module wk_rr_combine
     if (!rst_n || clear) begin
       bytes_left <= '0;
     end else if (start) begin
-      bytes_left <= XferLenWidth'(burst_len);
+      bytes_left <= burst_on ? XferLenWidth'(burst_len) : '0;
     end else begin
       bytes_left <= bytes_left - beat_bytes;
     end
@@ -168,14 +175,15 @@ module wk_rr_combine
       .push      (beat_data),
       .push_data (burst_data),
       .push_count(burst_count),
-      .pop       (chunk_valid),
+      .pop       (chunk_valid && burst_on),
       .pop_count (chunk_take),
       .index     (chunk_prefix),
       .bytes     (queue_bytes),
       .count     (queue_count)
   );
 
-  assign queue_avail = queue_count - (chunk_valid ? QueueCountWidth'(chunk_take) : '0);
+  assign queue_avail = queue_count - ((chunk_valid && burst_on) ? QueueCountWidth'(chunk_take) :
+      '0);
 
   // Record byte queue, every position of a chunk takes one record byte. The record stream
   // is held outside the walk of a combining load, so that a beat which comes in early waits
@@ -242,6 +250,7 @@ module wk_rr_combine
     llr_group_last <= chunk_group_last;
     llr_col_base <= chunk_col_base;
     llr_tail_index <= chunk_tail_index;
+    llr_flags <= chunk_flags;
     for (int j = 0; j < ChunkWidth; j++) begin
       llr_data[j] <= chunk_flags[j] ? saturate(queue_bytes[j]) : '0;
       llr_stored[j] <= (rec_take && CountWidth'(unsigned'(j)) < chunk_npos) ? saturate(
@@ -265,6 +274,9 @@ module wk_rr_combine
       mix_data[j] <= add_saturate(llr_data[j], llr_stored[j]);
     end
   end
+
+  assign ro_flags = llr_flags;
+  assign ro_burst = llr_data;
 
   // Store inputs, straight from the walk in a read-out
   assign busy = llr_valid || mix_valid;

@@ -4,7 +4,8 @@
 // different banks in one cycle. A group is drained into the LLR buffer once its last
 // chunk is written, while the walk fills the other half. For a write-back read-out the
 // store runs the other way: the sequencer reads the buffer's words into a half, and the
-// walk reads its chunks back out in circular-buffer order.
+// walk reads its chunks back out in circular-buffer order, the export area's words beside
+// them in banks of their own.
 module wk_rr_store
   import wk_pkg::*;
 #(
@@ -50,6 +51,7 @@ module wk_rr_store
     // Read-out chunk, one cycle after the chunk
     output logic                                out_valid,
     output logic [ChunkWidth-1:0][LlrWidth-1:0] out_llr,
+    output logic [ChunkWidth-1:0][LlrWidth-1:0] out_exp,
 
     wk_llr_wr_if.unit llr_wr,
     wk_llr_rb_if.unit llr_rb
@@ -100,6 +102,10 @@ module wk_rr_store
   logic [NumBanks-1:0] rd_en;
   logic [NumBanks-1:0][BankAddrWidth-1:0] rd_addr;
   logic [NumBanks-1:0][LlrWidth-1:0] rd_data;
+  logic [NumBanks-1:0] exp_wr_en;
+  logic [NumBanks-1:0][BankAddrWidth-1:0] exp_wr_addr;
+  logic [NumBanks-1:0][LlrWidth-1:0] exp_wr_data;
+  logic [NumBanks-1:0][LlrWidth-1:0] exp_rd_data;
   logic [FirstWidth-1:0] drain_q;
   logic [1:0] drain_mod;
 
@@ -145,6 +151,7 @@ module wk_rr_store
   logic [NumBanks-1:0] fill_en;
   logic [NumBanks-1:0][BankAddrWidth-1:0] fill_addr;
   logic [NumBanks-1:0][LlrWidth-1:0] fill_data;
+  logic [NumBanks-1:0][LlrWidth-1:0] fill_exp;
   logic wr_fill_last;
   logic wr_fill_half;
 
@@ -155,12 +162,14 @@ module wk_rr_store
       fill_en[b] = fill_valid[RbLatency] && llr_rb.data_valid && (int'(lane) < NumSiso);
       fill_addr[b] = {fill_half[RbLatency], lane[SegWidth-1:0], fill_slice[RbLatency]};
       fill_data[b] = llr_rb.data[lane[SegWidth-1:0]];
+      fill_exp[b] = llr_rb.exp_data[lane[SegWidth-1:0]];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       wr_en <= '0;
+      exp_wr_en <= '0;
       wr_group_last <= 1'b0;
       wr_fill_last <= 1'b0;
       llr_wr.tail_valid <= 1'b0;
@@ -169,6 +178,7 @@ module wk_rr_store
       wr_fill_last <= fill_valid[RbLatency] && fill_last[RbLatency];
       llr_wr.tail_valid <= chunk_valid && (chunk_region == RegionTail) && !readout;
       wr_en <= readout ? fill_en : bank_en;
+      exp_wr_en <= readout ? fill_en : '0;
     end
   end
 
@@ -176,6 +186,8 @@ module wk_rr_store
     wr_addr <= readout ? fill_addr : bank_addr;
     wr_data <= readout ? fill_data : bank_data;
     wr_fill_half <= fill_half[RbLatency];
+    exp_wr_addr <= fill_addr;
+    exp_wr_data <= fill_exp;
   end
 
   always_ff @(posedge clk) begin
@@ -199,6 +211,22 @@ module wk_rr_store
         .re   (rd_en[b]),
         .raddr(rd_addr[b]),
         .rdata(rd_data[b])
+    );
+  end
+
+  // Export banks, filled only by a read-out
+  for (genvar b = 0; b < NumBanks; b++) begin : g_exp_bank
+    wk_ram_1r1w #(
+        .Width(LlrWidth),
+        .Depth(1 << BankAddrWidth)
+    ) u_bank (
+        .clk  (clk),
+        .we   (exp_wr_en[b]),
+        .waddr(exp_wr_addr[b]),
+        .wdata(exp_wr_data[b]),
+        .re   (rd_en[b] && readout),
+        .raddr(rd_addr[b]),
+        .rdata(exp_rd_data[b])
     );
   end
 
@@ -411,8 +439,10 @@ module wk_rr_store
     for (int e = 0; e < ChunkWidth; e++) begin
       if (out_tail) begin
         out_llr[e] = (e == 0) ? out_tail_llr : '0;
+        out_exp[e] = '0;
       end else begin
         out_llr[e] = rd_data[out_rot+3'(unsigned'(e))];
+        out_exp[e] = exp_rd_data[out_rot+3'(unsigned'(e))];
       end
     end
   end

@@ -1,9 +1,9 @@
-// Write-back of one HARQ record. Rate recovery reads the input buffer back in
-// circular-buffer order and hands us eight bytes per word, which we pack into beats of
-// the payload write at record + 32 while the CRC-32 runs beside it. The header goes out
-// last, once the payload write has all of its responses, so a write-back cut short
-// leaves a header that no longer matches the payload. The job's code sets Ncb and the
-// CODE flag of the header.
+// Read-out of a decoded job: the HARQ record write-back, the soft output, or both from one
+// walk. Rate recovery reads the input buffer back in circular-buffer order, writes the soft
+// output on its own client and hands us eight-byte words, which we pack into beats of the
+// payload write at record + 32 while the CRC-32 runs beside it. The header goes out last,
+// once the payload write has its responses, so a write-back cut short leaves a header that
+// no longer matches. The first error of either write or of the burst read stops both.
 module wk_sb_write
   import wk_pkg::*;
 (
@@ -32,6 +32,8 @@ module wk_sb_write
     WbHdrData,
     WbHdrWait,
     WbAbort,
+    WbStop,
+    WbSoft,
     WbDone
   } wb_state_e;
 
@@ -44,6 +46,13 @@ module wk_sb_write
   logic [SeqWidth-1:0] job_seq;
   logic job_buf;
   code_e job_code;
+  logic job_record;
+  logic job_export;
+  logic job_combine;
+  logic [EWidth-1:0] job_e;
+  logic [1:0] job_rv;
+  logic [AddrWidth-1:0] job_in_addr;
+  logic [AddrWidth-1:0] job_soft_addr;
 
   logic addr_valid;
   logic [AddrWidth-1:0] rec_addr;
@@ -61,6 +70,13 @@ module wk_sb_write
   logic abort_now;
   logic stopping;
   status_e status;
+
+  // Errors of the read-out
+  logic rec_error_now;
+  logic so_failed;
+  logic rb_failed;
+  logic halting;
+  logic rec_waiting;
 
   // Beat assembly
   logic word_take;
@@ -104,6 +120,13 @@ module wk_sb_write
       job_seq <= wb.job.seq;
       job_buf <= wb.buf_sel;
       job_code <= wb.job.code;
+      job_record <= wb.record;
+      job_export <= wb.job.export_soft;
+      job_combine <= wb.job.combine;
+      job_e <= wb.job.e;
+      job_rv <= wb.job.rv;
+      job_in_addr <= wb.job.in_addr;
+      job_soft_addr <= wb.job.soft_addr;
     end
     if (addr_valid) begin
       hdr_addr <= rec_addr;
@@ -119,6 +142,13 @@ module wk_sb_write
   assign sb.ro_buf = job_buf;
   assign sb.ro_k = job_k;
   assign sb.ro_code = job_code;
+  assign sb.ro_record = job_record;
+  assign sb.ro_export = job_export;
+  assign sb.ro_combine = job_combine;
+  assign sb.ro_e = job_e;
+  assign sb.ro_rv = job_rv;
+  assign sb.ro_in_addr = job_in_addr;
+  assign sb.ro_soft_addr = job_soft_addr;
 
   // Words from the read-out, four to a beat
   assign sb.wb_ready = (state == WbPayload) && !hdr_hashing && (!acc_complete || move);
@@ -154,7 +184,7 @@ module wk_sb_write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_wr.dat_valid <= 1'b0;
-    end else if (stopping) begin
+    end else if (stopping || halting || state == WbStop) begin
       rec_wr.dat_valid <= 1'b0;
     end else if (move) begin
       rec_wr.dat_valid <= 1'b1;
@@ -229,6 +259,12 @@ module wk_sb_write
   assign abort_now = wb.abort && state != WbIdle && state != WbDone && !abort_seen;
   assign stopping  = abort_seen || abort_now;
 
+  // A record error in the payload, or an error of the soft output or the burst read, stops
+  // the payload write at once. The header is never written after one.
+  assign rec_error_now = rec_wr.error && (state == WbPayload || state == WbPayloadWait);
+  assign halting = !stopping && (state == WbPayload || state == WbPayloadWait) && (rec_error_now
+      || so_failed || rb_failed || (ro_accepted && (sb.so_error || sb.rb_error)));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= WbIdle;
@@ -236,10 +272,16 @@ module wk_sb_write
       rec_wr.abort <= 1'b0;
       sb.ro_valid <= 1'b0;
       sb.ro_abort <= 1'b0;
+      sb.ro_stop <= 1'b0;
+      sb.so_abort <= 1'b0;
+      rec_wr.stop <= 1'b0;
       wb.released <= 1'b0;
       wb.done <= 1'b0;
       wb.done_status <= StatusOk;
+      wb.done_phase <= PhaseNone;
       wb.issued <= 1'b0;
+      so_failed <= 1'b0;
+      rb_failed <= 1'b0;
       ro_accepted <= 1'b0;
       ro_ended <= 1'b0;
       released_sent <= 1'b0;
@@ -250,8 +292,17 @@ module wk_sb_write
     end else begin
       rec_wr.abort <= 1'b0;
       sb.ro_abort <= 1'b0;
+      sb.so_abort <= 1'b0;
       wb.released <= 1'b0;
       wb.done <= 1'b0;
+
+      // Errors of the read-out, kept until the job ends
+      if (ro_accepted && sb.so_error) begin
+        so_failed <= 1'b1;
+      end
+      if (ro_accepted && sb.rb_error) begin
+        rb_failed <= 1'b1;
+      end
 
       // Read-out handshake and its end
       if (sb.ro_valid && sb.ro_ready) begin
@@ -303,24 +354,35 @@ module wk_sb_write
           abort_seen <= 1'b0;
           drain_wait <= 1'b0;
           status <= StatusOk;
+          so_failed <= 1'b0;
+          rb_failed <= 1'b0;
+          sb.ro_stop <= 1'b0;
+          rec_wr.stop <= 1'b0;
           if (wb.start_valid) begin
             state <= WbAddr;
           end
         end
         WbAddr: begin
-          if (addr_valid) begin
+          if (addr_valid && !job_record) begin
+            sb.ro_valid <= 1'b1;
+            state <= WbSoft;
+          end else if (addr_valid) begin
             rec_wr.req_valid <= 1'b1;
             sb.ro_valid <= rec_wr.req_ready;
             state <= WbPayload;
           end
         end
         WbPayload: begin
-          if (words_done && !acc_complete && !rec_wr.dat_valid && !carry_full) begin
+          if (halting) begin
+            state <= WbStop;
+          end else if (words_done && !acc_complete && !rec_wr.dat_valid && !carry_full) begin
             state <= WbPayloadWait;
           end
         end
         WbPayloadWait: begin
-          if (rec_wr.done) begin
+          if (halting) begin
+            state <= WbStop;
+          end else if (rec_wr.done) begin
             if (rec_wr.done_error) begin
               status <= StatusDmaWriteError;
               state  <= WbDone;
@@ -359,20 +421,62 @@ module wk_sb_write
             state <= WbDone;
           end
         end
+        WbStop: begin
+          // The payload write ends once the bursts it issued have their responses
+          if (!rec_wr.busy && !rec_wr.req_valid) begin
+            rec_wr.stop <= 1'b0;
+            state <= WbDone;
+          end
+        end
+        WbSoft: begin
+          if (ro_ended || sb.ro_done) begin
+            state <= WbDone;
+          end
+        end
         WbDone: begin
-          if (released_sent) begin
+          // Record error first, then the soft output, then the burst read
+          if (released_sent && !sb.so_pending) begin
             wb.done <= 1'b1;
-            wb.done_status <= status;
+            if (status != StatusOk) begin
+              wb.done_status <= status;
+              wb.done_phase  <= PhaseRecordWrite;
+            end else if (so_failed || sb.so_error) begin
+              wb.done_status <= StatusDmaWriteError;
+              wb.done_phase  <= PhaseSoftOutput;
+            end else if (rb_failed) begin
+              wb.done_status <= StatusDmaReadError;
+              wb.done_phase  <= PhaseLlrRead;
+            end else begin
+              wb.done_status <= StatusOk;
+              wb.done_phase  <= PhaseNone;
+            end
             state <= WbIdle;
           end
         end
         default: state <= WbIdle;
       endcase
 
-      // Abort: stop the read-out, drop the open request and wait for its responses
+      // Stop of the payload write at the first error
+      if (halting) begin
+        if (rec_error_now) begin
+          status <= StatusDmaWriteError;
+          sb.ro_stop <= 1'b1;
+        end
+        if (rec_wr.busy || (rec_wr.req_valid && rec_wr.req_ready)) begin
+          rec_wr.stop <= 1'b1;
+        end
+      end
+      if (state == WbStop && (rec_wr.error || (rec_wr.done && rec_wr.done_error))) begin
+        status <= StatusDmaWriteError;
+      end
+
+      // Abort: stop the read-out and the soft output, drop the open request and wait for
+      // its responses
       if (abort_now) begin
         abort_seen <= 1'b1;
         drain_wait <= 1'b1;
+        sb.so_abort <= 1'b1;
+        rec_wr.stop <= 1'b0;
         state <= WbAbort;
         if (ro_accepted && !ro_ended && !sb.ro_done) begin
           sb.ro_abort <= 1'b1;
@@ -397,9 +501,13 @@ module wk_sb_write
 
   // Status towards the scheduler
   assign wb.busy = (state != WbIdle);
-  assign wb.waiting = ((state == WbPayloadWait || state == WbHdrWait
+  assign rec_waiting = ((state == WbPayloadWait || state == WbHdrWait || state == WbStop
       || ((state == WbPayload || state == WbHdrData) && rec_wr.busy))
       && rec_wr.axi_pending && !rec_wr.axi_beat)
       || (rec_wr.req_valid && !rec_wr.req_ready && !rec_wr.busy);
+  assign wb.waiting = rec_waiting || sb.so_waiting || sb.rb_waiting;
+  assign wb.waiting_phase = rec_waiting ? PhaseRecordWrite :
+      sb.so_waiting ? PhaseSoftOutput : PhaseLlrRead;
+  assign wb.pending = sb.so_pending;
   assign wb.retired = rec_wr.abandoned;
 endmodule
