@@ -8,6 +8,7 @@ rtl/common/wk_ram_1r1w.sv
 dv/dma/wk_axi_checker.sv
 dv/dma/wk_dma_client_checker.sv
 dv/dma/wk_dma_budget_checker.sv
+dv/dma/wk_dma_wr_checker.sv
 dv/dma/wk_dma_bind.sv
 dv/dma/tb_dma_pkg.sv
 dv/dma/tb_axi_mem.sv

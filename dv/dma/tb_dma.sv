@@ -1,4 +1,4 @@
-// Unit testbench of wk_dma: eight concurrent clients against a random AXI memory
+// Unit testbench of wk_dma: nine concurrent clients against a random AXI memory
 module tb_dma;
   import wk_pkg::*;
 
@@ -26,6 +26,7 @@ module tb_dma;
       .wr_output   (wr_port[WrOutput]),
       .wr_record   (wr_port[WrRecord]),
       .wr_encoded  (wr_port[WrEncoded]),
+      .wr_soft     (wr_port[WrSoft]),
       .wr_abandoned(wr_abandoned)
   );
 
@@ -94,6 +95,13 @@ module tb_dma;
       .clk (clk),
       .port(wr_port[WrEncoded])
   );
+  tb_dma_wr_driver #(
+      .Client(WrSoft),
+      .Name  ("soft")
+  ) u_wr_soft (
+      .clk (clk),
+      .port(wr_port[WrSoft])
+  );
 
   // Expected image of the write regions, unknown where a write was cut short
   logic [7:0] shadow[MemBytes];
@@ -125,6 +133,7 @@ module tb_dma;
       u_wr_output.traffic(writes);
       u_wr_record.traffic(writes);
       u_wr_encoded.traffic(writes);
+      u_wr_soft.traffic(writes);
     join
   endtask
 
@@ -137,6 +146,7 @@ module tb_dma;
     u_wr_output.clear();
     u_wr_record.clear();
     u_wr_encoded.clear();
+    u_wr_soft.clear();
   endtask
 
   function automatic bit check_image(int start, int len, string who);
@@ -308,17 +318,17 @@ module tb_dma;
     else fail("rd held: payload read behind the held bursts failed");
   endtask
 
-  // The same for writes: retired IDs of the output and record writes hold
-  // every shared write burst, completion writes go on, an encoded write waits
-  task automatic held_writes_kept();
+  // The same for writes: retired IDs of two clients hold every shared write
+  // burst, completion writes go on, a third client waits
+  task automatic held_writes_kept(int first, int second, int waiter);
     bit ok;
     longint took;
     int base;
     base = WrRegionBase + 400000;
-    hold_client(WrOutput, 1'b1);
-    hold_client(WrRecord, 1'b1);
-    u_wr_output.do_write(base + WrOutput * RegionBytes, 1024, -1, 300, 100, ok, took);
-    u_wr_record.do_write(base + WrRecord * RegionBytes + 7, 1024, -1, 300, 100, ok, took);
+    hold_client(first, 1'b1);
+    hold_client(second, 1'b1);
+    client_write(first, base + first * RegionBytes, 1024, -1, 300, ok, took);
+    client_write(second, base + second * RegionBytes + 7, 1024, -1, 300, ok, took);
     if (wr_shared_open != MaxWritesOutstanding - 1) begin
       fail($sformatf(
            "wr held: %0d shared writes held, expected %0d", wr_shared_open, MaxWritesOutstanding - 1
@@ -327,8 +337,7 @@ module tb_dma;
     waiter_done = 1'b0;
     fork
       begin
-        u_wr_encoded.do_write(base + WrEncoded * RegionBytes + 9, 300, -1, -1, 100, waiter_ok,
-                              waiter_took);
+        client_write(waiter, base + waiter * RegionBytes + 9, 300, -1, -1, waiter_ok, waiter_took);
         waiter_done = 1'b1;
       end
     join_none
@@ -338,20 +347,176 @@ module tb_dma;
         passed++;
       end else begin
         fail($sformatf(
-             "wr held: completion write %0d ok %0b took %0d, shared %0d, encoded %0b",
+             "wr held: completion write %0d ok %0b took %0d, shared %0d, client %0d done %0b",
              n,
              ok,
              took,
              wr_shared_open,
+             waiter,
              waiter_done
              ));
       end
     end
-    hold_client(WrOutput, 1'b0);
-    hold_client(WrRecord, 1'b0);
+    hold_client(first, 1'b0);
+    hold_client(second, 1'b0);
     wait (waiter_done);
     if (waiter_ok) passed++;
-    else fail("wr held: encoded write behind the held bursts failed");
+    else fail($sformatf("wr held: write of client %0d behind the held bursts failed", waiter));
+  endtask
+
+  // Bursts put on AW per write client, and the ID of the last one
+  int aw_bursts [NumWrClients];
+  int aw_last_id[NumWrClients];
+
+  always @(posedge clk) begin
+    if (rst_n && axi.awvalid && axi.awready) begin
+      aw_bursts[axi.awid[AxiIdWidth-1:1]]++;
+      aw_last_id[axi.awid[AxiIdWidth-1:1]] = int'(axi.awid);
+    end
+  end
+
+  task automatic client_write(int client, int start, int len, int abort_after, int abort_wait,
+                              output bit ok, output longint took, input int stop_after = -1,
+                              input bit stop_on_error = 1'b0);
+    case (client)
+      WrCpl:
+      u_wr_cpl.do_write(start, len, abort_after, abort_wait, 100, ok, took, stop_after,
+                        stop_on_error);
+      WrOutput:
+      u_wr_output.do_write(start, len, abort_after, abort_wait, 100, ok, took, stop_after,
+                           stop_on_error);
+      WrRecord:
+      u_wr_record.do_write(start, len, abort_after, abort_wait, 100, ok, took, stop_after,
+                           stop_on_error);
+      WrEncoded:
+      u_wr_encoded.do_write(start, len, abort_after, abort_wait, 100, ok, took, stop_after,
+                            stop_on_error);
+      default:
+      u_wr_soft.do_write(start, len, abort_after, abort_wait, 100, ok, took, stop_after,
+                         stop_on_error);
+    endcase
+  endtask
+
+  // An error response on the first or on a late burst of a long request. The
+  // request issues no burst after it, so at most the bursts that its ID
+  // could hold at the error go out.
+  task automatic error_stop(int client, bit late, bit stop_on_error);
+    bit ok;
+    longint took;
+    int start;
+    int len;
+    int at;
+    int burst;
+    int bursts_before;
+    int issued;
+    int granule;
+    len = 8192;
+    start = WrRegionBase + client * RegionBytes + 420000 + (late ? 10000 : 0) + urange(0, 31);
+    at = late ? len / 2 + urange(0, 127) : urange(0, 100);
+    granule = (start + at) / 32;
+    if (granule * 32 < start) at = 0;
+    burst = ((start + at) >> 7) - (start >> 7);
+    u_mem.granule_err[granule] = (urange(0, 1) == 0) ? AxiRespSlvErr : AxiRespDecErr;
+    bursts_before = aw_bursts[client];
+    client_write(client, start, len, -1, -1, ok, took, -1, stop_on_error);
+    issued = aw_bursts[client] - bursts_before;
+    u_mem.granule_err[granule] = 2'b00;
+    if (ok && issued > burst && issued <= burst + MaxWritesOutstanding / 2) begin
+      passed++;
+    end else begin
+      fail($sformatf(
+           "wr client %0d: error in burst %0d, %0d bursts issued of %0d, ok %0b, stop %0b",
+           client,
+           burst,
+           issued,
+           (((start + len - 1) >> 7) - (start >> 7)) + 1,
+           ok,
+           stop_on_error
+           ));
+    end
+  endtask
+
+  // A stop once some beats were taken: only bursts already complete go out
+  task automatic stop_mid(int client, int stop_after);
+    bit ok;
+    longint took;
+    int start;
+    int bursts_before;
+    int issued;
+    start = WrRegionBase + client * RegionBytes + 440000 + urange(0, 31);
+    bursts_before = aw_bursts[client];
+    client_write(client, start, 8192, -1, -1, ok, took, stop_after);
+    issued = aw_bursts[client] - bursts_before;
+    if (ok && issued <= stop_after / 4 + 2) begin
+      passed++;
+    end else begin
+      fail($sformatf(
+           "wr client %0d: stop after %0d beats, %0d bursts issued, ok %0b",
+           client,
+           stop_after,
+           issued,
+           ok
+           ));
+    end
+  endtask
+
+  // Soft-output IDs 8 and 9: an abort with held responses retires one ID and
+  // the next request goes out on the other. Two held aborts retire both, a
+  // request is then refused and withdrawn, and nothing of it reaches AXI.
+  task automatic held_soft();
+    bit ok;
+    longint took;
+    int held;
+    int first_id;
+    int bursts_before;
+    int waited;
+    held = WrRegionBase + WrSoft * RegionBytes + 300000 + 7;
+    u_mem.hold_lo = held & ~127;
+    u_mem.hold_hi = (held & ~127) + 512;
+    u_wr_soft.do_write(held, 2000, -1, 150, 100, ok, took);
+    first_id = aw_last_id[WrSoft];
+    wait_cycles(4);
+    if (wr_abandoned == 0 || !wr_port[WrSoft].abandoned) fail("wr soft: held bursts not abandoned");
+    u_wr_soft.do_write(held + 4000, 6000, -1, -1, 100, ok, took);
+    if (ok && took < 3000 && (first_id >> 1) == WrSoft && aw_last_id[WrSoft] == (first_id ^ 1)) begin
+      passed++;
+    end else begin
+      fail($sformatf(
+           "wr soft: request behind a held ID %0d took %0d cycles on ID %0d",
+           first_id,
+           took,
+           aw_last_id[WrSoft]
+           ));
+    end
+    u_mem.hold_lo = -1;
+    u_mem.hold_hi = -1;
+    wait_quiet();
+
+    hold_client(WrSoft, 1'b1);
+    u_wr_soft.do_write(held + 20000, 1024, -1, 100, 100, ok, took);
+    u_wr_soft.do_write(held + 30000, 1024, -1, 100, 100, ok, took);
+    bursts_before = aw_bursts[WrSoft];
+    u_wr_soft.offer_refused(held + 40000, 512, 300, ok);
+    if (ok) passed++;
+    hold_client(WrSoft, 1'b0);
+    waited = 0;
+    while (wr_port[WrSoft].abandoned && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(20);
+    if (aw_bursts[WrSoft] == bursts_before && !wr_port[WrSoft].busy && !wr_port[WrSoft].abandoned
+        && wr_abandoned == 0) begin
+      passed++;
+    end else begin
+      fail($sformatf(
+           "wr soft: withdrawn request issued %0d bursts, abandoned %0d",
+           aw_bursts[WrSoft] - bursts_before,
+           wr_abandoned
+           ));
+    end
+    u_wr_soft.do_write(held + 50000, 3000, -1, -1, 100, ok, took);
+    if (ok) passed++;
   endtask
 
   // Mid-traffic reset, then requests from the first cycle after it
@@ -416,7 +581,8 @@ module tb_dma;
     check_failures = dut.u_axi_check.failures + u_mem.protocol_errors
         + dut.u_client_check_0.failures + dut.u_client_check_1.failures
         + dut.u_client_check_2.failures + dut.u_client_check_3.failures
-        + dut.u_budget_check.failures;
+        + dut.u_budget_check.failures + dut.u_wr_check_0.failures + dut.u_wr_check_1.failures
+        + dut.u_wr_check_2.failures + dut.u_wr_check_3.failures + dut.u_wr_check_4.failures;
     failed += check_failures;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma failed");
@@ -468,11 +634,47 @@ module tb_dma;
     $display("phase: kept descriptor and completion bursts beside held IDs");
     held_reads_kept();
     wait_quiet();
-    held_writes_kept();
+    held_writes_kept(WrOutput, WrRecord, WrEncoded);
+    wait_quiet();
+    held_writes_kept(WrSoft, WrEncoded, WrOutput);
+    wait_quiet();
+    held_writes_kept(WrRecord, WrSoft, WrEncoded);
     u_mem.lat_min = 1;
     u_mem.lat_max = 100;
     wait_quiet();
     if (check_image(WrRegionBase, MemBytes - WrRegionBase, "image after held IDs")) passed++;
+
+    $display("phase: first-error stop and user stop on every write client");
+    for (int client = 0; client < NumWrClients; client++) begin
+      error_stop(client, 1'b0, 1'b0);
+      error_stop(client, 1'b1, 1'b0);
+      error_stop(client, 1'b0, 1'b1);
+      error_stop(client, 1'b1, 1'b1);
+      stop_mid(client, 0);
+      stop_mid(client, urange(1, 255));
+    end
+    for (int round = 0; round < 2; round++) begin
+      for (int client = 0; client < NumWrClients; client++) begin
+        fork
+          automatic int c = client;
+          automatic bit late = (round == 1);
+          error_stop(c, late, late);
+        join_none
+      end
+      wait fork;
+    end
+    wait_quiet();
+    if (check_image(WrRegionBase, MemBytes - WrRegionBase, "image after stops")) passed++;
+
+    $display("phase: held responses on the soft-output IDs");
+    u_mem.lat_min = 10;
+    u_mem.lat_max = 60;
+    u_mem.hold_cycles = 4000;
+    held_soft();
+    u_mem.hold_cycles = 0;
+    u_mem.lat_min = 1;
+    u_mem.lat_max = 100;
+    wait_quiet();
 
     $display("phase: reset in mid-traffic");
     reset_in_traffic();

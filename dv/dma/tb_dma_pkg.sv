@@ -1,6 +1,6 @@
 // Layout, limits and score of the DMA testbench
 package tb_dma_pkg;
-  localparam int MemBytes = 1 << 22;
+  localparam int MemBytes = 1 << 23;
   localparam logic [47:0] Base = 48'h5a_0000_0000;
   localparam int RegionBytes = 1 << 19;
   localparam int ErrZoneStart = RegionBytes - (1 << 16);

@@ -1,4 +1,4 @@
-// Write client of the DMA testbench: requests, data, aborts and the memory check
+// Write client of the DMA testbench: requests, data, aborts, stops and the memory check
 module tb_dma_wr_driver
   import wk_pkg::*;
   import tb_dma_pkg::*;
@@ -35,8 +35,11 @@ module tb_dma_wr_driver
     return 1'b1;
   endfunction
 
+  // stop_after >= 0 stops once that many beats were taken, stop_on_error stops at
+  // the first error the client reports
   task automatic do_write(int start, int len, int abort_after, int abort_wait, int valid_pct,
-                          output bit ok, output longint took);
+                          output bit ok, output longint took, input int stop_after = -1,
+                          input bit stop_on_error = 1'b0);
     logic [7:0] data[];
     int err_at;
     int taken;
@@ -45,6 +48,9 @@ module tb_dma_wr_driver
     int dones;
     bit done_error;
     bit presenting;
+    bit stopping;
+    bit stop_hold;
+    bit error_seen;
     longint t0;
     ok = 1'b1;
     err_at = first_error(start, len);
@@ -54,11 +60,14 @@ module tb_dma_wr_driver
     dones = 0;
     done_error = 1'b0;
     presenting = 1'b0;
+    stopping = 1'b0;
+    stop_hold = ($urandom_range(1) == 0);
+    error_seen = 1'b0;
     data = new[len];
     foreach (data[i]) data[i] = 8'($urandom);
     for (int i = 0; i < len; i++) begin
       tb_dma.shadow[start+i] = data[i];
-      tb_dma.known[start+i]  = (err_at < 0 && abort_after < 0 && abort_wait < 0);
+      tb_dma.known[start+i]  = (err_at < 0 && abort_after < 0 && abort_wait < 0 && stop_after < 0);
     end
     port.req_valid <= 1'b1;
     port.req_addr  <= Base + 48'(start);
@@ -84,7 +93,16 @@ module tb_dma_wr_driver
         end
         break;
       end
-      if (!presenting) begin
+      if (!stopping && dones == 0 && ((stop_after >= 0 && taken >= stop_after)
+                                      || (stop_on_error && error_seen))) begin
+        port.stop <= 1'b1;
+        port.dat_valid <= 1'b0;
+        stopping   = 1'b1;
+        presenting = 1'b0;
+      end else if (!stop_hold || dones > 0) begin
+        port.stop <= 1'b0;
+      end
+      if (!presenting && !stopping) begin
         if (taken < total && $urandom_range(99) < valid_pct) begin
           int count;
           logic [AxiDataWidth-1:0] beat;
@@ -115,6 +133,7 @@ module tb_dma_wr_driver
         ok = 1'b0;
         break;
       end
+      if (port.error) error_seen = 1'b1;
       if (port.done) begin
         dones++;
         done_error = port.done_error;
@@ -123,19 +142,22 @@ module tb_dma_wr_driver
         taken++;
         presenting = 1'b0;
       end
-      if (taken == total && dones > 0) break;
+      if ((taken == total || stopping) && dones > 0) break;
     end
     port.dat_valid <= 1'b0;
+    port.stop <= 1'b0;
     took = tb_dma.cycle - t0;
     if (abort_after < 0 && abort_wait < 0 && ok) begin
-      if (dones != 1 || done_error != (err_at >= 0)) begin
+      if (dones != 1 || (stop_after < 0 && done_error != (err_at >= 0))
+          || (err_at < 0 && done_error) || error_seen != done_error) begin
         fail($sformatf(
-             "wr %s: request at %0h len %0d done %0d error %0b, expected error %0b",
+             "wr %s: request at %0h len %0d done %0d error %0b seen %0b, expected error %0b",
              Name,
              start,
              len,
              dones,
              done_error,
+             error_seen,
              err_at >= 0
              ));
         ok = 1'b0;
@@ -153,11 +175,34 @@ module tb_dma_wr_driver
     end
   endtask
 
+  // A request offered for some cycles while the client refuses it, then withdrawn
+  task automatic offer_refused(int start, int len, int cycles, output bit ok);
+    ok = 1'b1;
+    port.req_valid <= 1'b1;
+    port.req_addr  <= Base + 48'(start);
+    port.req_len   <= XferLenWidth'(len);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (port.req_ready || port.busy || !port.abandoned) begin
+        fail($sformatf(
+             "wr %s: refused request ready %0b busy %0b abandoned %0b",
+             Name,
+             port.req_ready,
+             port.busy,
+             port.abandoned
+             ));
+        ok = 1'b0;
+      end
+    end
+    port.req_valid <= 1'b0;
+  endtask
+
   task automatic traffic(int requests);
     int kind;
     int len;
     int start;
     int abort_after;
+    int stop_after;
     bit ok;
     longint took;
     for (int n = 0; n < requests && !stop_traffic; n++) begin
@@ -177,7 +222,9 @@ module tb_dma_wr_driver
         cursor = start + len + urange(0, 63);
       end
       abort_after = (kind >= 10 && kind < 22) ? urange(0, (len + 31) / 32) : -1;
-      do_write(start, len, abort_after, -1, (urange(0, 3) == 0) ? 100 : urange(30, 100), ok, took);
+      stop_after  = (kind >= 22 && kind < 30) ? urange(0, (len + 31) / 32) : -1;
+      do_write(start, len, abort_after, -1, (urange(0, 3) == 0) ? 100 : urange(30, 100), ok, took,
+               stop_after, (kind < 10) && (urange(0, 1) == 0));
       if (stop_traffic) break;
       if (ok) passed++;
     end
@@ -187,6 +234,7 @@ module tb_dma_wr_driver
     port.req_valid <= 1'b0;
     port.dat_valid <= 1'b0;
     port.abort <= 1'b0;
+    port.stop <= 1'b0;
   endtask
 
   initial begin

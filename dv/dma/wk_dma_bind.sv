@@ -64,6 +64,81 @@ bind wk_dma wk_dma_client_checker u_client_check_3 (
     .wr   (wr_encoded)
 );
 
+bind wk_dma wk_dma_wr_checker #(
+    .Client(wk_pkg::WrCpl)
+) u_wr_check_0 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr     (wr_cpl),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .bid    (axi.bid),
+    .bresp  (axi.bresp)
+);
+
+bind wk_dma wk_dma_wr_checker #(
+    .Client(wk_pkg::WrOutput)
+) u_wr_check_1 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr     (wr_output),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .bid    (axi.bid),
+    .bresp  (axi.bresp)
+);
+
+bind wk_dma wk_dma_wr_checker #(
+    .Client(wk_pkg::WrRecord)
+) u_wr_check_2 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr     (wr_record),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .bid    (axi.bid),
+    .bresp  (axi.bresp)
+);
+
+bind wk_dma wk_dma_wr_checker #(
+    .Client(wk_pkg::WrEncoded)
+) u_wr_check_3 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr     (wr_encoded),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .bid    (axi.bid),
+    .bresp  (axi.bresp)
+);
+
+bind wk_dma wk_dma_wr_checker #(
+    .Client(wk_pkg::WrSoft)
+) u_wr_check_4 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr     (wr_soft),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .bid    (axi.bid),
+    .bresp  (axi.bresp)
+);
+
 bind wk_dma wk_dma_budget_checker u_budget_check (
     .clk           (clk),
     .rst_n         (rst_n),

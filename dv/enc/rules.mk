@@ -6,7 +6,7 @@ ENC_TB_FILES := rtl/pkg/wk_pkg.sv \
 	rtl/common/wk_fifo.sv rtl/common/wk_ram_1r1w.sv \
 	$(shell cat rtl/dma/dma.f rtl/enc/enc.f) \
 	dv/dma/wk_axi_checker.sv dv/dma/wk_dma_client_checker.sv dv/dma/wk_dma_budget_checker.sv \
-	dv/dma/wk_dma_bind.sv \
+	dv/dma/wk_dma_wr_checker.sv dv/dma/wk_dma_bind.sv \
 	dv/enc/wk_enc_checker.sv dv/enc/wk_enc_bind.sv dv/dma/tb_axi_mem.sv \
 	dv/model/wk_model_dpi_pkg.sv dv/enc/tb_enc.sv
 ENC_VFLAGS := $(filter-out -j $(NPROC),$(SIM_FLAGS)) -j 2 --build-jobs 2

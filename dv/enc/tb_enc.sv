@@ -41,6 +41,7 @@ module tb_enc;
   wk_dma_wr_if wr_cpl ();
   wk_dma_wr_if wr_output ();
   wk_dma_wr_if wr_record ();
+  wk_dma_wr_if wr_soft ();
   wk_dma_wr_if wr_encoded ();
   wk_enc_if enc ();
 
@@ -84,6 +85,18 @@ module tb_enc;
   assign wr_record.dat_count = '0;
   assign wr_record.dat_last = 1'b0;
   assign wr_record.abort = 1'b0;
+  assign wr_cpl.stop = 1'b0;
+  assign wr_output.stop = 1'b0;
+  assign wr_record.stop = 1'b0;
+  assign wr_soft.req_valid = 1'b0;
+  assign wr_soft.req_addr = '0;
+  assign wr_soft.req_len = '0;
+  assign wr_soft.dat_valid = 1'b0;
+  assign wr_soft.dat_data = '0;
+  assign wr_soft.dat_count = '0;
+  assign wr_soft.dat_last = 1'b0;
+  assign wr_soft.stop = 1'b0;
+  assign wr_soft.abort = 1'b0;
 
   wk_dma u_dma (
       .clk         (clk),
@@ -97,6 +110,7 @@ module tb_enc;
       .wr_output   (wr_output.dma),
       .wr_record   (wr_record.dma),
       .wr_encoded  (wr_encoded.dma),
+      .wr_soft     (wr_soft.dma),
       .wr_abandoned(wr_abandoned)
   );
 

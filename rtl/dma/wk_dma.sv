@@ -1,4 +1,4 @@
-// AXI4 master shared by four read and four write clients. Each client cuts its
+// AXI4 master shared by four read and five write clients. Each client cuts its
 // requests into bursts of one 128-byte block at most, and round-robin arbiters
 // pass them to the registered AR and AW channels. Read beats go back by ID to
 // the client's return FIFO, whose room was reserved at issue, so RREADY stays
@@ -20,6 +20,7 @@ module wk_dma
     wk_dma_wr_if.dma wr_output,
     wk_dma_wr_if.dma wr_record,
     wk_dma_wr_if.dma wr_encoded,
+    wk_dma_wr_if.dma wr_soft,
 
     output logic [AbandonWidth-1:0] wr_abandoned
 );
@@ -27,6 +28,7 @@ module wk_dma
   localparam int BeatAddrWidth = AddrWidth - LaneWidth;
   localparam int BurstLenWidth = $clog2(MaxBurstBeats);
   localparam int ClientWidth = $clog2(NumRdClients);
+  localparam int WrClientWidth = $clog2(NumWrClients);
   localparam int NumSlots = 2;
   localparam int RdCountWidth = $clog2(MaxReadsOutstanding + 1);
   localparam int WrCountWidth = $clog2(MaxWritesOutstanding + 1);
@@ -38,11 +40,11 @@ module wk_dma
   // One read burst is kept for the descriptor fetch and one write burst for the
   // completion writes, so bursts held on retired IDs of the other clients never
   // stop them. An ID of another client takes at most 12 of the 15 shared reads
-  // or 4 of the 7 shared writes. A retired ID at its limit then still leaves a
-  // burst each for the spare ID of its client and for the two other clients.
+  // or 4 of the 7 shared writes. A retired ID at its limit then still leaves
+  // room for the spare ID of its client and for the other clients.
   localparam int RdIdBursts = MaxReadsOutstanding - MaxBurstBeats;
   localparam int WrIdBursts = MaxWritesOutstanding / 2;
-  localparam int OrderWidth = ClientWidth + BurstLenWidth + 1;
+  localparam int OrderWidth = WrClientWidth + BurstLenWidth + 1;
   localparam logic [RdCountWidth-1:0] RdLimit = RdCountWidth'(unsigned'(MaxReadsOutstanding));
   localparam logic [WrCountWidth-1:0] WrLimit = WrCountWidth'(unsigned'(MaxWritesOutstanding));
   localparam logic [RdCountWidth-1:0] RdSharedLimit = RdLimit - 1'b1;
@@ -370,6 +372,30 @@ module wk_dma
       .slot_retired   (wr_slot_retired[WrEncoded])
   );
 
+  wk_dma_wr_client #(
+      .FifoDepth(WriteFifoDepth),
+      .IdBursts (WrIdBursts)
+  ) u_wr_soft (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .client         (wr_soft),
+      .burst_valid    (wr_burst_valid[WrSoft]),
+      .burst_drop     (wr_burst_drop[WrSoft]),
+      .burst_beat_addr(wr_burst_beat_addr[WrSoft]),
+      .burst_len      (wr_burst_len[WrSoft]),
+      .burst_slot     (wr_burst_slot[WrSoft]),
+      .burst_grant    (wr_burst_grant[WrSoft]),
+      .w_pop          (wr_w_pop[WrSoft]),
+      .w_valid        (wr_w_valid[WrSoft]),
+      .w_data         (wr_w_data[WrSoft]),
+      .w_strb         (wr_w_strb[WrSoft]),
+      .resp_valid     (wr_resp_valid[WrSoft]),
+      .resp_slot      (b_id[0]),
+      .resp_error     (b_error),
+      .slot_count     (wr_slot_count[WrSoft]),
+      .slot_retired   (wr_slot_retired[WrSoft])
+  );
+
   // AW arbitration on registered budget flags, drops need only a place in the W order
   logic [WrCountWidth-1:0] wr_outstanding;
   logic [WrCountWidth-1:0] wr_outstanding_next;
@@ -380,7 +406,7 @@ module wk_dma
   logic [NumWrClients-1:0] aw_request;
   logic aw_room;
   logic aw_grant_valid;
-  logic [ClientWidth-1:0] aw_grant_index;
+  logic [WrClientWidth-1:0] aw_grant_index;
   logic aw_load;
   logic aw_shared_load;
   logic b_done;
@@ -464,7 +490,7 @@ module wk_dma
   // W order, one entry per granted burst
   logic order_valid;
   logic order_pop;
-  logic [ClientWidth-1:0] order_client;
+  logic [WrClientWidth-1:0] order_client;
   logic [BurstLenWidth-1:0] order_len;
   logic order_drop;
   logic [BurstLenWidth-1:0] w_beat;

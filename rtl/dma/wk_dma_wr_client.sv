@@ -1,8 +1,11 @@
 // One write client of the DMA. The client's byte stream is shifted onto bus
 // lanes with strobes and buffered, and a burst is offered to the AW arbiter
-// once all of its beats are in the buffer. After an error or an abort, bursts
-// still waiting for their address are turned into drops, which the W engine
-// pops from the buffer without driving the bus.
+// once all of its beats are in the buffer. The first error response of the
+// request, a stop or an abort turns the bursts still waiting for their
+// address into drops, which the W engine pops from the buffer without driving
+// the bus. After an error or a stop the request ends once the bursts already
+// issued have their responses and the user has stopped or handed over its last
+// beat, and after an abort at once.
 module wk_dma_wr_client
   import wk_pkg::*;
 #(
@@ -49,10 +52,13 @@ module wk_dma_wr_client
   logic up;
   logic active;
   logic errored;
+  logic stopped;
+  logic halted;
   logic slot_cur;
   logic accept;
   logic abort_kill;
   logic error_kill;
+  logic stop_kill;
   logic kill;
   logic done_now;
 
@@ -98,18 +104,21 @@ module wk_dma_wr_client
   assign span_end = {1'b0, client.req_len} - 1'b1
       + (XferLenWidth + 1)'(client.req_addr[LaneWidth-1:0]);
 
-  // Kill on abort or on the first error response of the request
+  // Kill on abort, on the first error response of the request or on a stop
   assign abort_kill = client.abort && active;
   assign error_kill = resp_valid && resp_error && (resp_slot == slot_cur) && !slot_retired[slot_cur]
       && active && !errored && !client.abort;
-  assign kill = abort_kill || error_kill;
+  assign stop_kill = client.stop && active && !halted && !client.abort;
+  assign kill = abort_kill || error_kill || stop_kill;
+  assign halted = errored || stopped;
+  assign client.error = errored && (active || client.done);
 
   // Pack the stream onto bus lanes
   assign room = w_push_ready && queue_push_ready;
-  assign client.dat_ready = active && (in_left != '0) && (errored || room);
+  assign client.dat_ready = active && (in_left != '0) && (halted || room);
   assign take_beat = client.dat_valid && client.dat_ready;
-  assign push_in = take_beat && !errored && !kill;
-  assign push_extra = active && !errored && (in_left == '0) && (bus_left != '0) && room && !kill;
+  assign push_in = take_beat && !halted && !kill;
+  assign push_extra = active && !halted && (in_left == '0) && (bus_left != '0) && room && !kill;
   assign push = push_in || push_extra;
   assign burst_end = (beat_addr[BurstLenWidth-1:0] == '1) || (bus_left == BeatTotalWidth'(1'b1));
 
@@ -124,6 +133,7 @@ module wk_dma_wr_client
       up <= 1'b0;
       active <= 1'b0;
       errored <= 1'b0;
+      stopped <= 1'b0;
       slot_cur <= 1'b0;
       in_left <= '0;
       bus_left <= '0;
@@ -138,6 +148,7 @@ module wk_dma_wr_client
       if (accept) begin
         active <= 1'b1;
         errored <= 1'b0;
+        stopped <= 1'b0;
         slot_cur <= slot_retired[0];
         shift <= client.req_addr[LaneWidth-1:0];
         end_lane <= span_end[LaneWidth-1:0];
@@ -158,6 +169,13 @@ module wk_dma_wr_client
         if (error_kill) begin
           errored <= 1'b1;
           bus_left <= '0;
+          part_beats <= '0;
+        end
+        if (client.stop) begin
+          stopped <= 1'b1;
+        end
+        if (stop_kill) begin
+          bus_left   <= '0;
           part_beats <= '0;
         end
         if (take_beat) begin
@@ -222,7 +240,10 @@ module wk_dma_wr_client
       .count     (queue_count)
   );
 
-  assign burst_valid = queue_valid && (burst_drop || (slot_count[slot_cur] < IdLimit));
+  // A burst is held back in the cycle of its request's error response or stop, so nothing
+  // reaches AW once the client has seen either
+  assign burst_valid = queue_valid && (burst_drop
+      || (!error_kill && !stop_kill && (slot_count[slot_cur] < IdLimit)));
   assign burst_drop = (drop_count != '0);
   assign burst_slot = slot_cur;
   assign queue_count_next = queue_count + QueueCountWidth'(queue_push)
@@ -261,8 +282,8 @@ module wk_dma_wr_client
     end
   end
 
-  // Done once the stream is in and every issued burst has its response
-  assign done_now = active && !kill && (in_left == '0) && (errored || (bus_left == '0))
+  // Done once the stream is in or stopped and every issued burst has its response
+  assign done_now = active && !kill && (stopped || (in_left == '0)) && (halted || (bus_left == '0))
       && (part_beats == '0) && (queue_count == drop_count) && (slot_count[slot_cur] == '0);
 
   always_ff @(posedge clk) begin

@@ -485,6 +485,7 @@ module wk_enc_match
   assign enc_wr.dat_data  = out_bits;
   assign enc_wr.dat_count = out_count;
   assign enc_wr.dat_last  = out_last;
+  assign enc_wr.stop      = 1'b0;
 
   // Request and write responses
   always_ff @(posedge clk) begin

@@ -109,7 +109,7 @@ package wk_pkg;
 
   // DMA clients
   localparam int NumRdClients = 4;
-  localparam int NumWrClients = 4;
+  localparam int NumWrClients = 5;
   localparam int RdDesc = 0;
   localparam int RdRecord = 1;
   localparam int RdLlr = 2;
