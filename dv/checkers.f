@@ -6,6 +6,7 @@ dv/regs/wk_regs_queues_bind.sv
 dv/dma/wk_axi_checker.sv
 dv/dma/wk_dma_client_checker.sv
 dv/dma/wk_dma_budget_checker.sv
+dv/dma/wk_dma_wr_checker.sv
 dv/dma/wk_dma_bind.sv
 dv/sched/wk_sched_checker.sv
 dv/sched/wk_sched_fetch_checker.sv
