@@ -809,7 +809,18 @@ package wk_top_env_pkg;
       );
       check(rc >= 0, $sformatf("model refused the export decode of %s", job.name()));
       job.expect_soft = new[job.e];
-      foreach (job.expect_soft[j]) job.expect_soft[j] = 8'(se_soft[j]);
+      foreach (job.expect_soft[j]) begin
+        job.expect_soft[j] = 8'(se_soft[j]);
+        if (se_soft[j] < -31 || se_soft[j] > 31 ||
+            (!job.code && soft_position(job, j) >= 3 * job.k && se_soft[j] != 0))
+          bad++;
+      end
+      check(bad == 0, $sformatf(
+            "%s: %0d soft-output bytes of the model outside [-31, 31] or nonzero at the tail",
+            job.name(),
+            bad
+            ));
+      bad = 0;
 
       // The export changes nothing else of the decode
       foreach (job.expect_out[i]) if (job.expect_out[i] != se_payload[i]) bad++;
@@ -822,11 +833,13 @@ package wk_top_env_pkg;
             ));
     endfunction
 
-    // Moves the soft-output buffer of a job, for jobs at the ends of the address space
+    // Moves the soft-output buffer of a job, for jobs at the ends of the address space. An
+    // earlier job may have used the same bytes, so they start unwritten.
     function void soft_move(wk_top_job job, addr_t addr);
       job.soft_addr = addr;
       allow(addr, job.e);
       soft_region(addr, job.e);
+      mem_forget(addr, job.e);
     endfunction
 
     function logic [7:0] soft_read(wk_top_job job, int j);

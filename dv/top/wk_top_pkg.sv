@@ -229,6 +229,16 @@ package wk_top_pkg;
     return value;
   endfunction
 
+  // Clears bytes and their written marks, for a buffer that a later job uses again
+  function automatic void mem_forget(addr_t addr, int bytes);
+    for (int i = 0; i < bytes; i++) begin
+      addr_t byte_addr = addr + addr_t'(i);
+      addr_t line_addr = byte_addr >> 5;
+      if (mem_written.exists(line_addr)) mem_written[line_addr][byte_addr[4:0]] = 1'b0;
+      mem_write_byte(byte_addr, 8'h00);
+    end
+  endfunction
+
   function automatic bit mem_byte_written(addr_t addr);
     addr_t line_addr = addr >> 5;
     if (!mem_written.exists(line_addr)) return 1'b0;

@@ -138,8 +138,9 @@ task test_se_stop();
       bit found[4] = '{default: 1'b0};
       int k = code != 0 ? 1024 : 1088;
       int e = e_for_rate(k, 2, code);
-      for (int attempt = 0; attempt < 60 && !(found[0] && found[1] && found[2]); attempt++) begin
-        real margin = -1.0 + real'($urandom_range(40)) / 10.0;
+      for (int attempt = 0; attempt < 400 && !(found[0] && found[1] && found[2]); attempt++) begin
+        real margin = -1.5 + real'($urandom_range(50)) / 10.0;
+        string stop;
         wk_top_job job = decode_job(
             attempt % NumQueues,
             k,
@@ -159,8 +160,11 @@ task test_se_stop();
         found[kind] = 1'b1;
         se_arm();
         se_attach(job, 1'b0);
-        note($sformatf("%s: model stops after %0d half-iterations (%s)", job.name(), half_iters,
-                       kind == 0 ? "decoder 1" : kind == 1 ? "decoder 2" : "limit"));
+        if (kind == 0) stop = "on decoder 1";
+        else if (kind == 1) stop = "on decoder 2";
+        else stop = "at the limit";
+        note($sformatf("%s: model stops %s after %0d half-iterations", job.name(), stop,
+                       half_iters));
         post(job);
       end
       post(export_decode(code + 2 * mode, k, e, 1, 2, 1'b0, ChanAwgn, snr_for(k, e, 3.0), 5, code,
@@ -354,9 +358,11 @@ task test_se_combine();
 endtask
 
 // A failed HARQ decode with EXPORT writes back its record in the read-out that writes its soft
-// output, and the next job of the process waits for the record writes alone. The response to
-// the last soft-output burst is held for most of a watchdog window, so that it comes well after
-// the record's.
+// output, and the next job of the process combines with that record. The response to the last
+// soft-output burst is held for most of a watchdog window, so that it comes well after the
+// record's. Rate recovery loads the next job only once the read-out has ended, so the interlock
+// alone is not seen at the ports: we check that the next job reads the record after the record's
+// responses and no later than shortly after the read-out's.
 
 task test_se_writeback();
   se_setup();
@@ -393,10 +399,19 @@ task test_se_writeback();
          soft_end,
          younger_read
          ));
-    check(younger_read != 0 && younger_read < soft_end, $sformatf(
-          "%s: record read at %0d waits for the soft output of %s, whose last response is at %0d",
+    check(younger_read > record_end && soft_end > record_end, $sformatf(
+          "%s: record read at %0d, record of %s written by %0d and its soft output by %0d",
           younger.name(),
           younger_read,
+          older.name(),
+          record_end,
+          soft_end
+          ));
+    check(younger_read != 0 && younger_read <= soft_end + OrderSlack, $sformatf(
+          "%s: record read at %0d, more than %0d cycles after the read-out of %s ended at %0d",
+          younger.name(),
+          younger_read,
+          OrderSlack,
           older.name(),
           soft_end
           ));
@@ -516,7 +531,7 @@ task test_se_validation();
   wait_done(50_000);
   tbl_restore(7);
 
-  // Buffers that end exactly at 2^48 - 1, one of each code and mode
+  // Buffers that end exactly at 2^48 - 1, one of each code and mode, one after the other
   for (int n = 0; n < 4; n++) begin
     bit code = n[0];
     int k = code ? 1024 : 320;
@@ -524,8 +539,8 @@ task test_se_validation();
     job = export_decode(1, k, e, n, 4, 1'b1, ChanAwgn, snr_for(k, e, 2.0), 0, code, n[1]);
     soft_move(job, top - addr_t'(e) + 1);
     post(job);
+    wait_done(200_000);
   end
-  wait_done(400_000);
 endtask
 
 // CAPS of release 1.3 with SOFT_OUT advertised
