@@ -892,6 +892,7 @@ package wk_top_env_pkg;
       bit decoded = job.status == StatusOk || job.status == StatusCrcFail;
       bit unwrapped_seen = 1'b0;
       longint next_byte[2] = '{-1, -1};
+      longint covered = 0;
       longint unsigned completion = record_aw_cycle(job);
       longint unsigned last_response = 0;
       int open_bursts = 0;
@@ -938,10 +939,11 @@ package wk_top_env_pkg;
         end
         if (first <= next_byte[piece]) begin
           check(0, $sformatf(
-                "%s: soft-output burst of byte %0d issued after the one of byte %0d", where, first,
-                next_byte[piece]));
+                "%s: soft-output burst from byte %0d issued after the one up to byte %0d", where,
+                first, next_byte[piece]));
         end
-        next_byte[piece] = first;
+        next_byte[piece] = last;
+        covered += last - first + 1;
         if (burst.b_cycle == 0) open_bursts++;
         else if (burst.b_cycle > last_response) last_response = burst.b_cycle;
       end
@@ -965,6 +967,8 @@ package wk_top_env_pkg;
 
       if (decoded && job.soft_check) begin
         int bad = 0;
+        check(covered == longint'(job.e), $sformatf(
+              "%s: soft-output bursts write %0d bytes for E=%0d", where, covered, job.e));
         for (int j = 0; j < job.e; j++) begin
           addr_t addr = job.soft_addr + addr_t'(j);
           if (!mem_byte_written(addr) || mem_read_byte(addr) != job.expect_soft[j]) begin
