@@ -123,3 +123,16 @@ TOP_CI_RUNS += se_decode:501:8 se_decode:502:2 se_stop:503:8 se_stop:504:2 \
 	se_writeback:509:8 se_writeback:510:2 se_validation:511:8 se_validation:512:2 \
 	se_caps:513:8 se_caps:514:2 se_mixed:515:8 se_mixed:516:2 \
 	se_random_mixed:517:8 se_random_mixed:518:8 se_random_mixed:519:2
+
+# Faults, held responses, watchdog and resets in the soft-output read-out, random export
+# traffic, and the throughput with export on every job
+TOP_CI_RUNS += se_write_errors:601:8 se_write_errors:602:2 se_read_error:603:8 se_read_error:604:2 \
+	se_held:605:8 se_held:606:2 se_two_held:607:8 se_two_held:621:2 se_watchdog:608:8 \
+	se_watchdog:609:2 se_queue_reset:610:8 se_queue_reset:611:2 se_global_reset:612:8 \
+	se_global_reset:613:2 se_walk_repeat:614:8 se_random:615:8 se_random:616:8 se_random:617:2 \
+	se_random_errors:618:8 se_random_errors:619:8 se_random_errors:620:2
+TOP_PERF_RUNS += se_perf_6144:31:8 se_perf_512:32:8 se_db_perf_6144:33:8 se_db_perf_512:34:8 \
+	se_lm_perf_6144:35:8 se_lm_perf_512:36:8 se_lm_db_perf_6144:37:8 se_lm_db_perf_512:38:8 \
+	se_wb_perf_6144:39:8 se_perf_measure_6144:40:2 se_perf_measure_512:41:2 \
+	se_db_perf_measure_6144:42:2 se_db_perf_measure_512:43:2 se_lm_perf_measure_6144:44:2 \
+	se_lm_perf_measure_512:45:2 se_lm_db_perf_measure_6144:46:2 se_lm_db_perf_measure_512:47:2
