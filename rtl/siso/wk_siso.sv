@@ -1,8 +1,7 @@
-// One radix-4 decoder (window) of the array, max-log-MAP or log-MAP per job. Step pairs,
-// or couples of the double-binary code, arrive in descending order inside a sub-window and
-// run the backward recursion at once, while their inputs and the beta after each go into a
-// two-half reversal buffer. One sub-window later the forward recursion reads them back in
-// ascending order and feeds the output unit. The array sequences both passes.
+// One radix-4 decoder (window) of the array. Step pairs, or couples of the double-binary
+// code, arrive in descending order inside a sub-window and run the backward recursion at
+// once, while their inputs and the beta after each go into a two-half reversal buffer. One
+// sub-window later the forward recursion reads them back in ascending order for the outputs.
 module wk_siso
   import wk_pkg::*;
   import wk_siso_pkg::*;
@@ -11,6 +10,7 @@ module wk_siso
     input logic adv,
     input logic double_binary,
     input logic log_map,
+    input logic export_soft,
 
     // Step pair or couple as read
     input logic rd_data_valid,
@@ -305,6 +305,7 @@ module wk_siso
       .adv          (adv),
       .double_binary(double_binary),
       .log_map      (log_map),
+      .export_soft  (export_soft),
       .alpha        (alpha_full),
       .beta         (fwd_beta_q),
       .branch       (fwd_trans_q),

@@ -349,6 +349,7 @@ module wk_siso_array
         .adv          (adv),
         .double_binary(db_q),
         .log_map      (log_map_q),
+        .export_soft  (export_q),
         .rd_data_valid(smem.rd_data_valid),
         .rd_sys       (smem.rd_sys[lane]),
         .rd_par       (smem.rd_par[lane]),

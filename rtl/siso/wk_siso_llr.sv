@@ -13,6 +13,7 @@ module wk_siso_llr
     input logic adv,
     input logic double_binary,
     input logic log_map,
+    input logic export_soft,
 
     input metric_vec_t alpha,
     input metric_vec_t beta,
@@ -72,11 +73,12 @@ module wk_siso_llr
     return unsigned'(value[LlrWidth-1:0]);
   endfunction
 
-  // Channel LLRs beside the first seven stages
+  // Channel LLRs beside the first seven stages. They and the parity leaves hold in a job
+  // without export, which keeps the export trees from toggling.
   channel_t [ChannelStages-1:0] channel_q;
 
   always_ff @(posedge clk) begin
-    if (adv) begin
+    if (adv && export_soft) begin
       channel_q[0] <= {par_in, sys_in};
       for (int stage = 1; stage < ChannelStages; stage++) begin
         channel_q[stage] <= channel_q[stage-1];
@@ -163,7 +165,7 @@ module wk_siso_llr
       localparam int DbSlot = db_state_slot(DbBranch / 4);
 
       always_ff @(posedge clk) begin
-        if (adv) begin
+        if (adv && export_soft) begin
           path_sum_q[ParityTree+group][leaf] <=
               double_binary ? slot_sum[DbCouple][DbSlot] : slot_sum[Path][leaf];
         end

@@ -7,6 +7,7 @@ module wk_siso_order
     input logic adv,
     input logic double_binary,
     input logic log_map,
+    input logic export_soft,
     input logic rd_data_valid,
     input logic [1:0][LlrWidth-1:0] rd_sys,
     input logic [1:0][LlrWidth-1:0] rd_par,
