@@ -395,3 +395,170 @@ entries under floor(sqrt(2K))          113
 For example the K=1024 entry is P=27, Q=(2, 542, 118, 658), that is alpha =
 (0, 5, 1, 6) and beta = (0, 0, 2, 2) plus the offset, with spread 42 against a
 bound of 45.3.
+
+Iterative demapping with the soft-output export
+-----------------------------------------------
+
+A receiver with a higher-order constellation can feed the soft output of a
+decode job (interface specification, Soft-output export) back to its
+demapper and decode again. ``make ber-bicm`` runs such a loop on the
+reference model and compares the bit-exact fixed-point export with the same
+loop around the floating-point log-MAP decoders, whose extrinsics are neither
+quantized nor saturated. The requirements allow 0.2 dB between the two at a
+block error rate of 1e-2 after four demapper passes, for each code.
+
+Set-up
+  Every block is encoded with the default entry for K=1024 and sent as one
+  burst of E = 2K = 2048 bits from redundancy version 0 (rate 1/2). The burst
+  goes through a fixed random bit interleaver (a Fisher-Yates shuffle from
+  the model's generator, seed 0xB1C1D) and then four bits at a time onto
+  16-QAM with unit average energy over an AWGN channel. Es/N0 = Eb/N0 +
+  10 log10(4 (K-24)/E), with Eb counting payload bits.
+
+Labelling
+  We use the set-partitioning labelling below. The first label bit splits
+  the constellation into two checkerboards, and each further bit halves the
+  subset and raises its minimum distance by sqrt(2). When the demapper
+  already knows three bits of a symbol, the two candidates left are then far
+  apart, which is what iterative demapping needs. Gray labelling leaves them
+  next to each other and gains little from the feedback (see below). The
+  first label bit is the first of the four burst bits of the symbol.
+
+  ======  ======  ======  ======  ======
+  y \\ x   -3      -1      1       3
+  ======  ======  ======  ======  ======
+  3       1010    0110    1001    0101
+  1       0010    1110    0001    1101
+  -1      1000    0100    1011    0111
+  -3      0000    1100    0011    1111
+  ======  ======  ======  ======  ======
+
+Demapper
+  A max-log demapper gives the extrinsic LLR of each bit from the distances
+  to the 16 points and the a-priori LLRs of the other three bits of the
+  symbol, in nats. In the fixed-point loop its output is quantized to the
+  burst byte format at 4 units per nat (round, then saturate to 127), the
+  decoder saturates it to 31 on entry, and its a-priori input is the
+  job's soft-output byte divided by 4. In the floating-point loop the
+  demapper output goes to the decoder unquantized, and the a-priori input is
+  the floating-point a-posteriori LLR less the burst's own LLR. Both loops
+  use the same demapper in double precision, and the same noise for a given
+  block.
+
+Passes
+  Each pass demaps the burst with the latest a-priori values (zero in the
+  first pass) and decodes it as a new job of four iterations, early
+  termination off. The fixed-point decoder runs in max-log mode on eight
+  windows, with the export of the code definition (``wk_decode_export`` and
+  ``wk_export_bytes``). The floating-point decoders are the full-trellis
+  log-MAP decoders of the sweeps above, extended to give the a-posteriori
+  LLR of every coded bit from the same half-iterations as the export (the
+  last natural half for systematic and parity-1 bits, the last interleaved
+  half for parity-2 bits). A block stops at the first pass whose payload is
+  right, and is in error after n passes when none of passes 1 to n decoded
+  it.
+
+Counting
+  Block n of the point at x dB uses the seed (round(100x) + 1000) * 2^32 + n,
+  as in the sweeps above. Blocks are decoded in rounds of 240, spread over
+  three worker processes, and a point stops after the round that brings the
+  errors after four passes to 100, or at 60,000 blocks. Once a point is below
+  1e-2 after four passes, the following points count the errors after one
+  pass instead, up to the point where that curve falls below 1e-2 too. The
+  sweep goes up in steps of 0.1 dB, and each crossing is interpolated in log
+  BLER between the two points around it.
+
+Results
+~~~~~~~
+
+Each run took between 104 s and 537 s on three workers of the shared
+eight-core machine.
+
+======  ==============  ==============  ========  ==============  ==============  ==========================================
+code    fixed, 4        float, 4        gap (dB)  fixed, 1        float, 1        commands
+        passes (dB)     passes (dB)               pass (dB)       pass (dB)
+======  ==============  ==============  ========  ==============  ==============  ==========================================
+binary  6.294           5.879           0.415     7.318           7.000           ``make ber-bicm START=5.5``,
+                                                                                  ``make ber-bicm DECODER=float START=5.5``
+db      6.386           6.034           0.352     7.170           6.919           ``make ber-bicm CODE=db START=5.5``,
+                                                                                  ``make ber-bicm CODE=db DECODER=float
+                                                                                  START=5.5``
+======  ==============  ==============  ========  ==============  ==============  ==========================================
+
+Both codes miss the target of 0.2 dB, by 0.215 dB (binary) and 0.152 dB
+(double-binary). Four passes gain over one
+pass 1.024 dB (binary) and 0.784 dB (double-binary) with the fixed-point
+export, and 1.121 and 0.885 dB in the floating-point loop.
+
+Most of the gap is already there in the first pass, before anything is fed
+back: 0.318 dB for the binary code and 0.251 dB for the double-binary code.
+That pass is a plain decode of four iterations of 16-QAM LLRs, so the loss
+comes from the fixed-point max-log decoder at four iterations (the BPSK
+sweeps above lose 0.163 dB at eight). The feedback adds about 0.1 dB to it.
+Loss analyses outside the target's set-up show where:
+
+======  =====================================================  =============  ===========  ===================================================
+code    loop                                                   4 passes (dB)  1 pass (dB)  command
+======  =====================================================  =============  ===========  ===================================================
+binary  fixed point, max-log mode, as above                    6.294          7.318        ``make ber-bicm START=5.5``
+binary  fixed point, max-log, demapper a-priori scaled by 3/4  6.110          7.318        ``make ber-bicm APRIORI=0.75 START=5.5``
+binary  fixed point, log-MAP mode                              5.728          7.298        ``make ber-bicm MODE=logmap START=5.5``
+binary  floating point, log-MAP                                5.879          7.000        ``make ber-bicm DECODER=float START=5.5``
+db      fixed point, max-log mode, as above                    6.386          7.170        ``make ber-bicm CODE=db START=5.5``
+db      fixed point, log-MAP mode                              5.879          7.152        ``make ber-bicm CODE=db MODE=logmap START=5.5``
+db      floating point, log-MAP                                6.034          6.919        ``make ber-bicm CODE=db DECODER=float START=5.5``
+======  =====================================================  =============  ===========  ===================================================
+
+With the decoder in log-MAP mode the fixed-point loop crosses 1e-2 after
+four passes before the floating-point loop, by 0.151 dB (binary) and
+0.155 dB (double-binary), although its first pass is still 0.298 and
+0.233 dB behind. So the export itself, with its saturation at 31 and its
+bytes at 4 units per nat, loses nothing measurable in either code.
+We think the gap of the target's set-up comes from the optimism of the
+max-log extrinsics, which the demapper takes at face value. Scaling the a-priori input by 3/4 in the
+demapper, as the decoder does between its own halves, recovers 0.184 dB of
+it. Both are choices outside the target's set-up (max-log decoding, the
+bytes taken back unscaled), so the target's figures stand as measured.
+
+Combining
+~~~~~~~~~
+
+``COMBINE=own`` sends every block as two bursts of E = 2048, redundancy
+versions 0 and 2, each through its own noise, and decodes their combination
+as a job that combines with a stored record would. Each burst is demapped on
+its own, and its a-priori input for the next pass is the soft output against
+its own LLR, as the interface specification defines it (the job of one burst
+combined with the other's record gives the same decoder input, so one decode
+serves both). ``COMBINE=combined`` is the same loop with the export taken
+against the combined LLR, that is X[p] alone, as a model-only comparison.
+Eb counts the energy of both bursts, so Es/N0 = Eb/N0 + 10 log10(4 (K-24) /
+(2E)). One point was run for each code with the fixed-point decoder in
+max-log mode, stopped at 100 errors after four passes as above:
+
+======  ======  =====================================  =========================================  ==================================================
+code    Eb/N0   export against the burst's own LLR     export against the combined LLR            commands
+======  ======  =====================================  =========================================  ==================================================
+binary  4.6 dB  103 in 3,840 blocks, BLER 2.7e-2       136 in 480 blocks, BLER 0.28               ``make ber-bicm COMBINE=own START=4.6 POINTS=1``,
+                                                                                                  ``make ber-bicm COMBINE=combined START=4.6
+                                                                                                  POINTS=1``
+db      4.6 dB  100 in 17,040 blocks, BLER 5.9e-3      115 in 720 blocks, BLER 0.16               the same with ``CODE=db``
+======  ======  =====================================  =========================================  ==================================================
+
+Without feedback both bursts are lost at this point (3,836 of 3,840 and
+17,016 of 17,040 blocks fail the first pass). Taken against the combined
+LLR, the a-priori value of each burst lacks what the other transmission
+says about the same bit, and after four passes the block error rate is 10
+times (binary) and 27 times (double-binary) higher than with the export as
+specified. No floating-point loop was run with two bursts.
+
+Gray labelling
+~~~~~~~~~~~~~~
+
+The same loop with Gray labelling (binary code, fixed point, ``make ber-bicm
+LABEL=gray START=3.8``) crosses 1e-2 at 4.659 dB after one pass and at
+4.487 dB after four, a gain of 0.172 dB against 1.024 dB with set
+partitioning. Gray labelling therefore gains far less from the feedback, but
+at K=1024 and rate 1/2 its first pass alone is 1.635 dB better than four
+passes with set partitioning. With this code the gain of iterative
+demapping with set partitioning does not make up for its weaker first pass,
+which a receiver designer should know before choosing a labelling.
