@@ -1062,6 +1062,17 @@ Parity
   P is the channel parity LLR that this half-iteration reads (Lp1 for
   decoder 1, Lp2 for decoder 2).
 
+  The paths of each parity group, labelled s''.u1u2 by start state:
+
+  ========  =============================================
+  (c1, c2)  paths, start states 0 to 7
+  ========  =============================================
+  0,0       0.00 1.01 2.11 3.10 4.11 5.10 6.00 7.01
+  0,1       0.01 1.00 2.10 3.11 4.10 5.11 6.01 7.00
+  1,0       0.11 1.10 2.00 3.01 4.00 5.01 6.11 7.10
+  1,1       0.10 1.11 2.01 3.00 4.01 5.00 6.10 7.11
+  ========  =============================================
+
 The twelve tail positions have no output unit and export 0.
 
 Double-binary code
@@ -1090,6 +1101,19 @@ Parity
       WP = max(MY(0,0), MY(1,0)) - max(MY(0,1), MY(1,1))
 
   with XP[2j] = sat31(YP - LY) and XP[2j+1] = sat31(WP - LW).
+
+  The branches of each group in tree order, labelled s.xy with s the
+  double-binary start state (not the hardware slot of the State
+  relabelling, so the RTL must order its sums by these labels):
+
+  ======  =============================================
+  (Y, W)  branches, leaves 1 to 8
+  ======  =============================================
+  0,0     0.00 0.11 1.00 1.11 4.01 4.10 5.01 5.10
+  0,1     2.01 2.10 3.01 3.10 6.00 6.11 7.00 7.11
+  1,0     2.00 2.11 3.00 3.11 6.01 6.10 7.01 7.10
+  1,1     0.01 0.10 1.01 1.10 4.00 4.11 5.00 5.11
+  ======  =============================================
 
 The new trees are bounded like the existing ones, since they take the same
 path sums and have the same depth, so the 12-bit range of the output stage
