@@ -466,7 +466,10 @@ Counting
   1e-2 after four passes, the following points count the errors after one
   pass instead, up to the point where that curve falls below 1e-2 too. The
   sweep goes up in steps of 0.1 dB, and each crossing is interpolated in log
-  BLER between the two points around it.
+  BLER between the two points around it. Every round is counted whole, so
+  the worker count changes no point: the first 480 blocks of the
+  double-binary point at 6.3 dB gave 295, 29, 13 and 11 errors after one to
+  four passes on one worker and on three.
 
 Results
 ~~~~~~~
