@@ -158,7 +158,7 @@ bind wk_dma wk_dma_budget_checker u_budget_check (
     .rd_burst_valid(rd_burst_valid),
     .rd_burst_grant(rd_burst_grant),
     .wr_burst_valid(wr_burst_valid),
-    .wr_burst_drop (wr_burst_drop),
+    .wr_burst_drop (wr_burst_drop[wk_pkg::NumWrClients-1:0]),
     .wr_burst_grant(wr_burst_grant),
     .rd_outstanding(rd_outstanding),
     .rd_shared     (rd_shared),

@@ -29,6 +29,7 @@ module wk_dma
   localparam int BurstLenWidth = $clog2(MaxBurstBeats);
   localparam int ClientWidth = $clog2(NumRdClients);
   localparam int WrClientWidth = $clog2(NumWrClients);
+  localparam int WrSlots = 2 ** WrClientWidth;
   localparam int NumSlots = 2;
   localparam int RdCountWidth = $clog2(MaxReadsOutstanding + 1);
   localparam int WrCountWidth = $clog2(MaxWritesOutstanding + 1);
@@ -259,15 +260,15 @@ module wk_dma
 
   // Write clients
   logic [NumWrClients-1:0] wr_burst_valid;
-  logic [NumWrClients-1:0] wr_burst_drop;
-  logic [NumWrClients-1:0][BeatAddrWidth-1:0] wr_burst_beat_addr;
-  logic [NumWrClients-1:0][BurstLenWidth-1:0] wr_burst_len;
-  logic [NumWrClients-1:0] wr_burst_slot;
+  logic [WrSlots-1:0] wr_burst_drop;
+  logic [WrSlots-1:0][BeatAddrWidth-1:0] wr_burst_beat_addr;
+  logic [WrSlots-1:0][BurstLenWidth-1:0] wr_burst_len;
+  logic [WrSlots-1:0] wr_burst_slot;
   logic [NumWrClients-1:0] wr_burst_grant;
   logic [NumWrClients-1:0] wr_w_pop;
-  logic [NumWrClients-1:0] wr_w_valid;
-  logic [NumWrClients-1:0][AxiDataWidth-1:0] wr_w_data;
-  logic [NumWrClients-1:0][AxiStrbWidth-1:0] wr_w_strb;
+  logic [WrSlots-1:0] wr_w_valid;
+  logic [WrSlots-1:0][AxiDataWidth-1:0] wr_w_data;
+  logic [WrSlots-1:0][AxiStrbWidth-1:0] wr_w_strb;
   logic [NumWrClients-1:0] wr_resp_valid;
   logic [NumWrClients-1:0][NumSlots-1:0][WrCountWidth-1:0] wr_slot_count;
   logic [NumWrClients-1:0][NumSlots-1:0] wr_slot_retired;
@@ -396,6 +397,18 @@ module wk_dma
       .slot_retired   (wr_slot_retired[WrSoft])
   );
 
+  // The selects by client index are padded to a power of two, so that every code of the
+  // index, the arbiter's idle one included, reads a defined value
+  for (genvar client = NumWrClients; client < WrSlots; client++) begin : g_wr_unused
+    assign wr_burst_drop[client] = 1'b0;
+    assign wr_burst_beat_addr[client] = '0;
+    assign wr_burst_len[client] = '0;
+    assign wr_burst_slot[client] = 1'b0;
+    assign wr_w_valid[client] = 1'b0;
+    assign wr_w_data[client] = '0;
+    assign wr_w_strb[client] = '0;
+  end
+
   // AW arbitration on registered budget flags, drops need only a place in the W order
   logic [WrCountWidth-1:0] wr_outstanding;
   logic [WrCountWidth-1:0] wr_outstanding_next;
@@ -403,7 +416,7 @@ module wk_dma
   logic [WrCountWidth-1:0] wr_shared_next;
   logic wr_room;
   logic wr_shared_room;
-  logic [NumWrClients-1:0] aw_request;
+  logic [WrSlots-1:0] aw_request;
   logic aw_room;
   logic aw_grant_valid;
   logic [WrClientWidth-1:0] aw_grant_index;
@@ -416,6 +429,7 @@ module wk_dma
   assign aw_room = !axi.awvalid || axi.awready;
 
   always_comb begin
+    aw_request = '0;
     for (int client = 0; client < NumWrClients; client++) begin
       aw_request[client] = wr_burst_valid[client] && order_push_ready && (wr_burst_drop[client]
           || (aw_room && wr_room && ((client == WrCpl) || wr_shared_room)));
@@ -423,7 +437,7 @@ module wk_dma
   end
 
   wk_dma_rr_arb #(
-      .Requesters(NumWrClients)
+      .Requesters(WrSlots)
   ) u_aw_arb (
       .clk        (clk),
       .rst_n      (rst_n),

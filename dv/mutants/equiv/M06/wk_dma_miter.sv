@@ -16,7 +16,7 @@
     `SAME(client.u_fifo.stage_count) && `SAME(client.u_fifo.stage[0]) && \
     `SAME(client.u_fifo.stage[1]) && `SAME(client.u_fifo.u_ram.rdata)
 `define SAME_WR_CLIENT(client) \
-    `SAME(client.up) && `SAME(client.active) && `SAME(client.errored) && \
+    `SAME(client.up) && `SAME(client.active) && `SAME(client.errored) && `SAME(client.stopped) && \
     `SAME(client.slot_cur) && `SAME(client.in_left) && `SAME(client.bus_left) && \
     `SAME(client.part_beats) && `SAME(client.first) && `SAME(client.shift) && \
     `SAME(client.end_lane) && `SAME(client.beat_addr) && `SAME(client.part_addr) && \
@@ -57,6 +57,7 @@ module wk_dma_miter
     input logic [NumWrClients-1:0][  AxiDataWidth-1:0] wr_dat_data,
     input logic [NumWrClients-1:0][BeatCountWidth-1:0] wr_dat_count,
     input logic [NumWrClients-1:0]                     wr_dat_last,
+    input logic [NumWrClients-1:0]                     wr_stop,
     input logic [NumWrClients-1:0]                     wr_abort
 );
   localparam int ShortRamDepth = 4 * MaxBurstBeats;
@@ -79,6 +80,7 @@ module wk_dma_miter
     logic dat_ready;
     logic done;
     logic done_error;
+    logic error;
     logic busy;
     logic axi_pending;
     logic axi_beat;
@@ -137,6 +139,7 @@ module wk_dma_miter
       .wr_output   (wr_gold[WrOutput].dma),
       .wr_record   (wr_gold[WrRecord].dma),
       .wr_encoded  (wr_gold[WrEncoded].dma),
+      .wr_soft     (wr_gold[WrSoft].dma),
       .wr_abandoned(gold.wr_abandoned)
   );
 
@@ -152,6 +155,7 @@ module wk_dma_miter
       .wr_output   (wr_mutant[WrOutput].dma),
       .wr_record   (wr_mutant[WrRecord].dma),
       .wr_encoded  (wr_mutant[WrEncoded].dma),
+      .wr_soft     (wr_mutant[WrSoft].dma),
       .wr_abandoned(mutant.wr_abandoned)
   );
 
@@ -275,6 +279,7 @@ module wk_dma_miter
     assign wr_gold[client].dat_data = wr_dat_data[client];
     assign wr_gold[client].dat_count = wr_dat_count[client];
     assign wr_gold[client].dat_last = wr_dat_last[client];
+    assign wr_gold[client].stop = wr_stop[client];
     assign wr_gold[client].abort = wr_abort[client];
 
     assign wr_mutant[client].req_valid = wr_req_valid[client];
@@ -284,12 +289,14 @@ module wk_dma_miter
     assign wr_mutant[client].dat_data = wr_dat_data[client];
     assign wr_mutant[client].dat_count = wr_dat_count[client];
     assign wr_mutant[client].dat_last = wr_dat_last[client];
+    assign wr_mutant[client].stop = wr_stop[client];
     assign wr_mutant[client].abort = wr_abort[client];
 
     assign gold.wr[client].req_ready = wr_gold[client].req_ready;
     assign gold.wr[client].dat_ready = wr_gold[client].dat_ready;
     assign gold.wr[client].done = wr_gold[client].done;
     assign gold.wr[client].done_error = wr_gold[client].done_error;
+    assign gold.wr[client].error = wr_gold[client].error;
     assign gold.wr[client].busy = wr_gold[client].busy;
     assign gold.wr[client].axi_pending = wr_gold[client].axi_pending;
     assign gold.wr[client].axi_beat = wr_gold[client].axi_beat;
@@ -299,6 +306,7 @@ module wk_dma_miter
     assign mutant.wr[client].dat_ready = wr_mutant[client].dat_ready;
     assign mutant.wr[client].done = wr_mutant[client].done;
     assign mutant.wr[client].done_error = wr_mutant[client].done_error;
+    assign mutant.wr[client].error = wr_mutant[client].error;
     assign mutant.wr[client].busy = wr_mutant[client].busy;
     assign mutant.wr[client].axi_pending = wr_mutant[client].axi_pending;
     assign mutant.wr[client].axi_beat = wr_mutant[client].axi_beat;
@@ -336,6 +344,7 @@ module wk_dma_miter
       (&desc_ram_same) && (&record_ram_same) && (&llr_ram_same) && (&payload_ram_same) &&
       `SAME_WR_CLIENT(u_wr_cpl) && `SAME_WR_CLIENT(u_wr_output) &&
       `SAME_WR_CLIENT(u_wr_record) && `SAME_WR_CLIENT(u_wr_encoded) &&
+      `SAME_WR_CLIENT(u_wr_soft) &&
       (gold == mutant);
 
   // Both copies power up alike and start in reset
