@@ -20,10 +20,11 @@ Results
 
 The last column is wall-clock seconds per task from one ``make formal
 FORMAL_JOBS=4`` run, four tasks side by side on a machine that other jobs
-shared, and for ``wk_sched`` from a second run of its three tasks. The nine
-DMA tasks were run again after the kept bursts were added, two side by side
-(``make formal-task-dma.bmc_one`` and so on) on a machine whose other jobs
-held a load of about 18 on 8 cores, and their times are from that run. The
+shared, and for ``wk_sched`` from a second run of its three tasks. The DMA
+tasks were run again after the soft-output client and the stop at the first
+error response were added, two or three side by side (``make -j3
+formal-task-dma_wr.client_one`` and so on) on a machine that other jobs
+shared, and their times are from that run. The
 proofs of the FIFO, the completion slots and the arbiter are unbounded.
 Those of the DMA and the
 scheduler are bounded: they show that no property fails within the given
@@ -121,14 +122,14 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 16 steps
      - pass
-     - 215
+     - 52
    * - same
      - ``wk_dma``
      - descriptor and LLR clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 325
+     - 78
    * - reachability: burst on the second ID while the first drains, late
        beat of an aborted request dropped (also as an error beat), error
        delivered, request of two bursts done, both clients delivering in one
@@ -139,7 +140,7 @@ assumptions exclude those states.
      - BMC, yices
      - 30 steps (all reached by step 13)
      - pass
-     - 70
+     - 24
    * - no new write burst on an ID while a burst of an earlier request is out
        on it, no more bursts out than the table holds, at most 3 of the 4
        write bursts held by clients other than the completion writes, every
@@ -151,17 +152,21 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 12 steps
      - pass
-     - 93
-   * - ``done`` only for a live request once every byte went out on AW and
-       every burst has its B response, ``done_error`` exactly when a response
-       of the request's own bursts failed, ``axi_beat`` exactly for a B
-       response of the client's current request
+     - 33
+   * - ``done`` only for a live request once every burst has its B response
+       and the stream is in or stopped, and without an error or a stop only
+       once every byte went out on AW, ``done_error`` exactly when a response
+       of the request's own bursts failed, ``error`` from the second cycle
+       after the first failed response of the request until ``done``, no
+       burst of a request on AW from the second cycle after its first failed
+       response or from the cycle after a ``stop``, ``axi_beat`` exactly for
+       a B response of the client's current request
      - ``wk_dma``
-     - decoded-output client alone
+     - decoded-output client alone, ``stop`` free
      - BMC, ABC bmc3
      - 17 steps
      - pass
-     - 114
+     - 68
    * - the watched byte (any position of any request, any value) reaches W
        at its own address with its value
      - ``wk_dma``
@@ -169,33 +174,49 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 151
+     - 76
    * - bursts and strobes as above
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, ABC bmc3
      - 11 steps
      - pass
-     - 186
+     - 67
    * - client flags as above
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 221
+     - 92
+   * - bursts and strobes as above
+     - ``wk_dma``
+     - decoded-output and soft-output clients
+     - BMC, ABC bmc3
+     - 11 steps
+     - pass
+     - 67
+   * - client flags as above
+     - ``wk_dma``
+     - decoded-output and soft-output clients
+     - BMC, ABC bmc3
+     - 13 steps
+     - pass
+     - 84
    * - reachability: abandoned count above zero, W beat and B response
        (also failed) of an aborted request, burst on the second ID while the
-       first drains, request done with an error, request of two bursts done,
+       first drains, request done with an error, request done after a stop
+       with a burst issued, error flag raised while a burst is still out,
+       request of two bursts done,
        request done while a burst of an aborted one is still out, both
        clients done in one cycle, watched byte on W at a nonzero lane,
        completion burst issued while the output client holds 3 (step 10)
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, yices
-     - 30 steps (all reached by step 13)
+     - 30 steps (all reached by step 11)
      - pass
-     - 55
+     - 14
    * - one owner per input buffer, freed exactly once per owner, units only
        on the owner's buffer, a buffer in write-back neither loaded nor
        decoded until its read-out ends, a context kept while a unit holds its
@@ -242,16 +263,19 @@ both bounds and is left to the simulation harness below.
 The write proofs are split three ways because one task holding every write
 property reached only 10 steps in five minutes. The bus tasks check the AW and
 W channels with free client data, the client tasks check ``done``,
-``done_error`` and ``axi_beat`` with free data, and the data task checks one
+``done_error``, ``error``, ``axi_beat`` and the stop at the first error
+response or at a ``stop``, with free data, and the data task checks one
 watched byte. Each bound is the deepest that finished within five minutes on
-one core. The first W beat can appear at step 7, a one-burst request can be
-done at step 10, and the deepest cover trace needs 13 steps: a request, its
-abort with a burst still out, a new request on the other ID and its ``done``
-while the old burst waits for its response. The one-client task of the client
-flags reaches that case, the other tasks end before it. Their bounds allow
-four to six W beats (bus) or a few beats of one unaligned request (data), so a
-fault that needs a longer stream or several bursts queued in the write buffer
-is left to the simulation harness.
+one core before ``stop`` was added, and the soft tasks take the bounds of the
+two-client tasks. The first
+W beat can appear at step 7 and a one-burst request can be done at step 10. A
+request done while a burst of an aborted one is still out took 13 steps before
+``stop`` was added and now takes 8, because the new request on the other ID
+can end with a stop instead of its last beat. The deepest cover trace, a
+request of two bursts done, needs 11 steps. The bounds allow four to six W
+beats (bus) or a few beats of one unaligned request (data), so a fault that
+needs a longer stream or several bursts queued in the write buffer is left to
+the simulation harness.
 
 We checked that the write tasks are not vacuous by running them on copies of
 the RTL with one planted fault each. Every fault below failed its task at the
@@ -281,9 +305,18 @@ step given.
    * - an error response of the other (retired) ID kills the request
      - client_two (``done``)
      - step 10
+   * - a burst still granted in the cycle of the request's first error
+       response
+     - client_one (``aw_unhalted``)
+     - step 9
+   * - a ``stop`` that leaves the queued bursts to be issued
+     - client_one (``aw_unhalted``)
+     - step 5
 
-The same six faults, and one that ends each W burst a beat late, each fail
-the SVA harness below in the second simulator.
+The first six faults, and one that ends each W burst a beat late, each fail
+the SVA harness below in the second simulator. The last two were planted in
+``make test-dma`` as well (the first one with the hold-back on a stop removed
+too), and ``wk_dma_wr_checker`` failed on seed 1 each time.
 
 DMA proofs at reduced sizes
 ---------------------------
@@ -328,8 +361,11 @@ leaves out the realignment across 32 byte lanes, the 128-byte burst cut,
 IDs with more than two bursts and return FIFOs deeper than 8 beats. The read
 tasks tie the write clients off and the write tasks tie the read clients off,
 so no task has reads and writes at once. The write tasks drive the completion
-and decoded-output clients. The HARQ record and encoder-output write clients
-are the same module and stay idle. The record and payload read clients stay
+and decoded-output clients, and the soft tasks the decoded-output and
+soft-output clients, which puts IDs 8 and 9 and the fifth requester of the AW
+arbiter in the proof. The HARQ record and encoder-output write clients are the
+same module and stay idle. The ``stop`` input of every driven write client is
+free in every write task. The record and payload read clients stay
 idle too. They are the same module with the FIFO depths of the LLR and
 descriptor clients, but the AR arbitration among more than two clients is not
 covered either.
@@ -586,7 +622,7 @@ four read clients, so a return FIFO fills up to 9 beats while its client holds
 only, because it relies on the responder's byte contents.
 
 The DMA also runs a second time with its write clients driven and its read
-clients idle. All four write clients take requests of 1 to 256 bytes at any
+clients idle. All five write clients take requests of 1 to 256 bytes at any
 alignment in 4,096 bytes, offer their beats at a random rate and abort now and
 then. The responder of the write proof stalls AW, W and B at random, answers
 IDs in any order, fails one response in 80 with SLVERR or DECERR and
@@ -618,13 +654,27 @@ draining ID, and more than 10 requests done while a burst of an aborted one
 was still out. It takes a few seconds after a build of about a minute. The
 same harness runs in the second simulator, as described in ``tools/``.
 
-One run of ``make test-formal-sva`` counted 35,706 W beats, 6,111 requests
-done, 137 of them with an error and 4,345 of two bursts, 1,238 W beats and
-1,700 responses of aborted requests, 1,122 bursts beside a draining ID and
-112 requests done beside one. It also counted 36 completion bursts issued
-while the other write clients held 7, which the run reports but does not
-require. The second simulator (seed 1, its make target in ``tools/``) counted
-38,871, 6,619, 182, 4,712, 1,300, 1,830, 1,209, 102 and 49.
+The harness holds ``stop`` low on every write client, so there the stop
+properties of ``wk_dma_wr_sva`` see errors only. The same rules are written
+again in ``wk_dma_wr_checker``, which ``dv/dma/wk_dma_bind.sv`` binds to each
+of the five write clients of every ``wk_dma`` in ``make test-dma``, the
+encoder bench and the top-level runs: one ID per request, no new AW burst of
+a request from the second cycle after its first failed response or from the
+cycle after a ``stop``, ``error`` in step with the responses, and ``done``
+only with no burst of the request outstanding, after its last beat or a
+``stop``, and with ``done_error`` exactly when a response failed. In ``make
+test-dma`` every write client stops and fails responses, both in its random
+traffic and in directed cases.
+
+One run of ``make test-formal-sva`` with the five write clients and the stop
+at the first error response counted 40,124 W beats, 6,776 requests done, 188
+of them with an error and 4,763 of two bursts, 1,692 W beats and 2,110
+responses of aborted requests, 1,096 bursts beside a draining ID and 88
+requests done beside one. It also counted 13 completion bursts issued while
+the other write clients held 7, which the run reports but does not require.
+The second simulator (seed 1, its make target in ``tools/``) counted 38,871,
+6,619, 182, 4,712, 1,300, 1,830, 1,209, 102 and 49 before these changes and
+was not run again after them.
 
 ``wk_sched_own_sva`` is bound to ``wk_sched`` instead, through
 ``dv/sched/wk_sched_bind.sv``, so it runs in the scheduler's unit bench

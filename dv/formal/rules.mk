@@ -12,7 +12,7 @@ FORMAL_TASKS := \
 	queue_arb:prove_w3 queue_arb:cover_w3 \
 	dma:bmc_one dma:bmc_two dma:cover_two \
 	dma_wr:bus_one dma_wr:client_one dma_wr:data_one dma_wr:bus_two dma_wr:client_two \
-	dma_wr:cover_two \
+	dma_wr:bus_soft dma_wr:client_soft dma_wr:cover_two \
 	sched:bmc_short sched:cover_short sched:bmc_full
 
 # The DMA takes its sizes from the package, so its proofs read a copy with
@@ -57,8 +57,8 @@ UNIT_TESTS += test-formal-sva
 # Start order, longest first by the task times of a make ci. It only orders the start: a
 # task missing here starts last, and a name that is no task is dropped.
 FORMAL_ORDER := dma:bmc_two dma_wr:client_one dma:bmc_one dma_wr:client_two dma_wr:data_one \
-	dma_wr:bus_two dma_wr:bus_one dma:cover_two sched:bmc_full sched:bmc_short dma_wr:cover_two \
-	cpl_slots:prove_ring_s4 sched:cover_short fifo:prove_d4 cpl_slots:prove_s4 queue_arb:prove_w3 \
+	dma_wr:client_soft dma_wr:bus_two dma_wr:bus_soft dma_wr:bus_one dma:cover_two sched:bmc_full \
+	sched:bmc_short dma_wr:cover_two cpl_slots:prove_ring_s4 sched:cover_short fifo:prove_d4 cpl_slots:prove_s4 queue_arb:prove_w3 \
 	cpl_slots:prove_s2 fifo:prove_d2 cpl_slots:cover_s4 queue_arb:cover_w3 fifo:cover_d2 fifo:cover_d4
 FORMAL_START = $(filter $(FORMAL_TASKS),$(FORMAL_ORDER)) $(filter-out $(FORMAL_ORDER),$(FORMAL_TASKS))
 

@@ -443,6 +443,7 @@ module tb_formal_dma (
       .wr_output   (wr_port[WrOutput]),
       .wr_record   (wr_port[WrRecord]),
       .wr_encoded  (wr_port[WrEncoded]),
+      .wr_soft     (wr_port[WrSoft]),
       .wr_abandoned(wr_abandoned)
   );
 
@@ -481,6 +482,7 @@ module tb_formal_dma (
     assign wr_port[client].dat_count = '0;
     assign wr_port[client].dat_last = 1'b0;
     assign wr_port[client].abort = 1'b0;
+    assign wr_port[client].stop = 1'b0;
   end
 
   assign axi.awready = 1'b1;
@@ -693,6 +695,7 @@ module tb_formal_dma_wr (
       .wr_output   (wr_port[WrOutput]),
       .wr_record   (wr_port[WrRecord]),
       .wr_encoded  (wr_port[WrEncoded]),
+      .wr_soft     (wr_port[WrSoft]),
       .wr_abandoned(wr_abandoned)
   );
 
@@ -715,6 +718,7 @@ module tb_formal_dma_wr (
     assign wr_port[client].req_addr = req_addr[client];
     assign wr_port[client].req_len = req_len[client];
     assign wr_port[client].abort = abort[client];
+    assign wr_port[client].stop = 1'b0;
     assign wr_port[client].dat_valid = dat_valid[client];
     assign wr_port[client].dat_data = dat_data[client];
     assign wr_port[client].dat_count = dat_count[client];

@@ -16,11 +16,13 @@ module wk_dma_wr_sva
     input logic [NumWrClients-1:0][     AddrWidth-1:0] req_addr,
     input logic [NumWrClients-1:0][  XferLenWidth-1:0] req_len,
     input logic [NumWrClients-1:0]                     abort,
+    input logic [NumWrClients-1:0]                     stop,
     input logic [NumWrClients-1:0]                     dat_valid,
     input logic [NumWrClients-1:0]                     dat_ready,
     input logic [NumWrClients-1:0][BeatCountWidth-1:0] dat_count,
     input logic [NumWrClients-1:0]                     done,
     input logic [NumWrClients-1:0]                     done_error,
+    input logic [NumWrClients-1:0]                     error,
     input logic [NumWrClients-1:0]                     axi_beat,
     input logic [AbandonWidth-1:0]                     abandoned,
 
@@ -66,7 +68,10 @@ module wk_dma_wr_sva
   logic [NumWrClients-1:0] done_beside_stale;
   logic [NumWrClients-1:0] two_burst_done;
   logic [NumWrClients-1:0] error_done;
+  logic [NumWrClients-1:0] stop_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic aw_unhalted;
+  logic [NumWrClients-1:0] error_ok;
   logic aw_new;
   logic aw_room;
   logic aw_fresh;
@@ -91,11 +96,13 @@ module wk_dma_wr_sva
       .req_addr         (req_addr),
       .req_len          (req_len),
       .abort            (abort),
+      .stop             (stop),
       .dat_valid        (dat_valid),
       .dat_ready        (dat_ready),
       .dat_count        (dat_count),
       .done             (done),
       .done_error       (done_error),
+      .error            (error),
       .axi_beat         (axi_beat),
       .abandoned        (abandoned),
       .awvalid          (awvalid),
@@ -132,6 +139,7 @@ module wk_dma_wr_sva
       .aw_fresh         (aw_fresh),
       .aw_in_request    (aw_in_request),
       .aw_beside_stale  (aw_beside_stale),
+      .aw_unhalted      (aw_unhalted),
       .w_fire           (w_fire),
       .w_known          (w_known),
       .w_client         (w_client),
@@ -147,10 +155,12 @@ module wk_dma_wr_sva
       .done_ok          (done_ok),
       .done_error_ok    (done_error_ok),
       .axi_beat_ok      (axi_beat_ok),
+      .error_ok         (error_ok),
       .abandoned_ok     (abandoned_ok),
       .done_beside_stale(done_beside_stale),
       .two_burst_done   (two_burst_done),
-      .error_done       (error_done)
+      .error_done       (error_done),
+      .stop_done        (stop_done)
   );
 
   // Bursts: room in the table, no ID of an earlier request still out, the
@@ -159,9 +169,9 @@ module wk_dma_wr_sva
   logic [FillWidth:0] shared_writes;
 
   always_comb begin
-    shared_writes = (FillWidth + 1)'(aw_new && int'(awid[AxiIdWidth-2:1]) != WrCpl);
+    shared_writes = (FillWidth + 1)'(aw_new && int'(awid[AxiIdWidth-1:1]) != WrCpl);
     for (int entry = 0; entry < Entries; entry++) begin
-      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != WrCpl) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-1:1]) != WrCpl) begin
         shared_writes = shared_writes + 1'b1;
       end
     end
@@ -184,6 +194,10 @@ module wk_dma_wr_sva
   assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> aw_in_request)
   else $error("write burst at %0h on ID %0d out of its request's order or range", awaddr, awid);
 
+  a_wr_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> aw_unhalted)
+  else $error("write burst on ID %0d after its request's error response or stop", awid);
+
   // W beats in AW order, each byte once at its own address
   a_wr_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_known && w_last_ok)
@@ -205,11 +219,15 @@ module wk_dma_wr_sva
   for (genvar client = 0; client < NumWrClients; client++) begin : g_client
     a_wr_done_complete :
     assert property (@(posedge clk) disable iff (!rst_n) done[client] |-> done_ok[client])
-    else $error("client %0d: done before every byte and response of its request", client);
+    else $error("client %0d: done before its stream or a response of its request", client);
 
     a_wr_done_error :
     assert property (@(posedge clk) disable iff (!rst_n) done_error_ok[client])
     else $error("client %0d: done_error without an error response of its request", client);
+
+    a_wr_error :
+    assert property (@(posedge clk) disable iff (!rst_n) error_ok[client])
+    else $error("client %0d: error flag out of step with the first error response", client);
 
     a_wr_resp_owner :
     assert property (@(posedge clk) disable iff (!rst_n) axi_beat_ok[client])

@@ -3,7 +3,9 @@
 // bits of its address with the tag folded into the top three, so the bytes of
 // any 256 consecutive addresses of one request all differ. Bursts are kept in
 // AW order from the cycle their address appears, W beats fill them in that
-// order and a B response retires the oldest burst of its ID.
+// order and a B response retires the oldest burst of its ID. A request is
+// halted from the second cycle after its first error response and from the
+// cycle after a stop, and no burst of it may appear on AW from then on.
 module wk_dma_wr_track
   import wk_pkg::*;
 #(
@@ -23,11 +25,13 @@ module wk_dma_wr_track
     input logic [NumWrClients-1:0][     AddrWidth-1:0] req_addr,
     input logic [NumWrClients-1:0][  XferLenWidth-1:0] req_len,
     input logic [NumWrClients-1:0]                     abort,
+    input logic [NumWrClients-1:0]                     stop,
     input logic [NumWrClients-1:0]                     dat_valid,
     input logic [NumWrClients-1:0]                     dat_ready,
     input logic [NumWrClients-1:0][BeatCountWidth-1:0] dat_count,
     input logic [NumWrClients-1:0]                     done,
     input logic [NumWrClients-1:0]                     done_error,
+    input logic [NumWrClients-1:0]                     error,
     input logic [NumWrClients-1:0]                     axi_beat,
     input logic [AbandonWidth-1:0]                     abandoned,
 
@@ -72,6 +76,7 @@ module wk_dma_wr_track
     output logic                     aw_fresh,
     output logic                     aw_in_request,
     output logic                     aw_beside_stale,
+    output logic                     aw_unhalted,
     output logic                     w_fire,
     output logic                     w_known,
     output logic [  ClientWidth-1:0] w_client,
@@ -87,10 +92,12 @@ module wk_dma_wr_track
     output logic [ NumWrClients-1:0] done_ok,
     output logic [ NumWrClients-1:0] done_error_ok,
     output logic [ NumWrClients-1:0] axi_beat_ok,
+    output logic [ NumWrClients-1:0] error_ok,
     output logic                     abandoned_ok,
     output logic [ NumWrClients-1:0] done_beside_stale,
     output logic [ NumWrClients-1:0] two_burst_done,
-    output logic [ NumWrClients-1:0] error_done
+    output logic [ NumWrClients-1:0] error_done,
+    output logic [ NumWrClients-1:0] stop_done
 );
   localparam int EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int BurstLenWidth = $clog2(MaxBurstBeats);
@@ -117,6 +124,8 @@ module wk_dma_wr_track
   logic [NumWrClients-1:0][BeatAddrWidth-1:0] end_beat;
   logic [NumWrClients-1:0] aborted_q;
   logic [NumWrClients-1:0] errored;
+  logic [NumWrClients-1:0] errored_q;
+  logic [NumWrClients-1:0] stopped;
   logic [NumWrClients-1:0][1:0] bursts;
   logic [NumWrClients-1:0] held;
   logic [NumWrClients-1:0] held_stale;
@@ -321,6 +330,7 @@ module wk_dma_wr_track
     end
     block_end = (BurstLenWidth + 1)'(awaddr[LaneWidth+:BurstLenWidth])
         + (BurstLenWidth + 1)'(awlen);
+    aw_unhalted = !(live[aw_client] && (errored_q[aw_client] || stopped[aw_client]));
     aw_in_request = (live[aw_client] || aborted_q[aw_client])
         && (awaddr[LaneWidth-1:0] == '0)
         && (awaddr[AddrWidth-1:LaneWidth] == aw_next[aw_client])
@@ -362,6 +372,8 @@ module wk_dma_wr_track
       aw_next <= '0;
       aborted_q <= '0;
       errored <= '0;
+      errored_q <= '0;
+      stopped <= '0;
       bursts <= '0;
     end else begin
       for (int client = 0; client < NumWrClients; client++) begin
@@ -374,8 +386,14 @@ module wk_dma_wr_track
           position[client] <= '0;
           aw_next[client] <= req_addr[client][AddrWidth-1:LaneWidth];
           errored[client] <= 1'b0;
+          errored_q[client] <= 1'b0;
+          stopped[client] <= 1'b0;
           bursts[client] <= '0;
         end else begin
+          errored_q[client] <= errored[client];
+          if (stop[client] && live[client]) begin
+            stopped[client] <= 1'b1;
+          end
           if (abort[client] || done[client]) begin
             live[client] <= 1'b0;
           end
@@ -470,15 +488,19 @@ module wk_dma_wr_track
       end
 
       // Done only for a live request whose bursts all have their response,
-      // and without an error only once every byte went out on AW
-      done_ok[client] = live[client] && !held[client] && (errored[client]
-          || (position[client] == length[client] && aw_next[client] == end_beat[client] + 1'b1));
+      // once the stream is in or stopped, and without an error or a stop only
+      // once every byte went out on AW
+      done_ok[client] = live[client] && !held[client]
+          && (stopped[client] || position[client] == length[client])
+          && (errored[client] || stopped[client] || aw_next[client] == end_beat[client] + 1'b1);
       done_error_ok[client] = (done_error[client] == (done[client] && errored[client]));
+      error_ok[client] = (error[client] == (live[client] && errored_q[client]));
       axi_beat_ok[client] = (axi_beat[client] == (b_fire_q && int'(b_client_q) == client
           && live[client] && b_tag_q == tag[client]));
       done_beside_stale[client] = done[client] && held_stale[client];
       two_burst_done[client] = done[client] && !done_error[client] && (bursts[client] >= 2'd2);
       error_done[client] = done[client] && done_error[client];
+      stop_done[client] = done[client] && stopped[client] && (bursts[client] != '0);
     end
   end
 endmodule

@@ -92,19 +92,61 @@ bind wk_dma wk_dma_wr_sva #(
 ) u_dma_wr_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .req_valid({wr_encoded.req_valid, wr_record.req_valid, wr_output.req_valid, wr_cpl.req_valid}),
-    .req_ready({wr_encoded.req_ready, wr_record.req_ready, wr_output.req_ready, wr_cpl.req_ready}),
-    .req_addr({wr_encoded.req_addr, wr_record.req_addr, wr_output.req_addr, wr_cpl.req_addr}),
-    .req_len({wr_encoded.req_len, wr_record.req_len, wr_output.req_len, wr_cpl.req_len}),
-    .abort({wr_encoded.abort, wr_record.abort, wr_output.abort, wr_cpl.abort}),
-    .dat_valid({wr_encoded.dat_valid, wr_record.dat_valid, wr_output.dat_valid, wr_cpl.dat_valid}),
-    .dat_ready({wr_encoded.dat_ready, wr_record.dat_ready, wr_output.dat_ready, wr_cpl.dat_ready}),
-    .dat_count({wr_encoded.dat_count, wr_record.dat_count, wr_output.dat_count, wr_cpl.dat_count}),
-    .done({wr_encoded.done, wr_record.done, wr_output.done, wr_cpl.done}),
-    .done_error({
-      wr_encoded.done_error, wr_record.done_error, wr_output.done_error, wr_cpl.done_error
+    .req_valid({
+      wr_soft.req_valid,
+      wr_encoded.req_valid,
+      wr_record.req_valid,
+      wr_output.req_valid,
+      wr_cpl.req_valid
     }),
-    .axi_beat({wr_encoded.axi_beat, wr_record.axi_beat, wr_output.axi_beat, wr_cpl.axi_beat}),
+    .req_ready({
+      wr_soft.req_ready,
+      wr_encoded.req_ready,
+      wr_record.req_ready,
+      wr_output.req_ready,
+      wr_cpl.req_ready
+    }),
+    .req_addr({
+      wr_soft.req_addr, wr_encoded.req_addr, wr_record.req_addr, wr_output.req_addr, wr_cpl.req_addr
+    }),
+    .req_len({
+      wr_soft.req_len, wr_encoded.req_len, wr_record.req_len, wr_output.req_len, wr_cpl.req_len
+    }),
+    .abort({wr_soft.abort, wr_encoded.abort, wr_record.abort, wr_output.abort, wr_cpl.abort}),
+    .stop({wr_soft.stop, wr_encoded.stop, wr_record.stop, wr_output.stop, wr_cpl.stop}),
+    .dat_valid({
+      wr_soft.dat_valid,
+      wr_encoded.dat_valid,
+      wr_record.dat_valid,
+      wr_output.dat_valid,
+      wr_cpl.dat_valid
+    }),
+    .dat_ready({
+      wr_soft.dat_ready,
+      wr_encoded.dat_ready,
+      wr_record.dat_ready,
+      wr_output.dat_ready,
+      wr_cpl.dat_ready
+    }),
+    .dat_count({
+      wr_soft.dat_count,
+      wr_encoded.dat_count,
+      wr_record.dat_count,
+      wr_output.dat_count,
+      wr_cpl.dat_count
+    }),
+    .done({wr_soft.done, wr_encoded.done, wr_record.done, wr_output.done, wr_cpl.done}),
+    .done_error({
+      wr_soft.done_error,
+      wr_encoded.done_error,
+      wr_record.done_error,
+      wr_output.done_error,
+      wr_cpl.done_error
+    }),
+    .error({wr_soft.error, wr_encoded.error, wr_record.error, wr_output.error, wr_cpl.error}),
+    .axi_beat({
+      wr_soft.axi_beat, wr_encoded.axi_beat, wr_record.axi_beat, wr_output.axi_beat, wr_cpl.axi_beat
+    }),
     .abandoned(wr_abandoned),
     .awvalid(axi.awvalid),
     .awready(axi.awready),

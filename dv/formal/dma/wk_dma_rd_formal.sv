@@ -46,6 +46,7 @@ module wk_dma_rd_formal
       .wr_output   (wr_port[WrOutput]),
       .wr_record   (wr_port[WrRecord]),
       .wr_encoded  (wr_port[WrEncoded]),
+      .wr_soft     (wr_port[WrSoft]),
       .wr_abandoned(wr_abandoned)
   );
 
@@ -91,6 +92,7 @@ module wk_dma_rd_formal
     assign wr_port[client].dat_count = '0;
     assign wr_port[client].dat_last = 1'b0;
     assign wr_port[client].abort = 1'b0;
+    assign wr_port[client].stop = 1'b0;
   end
 
   // Write channels stay quiet

@@ -3,7 +3,8 @@
 # up to 2 beats and 4 writes outstanding. Requests of 1 to 16 bytes lie in the
 # lowest 64 bytes. The proofs are bounded.
 # The one tasks drive the decoded-output client alone, the two tasks the
-# completion and decoded-output clients. Check 0 holds the bursts and strobes
+# completion and decoded-output clients, the soft tasks the decoded-output and
+# soft-output clients. Check 0 holds the bursts and strobes
 # on the bus, 1 what the clients see of their responses and the abandoned
 # count, 2 one watched byte.
 [tasks]
@@ -12,6 +13,8 @@ client_one bmc
 data_one bmc
 bus_two bmc
 client_two bmc
+bus_soft bmc
+client_soft bmc
 cover_two cover
 
 [options]
@@ -20,6 +23,8 @@ client_one: depth 17
 data_one: depth 13
 bus_two: depth 11
 client_two: depth 13
+bus_soft: depth 11
+client_soft: depth 13
 bmc: mode bmc
 cover: mode cover
 cover: depth 30
@@ -34,6 +39,8 @@ client_one: read_slang -G Driven=2 -G Check=1 -G MaxLen=16 -G Window=64 wk_pkg.s
 data_one: read_slang -G Driven=2 -G Check=2 -G MaxLen=16 -G Window=64 wk_pkg.sv wk_axi_if.sv wk_dma_rd_if.sv wk_dma_wr_if.sv wk_fifo.sv wk_ram_1r1w.sv wk_dma_rr_arb.sv wk_dma_rd_fifo.sv wk_dma_rd_client.sv wk_dma_wr_client.sv wk_dma.sv wk_dma_wr_track.sv wk_dma_wr_responder.sv wk_dma_wr_formal.sv --top wk_dma_wr_formal
 bus_two: read_slang -G Driven=3 -G Check=0 -G MaxLen=16 -G Window=64 wk_pkg.sv wk_axi_if.sv wk_dma_rd_if.sv wk_dma_wr_if.sv wk_fifo.sv wk_ram_1r1w.sv wk_dma_rr_arb.sv wk_dma_rd_fifo.sv wk_dma_rd_client.sv wk_dma_wr_client.sv wk_dma.sv wk_dma_wr_track.sv wk_dma_wr_responder.sv wk_dma_wr_formal.sv --top wk_dma_wr_formal
 client_two: read_slang -G Driven=3 -G Check=1 -G MaxLen=16 -G Window=64 wk_pkg.sv wk_axi_if.sv wk_dma_rd_if.sv wk_dma_wr_if.sv wk_fifo.sv wk_ram_1r1w.sv wk_dma_rr_arb.sv wk_dma_rd_fifo.sv wk_dma_rd_client.sv wk_dma_wr_client.sv wk_dma.sv wk_dma_wr_track.sv wk_dma_wr_responder.sv wk_dma_wr_formal.sv --top wk_dma_wr_formal
+bus_soft: read_slang -G Driven=18 -G Check=0 -G MaxLen=16 -G Window=64 wk_pkg.sv wk_axi_if.sv wk_dma_rd_if.sv wk_dma_wr_if.sv wk_fifo.sv wk_ram_1r1w.sv wk_dma_rr_arb.sv wk_dma_rd_fifo.sv wk_dma_rd_client.sv wk_dma_wr_client.sv wk_dma.sv wk_dma_wr_track.sv wk_dma_wr_responder.sv wk_dma_wr_formal.sv --top wk_dma_wr_formal
+client_soft: read_slang -G Driven=18 -G Check=1 -G MaxLen=16 -G Window=64 wk_pkg.sv wk_axi_if.sv wk_dma_rd_if.sv wk_dma_wr_if.sv wk_fifo.sv wk_ram_1r1w.sv wk_dma_rr_arb.sv wk_dma_rd_fifo.sv wk_dma_rd_client.sv wk_dma_wr_client.sv wk_dma.sv wk_dma_wr_track.sv wk_dma_wr_responder.sv wk_dma_wr_formal.sv --top wk_dma_wr_formal
 cover_two: read_slang -G Driven=3 -G Check=1 -G MaxLen=16 -G Window=64 wk_pkg.sv wk_axi_if.sv wk_dma_rd_if.sv wk_dma_wr_if.sv wk_fifo.sv wk_ram_1r1w.sv wk_dma_rr_arb.sv wk_dma_rd_fifo.sv wk_dma_rd_client.sv wk_dma_wr_client.sv wk_dma.sv wk_dma_wr_track.sv wk_dma_wr_responder.sv wk_dma_wr_formal.sv --top wk_dma_wr_formal
 prep -top wk_dma_wr_formal
 

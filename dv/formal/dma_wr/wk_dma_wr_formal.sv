@@ -1,4 +1,4 @@
-// Proof wrapper of wk_dma: write requests and aborts of the driven clients
+// Proof wrapper of wk_dma: write requests, stops and aborts of the driven clients
 // against a responder that stalls AW, W and B at will, answers IDs in any
 // order and fails responses at will. Read clients stay idle. Check picks the
 // properties: the bursts and strobes on the bus (CheckBus) or what the clients
@@ -8,7 +8,7 @@
 module wk_dma_wr_formal
   import wk_pkg::*;
 #(
-    parameter  logic [NumWrClients-1:0] Driven      = 4'b0010,
+    parameter  logic [NumWrClients-1:0] Driven      = 5'b00010,
     parameter  int                      MaxLen      = 32,
     parameter  int                      Window      = 2 ** AddrWidth,
     parameter  int                      Check       = 0,
@@ -28,6 +28,7 @@ module wk_dma_wr_formal
     input logic [NumWrClients-1:0][     AddrWidth-1:0] req_addr_in,
     input logic [NumWrClients-1:0][  XferLenWidth-1:0] req_len_in,
     input logic [NumWrClients-1:0]                     abort_in,
+    input logic [NumWrClients-1:0]                     stop_in,
     input logic [NumWrClients-1:0]                     dat_valid_in,
     input logic [NumWrClients-1:0][  AxiDataWidth-1:0] dat_data_in,
     input logic [NumWrClients-1:0][BeatCountWidth-1:0] dat_count_in,
@@ -64,6 +65,7 @@ module wk_dma_wr_formal
       .wr_output   (wr_port[WrOutput]),
       .wr_record   (wr_port[WrRecord]),
       .wr_encoded  (wr_port[WrEncoded]),
+      .wr_soft     (wr_port[WrSoft]),
       .wr_abandoned(wr_abandoned)
   );
 
@@ -73,6 +75,7 @@ module wk_dma_wr_formal
   logic [NumWrClients-1:0][AddrWidth-1:0] req_addr;
   logic [NumWrClients-1:0][XferLenWidth-1:0] req_len;
   logic [NumWrClients-1:0] abort;
+  logic [NumWrClients-1:0] stop;
   logic [NumWrClients-1:0] dat_valid;
   logic [NumWrClients-1:0] dat_ready;
   logic [NumWrClients-1:0][AxiDataWidth-1:0] dat_data;
@@ -80,10 +83,12 @@ module wk_dma_wr_formal
   logic [NumWrClients-1:0] dat_last;
   logic [NumWrClients-1:0] done;
   logic [NumWrClients-1:0] done_error;
+  logic [NumWrClients-1:0] error;
   logic [NumWrClients-1:0] axi_beat;
 
   assign req_valid = req_valid_in & Driven;
   assign abort = abort_in & Driven;
+  assign stop = stop_in & Driven;
   assign dat_valid = dat_valid_in & Driven;
   assign req_addr = req_addr_in;
   assign req_len = req_len_in;
@@ -96,6 +101,7 @@ module wk_dma_wr_formal
     assign wr_port[client].req_addr = req_addr[client];
     assign wr_port[client].req_len = req_len[client];
     assign wr_port[client].abort = abort[client];
+    assign wr_port[client].stop = stop[client];
     assign wr_port[client].dat_valid = dat_valid[client];
     assign wr_port[client].dat_data = dat_data[client];
     assign wr_port[client].dat_count = dat_count[client];
@@ -104,6 +110,7 @@ module wk_dma_wr_formal
     assign dat_ready[client] = wr_port[client].dat_ready;
     assign done[client] = wr_port[client].done;
     assign done_error[client] = wr_port[client].done_error;
+    assign error[client] = wr_port[client].error;
     assign axi_beat[client] = wr_port[client].axi_beat;
   end
 
@@ -144,6 +151,7 @@ module wk_dma_wr_formal
   logic aw_fresh;
   logic aw_in_request;
   logic aw_beside_stale;
+  logic aw_unhalted;
   logic w_fire;
   logic w_known;
   logic [ClientWidth-1:0] w_client;
@@ -159,10 +167,12 @@ module wk_dma_wr_formal
   logic [NumWrClients-1:0] done_ok;
   logic [NumWrClients-1:0] done_error_ok;
   logic [NumWrClients-1:0] axi_beat_ok;
+  logic [NumWrClients-1:0] error_ok;
   logic abandoned_ok;
   logic [NumWrClients-1:0] done_beside_stale;
   logic [NumWrClients-1:0] two_burst_done;
   logic [NumWrClients-1:0] error_done;
+  logic [NumWrClients-1:0] stop_done;
 
   wk_dma_wr_track #(
       .Entries(Entries)
@@ -174,11 +184,13 @@ module wk_dma_wr_formal
       .req_addr         (req_addr),
       .req_len          (req_len),
       .abort            (abort),
+      .stop             (stop),
       .dat_valid        (dat_valid),
       .dat_ready        (dat_ready),
       .dat_count        (dat_count),
       .done             (done),
       .done_error       (done_error),
+      .error            (error),
       .axi_beat         (axi_beat),
       .abandoned        (wr_abandoned),
       .awvalid          (axi.awvalid),
@@ -215,6 +227,7 @@ module wk_dma_wr_formal
       .aw_fresh         (aw_fresh),
       .aw_in_request    (aw_in_request),
       .aw_beside_stale  (aw_beside_stale),
+      .aw_unhalted      (aw_unhalted),
       .w_fire           (w_fire),
       .w_known          (w_known),
       .w_client         (w_client),
@@ -230,10 +243,12 @@ module wk_dma_wr_formal
       .done_ok          (done_ok),
       .done_error_ok    (done_error_ok),
       .axi_beat_ok      (axi_beat_ok),
+      .error_ok         (error_ok),
       .abandoned_ok     (abandoned_ok),
       .done_beside_stale(done_beside_stale),
       .two_burst_done   (two_burst_done),
-      .error_done       (error_done)
+      .error_done       (error_done),
+      .stop_done        (stop_done)
   );
 
   wk_dma_wr_responder #(
@@ -349,9 +364,9 @@ module wk_dma_wr_formal
   logic [FillWidth:0] shared_writes;
 
   always_comb begin
-    shared_writes = (FillWidth + 1)'(aw_new && int'(axi.awid[AxiIdWidth-2:1]) != WrCpl);
+    shared_writes = (FillWidth + 1)'(aw_new && int'(axi.awid[AxiIdWidth-1:1]) != WrCpl);
     for (int entry = 0; entry < Entries; entry++) begin
-      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-2:1]) != WrCpl) begin
+      if (entry_valid[entry] && int'(entry_id[entry][AxiIdWidth-1:1]) != WrCpl) begin
         shared_writes = shared_writes + 1'b1;
       end
     end
@@ -387,9 +402,13 @@ module wk_dma_wr_formal
             assert (done_ok[client]);
           end
           assert (done_error_ok[client]);
+          assert (error_ok[client]);
           assert (axi_beat_ok[client]);
         end
         assert (abandoned_ok);
+        if (aw_new) begin
+          assert (aw_unhalted);
+        end
       end
     end
   end
@@ -402,12 +421,14 @@ module wk_dma_wr_formal
       cover (b_fire && b_stale);
       cover (b_fire && b_stale && axi.bresp[1]);
       cover (error_done != '0);
+      cover (stop_done != '0);
+      cover (error != '0 && done == '0 && entry_valid != '0);
       cover (two_burst_done != '0);
       cover (done_beside_stale != '0);
       cover (done[WrCpl] && done[WrOutput]);
       cover (wr_abandoned != '0);
       cover (watch_hit && watch_lane != '0 && watch_pos != '0);
-      cover (aw_new && int'(axi.awid[AxiIdWidth-2:1]) == WrCpl
+      cover (aw_new && int'(axi.awid[AxiIdWidth-1:1]) == WrCpl
              && int'(shared_writes) == MaxWritesOutstanding - 1);
     end
   end
