@@ -362,7 +362,7 @@ package wk_top_pkg;
     addr_t in_addr;
     addr_t out_addr;
     bit export_soft;
-    addr_t soft_addr;
+    addr_t soft_addr = '0;
     logic [31:0] extra_word[int];
     int out_bytes;
     logic [7:0] expect_out[];
