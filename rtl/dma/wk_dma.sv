@@ -468,7 +468,7 @@ module wk_dma
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      axi.awid   <= AxiIdWidth'({aw_grant_index, wr_burst_slot[aw_grant_index]});
+      axi.awid   <= {aw_grant_index, wr_burst_slot[aw_grant_index]};
       axi.awaddr <= {wr_burst_beat_addr[aw_grant_index], LaneWidth'(0)};
       axi.awlen  <= 8'(wr_burst_len[aw_grant_index]);
     end
