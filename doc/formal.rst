@@ -122,14 +122,14 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 16 steps
      - pass
-     - 52
+     - 42
    * - same
      - ``wk_dma``
      - descriptor and LLR clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 78
+     - 64
    * - reachability: burst on the second ID while the first drains, late
        beat of an aborted request dropped (also as an error beat), error
        delivered, request of two bursts done, both clients delivering in one
@@ -140,7 +140,7 @@ assumptions exclude those states.
      - BMC, yices
      - 30 steps (all reached by step 13)
      - pass
-     - 24
+     - 18
    * - no new write burst on an ID while a burst of an earlier request is out
        on it, no more bursts out than the table holds, at most 3 of the 4
        write bursts held by clients other than the completion writes, every
@@ -152,7 +152,7 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 12 steps
      - pass
-     - 33
+     - 47
    * - ``done`` only for a live request once every burst has its B response
        and the stream is in or stopped, and without an error or a stop only
        once every byte went out on AW, ``done_error`` exactly when a response
@@ -166,7 +166,7 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 17 steps
      - pass
-     - 68
+     - 54
    * - the watched byte (any position of any request, any value) reaches W
        at its own address with its value
      - ``wk_dma``
@@ -174,35 +174,35 @@ assumptions exclude those states.
      - BMC, ABC bmc3
      - 13 steps
      - pass
+     - 72
+   * - bursts and strobes as above
+     - ``wk_dma``
+     - completion and decoded-output clients
+     - BMC, ABC bmc3
+     - 11 steps
+     - pass
      - 76
-   * - bursts and strobes as above
-     - ``wk_dma``
-     - completion and decoded-output clients
-     - BMC, ABC bmc3
-     - 11 steps
-     - pass
-     - 67
    * - client flags as above
      - ``wk_dma``
      - completion and decoded-output clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 92
+     - 101
    * - bursts and strobes as above
      - ``wk_dma``
      - decoded-output and soft-output clients
      - BMC, ABC bmc3
      - 11 steps
      - pass
-     - 67
+     - 71
    * - client flags as above
      - ``wk_dma``
      - decoded-output and soft-output clients
      - BMC, ABC bmc3
      - 13 steps
      - pass
-     - 84
+     - 86
    * - reachability: abandoned count above zero, W beat and B response
        (also failed) of an aborted request, burst on the second ID while the
        first drains, request done with an error, request done after a stop
@@ -672,9 +672,8 @@ of them with an error and 4,763 of two bursts, 1,692 W beats and 2,110
 responses of aborted requests, 1,096 bursts beside a draining ID and 88
 requests done beside one. It also counted 13 completion bursts issued while
 the other write clients held 7, which the run reports but does not require.
-The second simulator (seed 1, its make target in ``tools/``) counted 38,871,
-6,619, 182, 4,712, 1,300, 1,830, 1,209, 102 and 49 before these changes and
-was not run again after them.
+The second simulator (seed 1, its make target in ``tools/``) counted 43,027,
+7,239, 185, 5,131, 1,877, 2,164, 1,155, 96 and 13.
 
 ``wk_sched_own_sva`` is bound to ``wk_sched`` instead, through
 ``dv/sched/wk_sched_bind.sv``, so it runs in the scheduler's unit bench
