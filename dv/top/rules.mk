@@ -129,7 +129,8 @@ TOP_CI_RUNS += se_decode:501:8 se_decode:502:2 se_stop:503:8 se_stop:504:2 \
 TOP_CI_RUNS += se_write_errors:601:8 se_write_errors:602:2 se_read_error:603:8 se_read_error:604:2 \
 	se_held:605:8 se_held:606:2 se_two_held:607:8 se_two_held:621:2 se_watchdog:608:8 \
 	se_watchdog:609:2 se_queue_reset:610:8 se_queue_reset:611:2 se_global_reset:612:8 \
-	se_global_reset:613:2 se_walk_repeat:614:8 se_random:615:8 se_random:616:8 se_random:617:2 \
+	se_global_reset:613:2 se_walk_repeat:614:8 se_readout_long:622:8 se_readout_long:623:2 \
+	se_random:615:8 se_random:616:8 se_random:617:2 \
 	se_random_errors:618:8 se_random_errors:619:8 se_random_errors:620:2
 TOP_PERF_RUNS += se_perf_6144:31:8 se_perf_512:32:8 se_db_perf_6144:33:8 se_db_perf_512:34:8 \
 	se_lm_perf_6144:35:8 se_lm_perf_512:36:8 se_lm_db_perf_6144:37:8 se_lm_db_perf_512:38:8 \

@@ -12,6 +12,7 @@ task run_test_se_fault(input string name, output bit found);
     "se_queue_reset": test_se_queue_reset();
     "se_global_reset": test_se_global_reset();
     "se_walk_repeat": test_se_walk_repeat();
+    "se_readout_long": test_se_readout_long();
     "se_random": begin
       se_random_setup();
       test_se_random();
@@ -736,6 +737,49 @@ task test_se_global_reset();
   reader = se_next(1, victim.packet, 1, 1'b1, "after the global reset");
   post(reader);
   wait_done(100_000);
+endtask
+
+// Full shared read-outs at K=8192 of both codes under slow, reordered responses with
+// backpressure. Responses keep arriving, so no watchdog window may expire.
+
+task test_se_readout_long();
+  int k = SeFaultK;
+  int latency = 70;
+  int backpressure = 20;
+  int gaps = 6;
+  int reordered = 1;
+  int plain = 0;
+  void'($value$plusargs("plain=%d", plain));
+  void'($value$plusargs("latency=%d", latency));
+  void'($value$plusargs("backpressure=%d", backpressure));
+  void'($value$plusargs("gaps=%d", gaps));
+  void'($value$plusargs("reorder=%d", reordered));
+  if (reordered != 0) hr_reorder_on();
+  bus_setup(latency, backpressure, gaps, 3);
+  note($sformatf("read latency %0d, backpressure %0d%%, response gaps %0d%%, reordering %0d",
+                 latency, backpressure, gaps, reordered));
+  block_enable();
+  sb_setup();
+  queue_setup(0, 8);
+  queue_setup(1, 8);
+  service_on = 1'b1;
+  for (int n = 0; n < 4; n++) begin
+    bit code = n % 2 == 1;
+    int rate = n < 2 ? 4 : 0;
+    wk_top_job job;
+    // With +plain=1 the same write-backs run without export, for comparison
+    if (plain != 0) begin
+      wk_top_packet pkt = new_packet(k, -1, code);
+      job = harq_job(n % 2, pkt, n < 2 ? 1 : 2, e_for_rate(k, rate, code), 4, 1'b0, 1'b0, 1'b1,
+                     snr_fail(k, e_for_rate(k, rate, code)), ChanAwgn, -1, 0, 0);
+    end else begin
+      job = se_harq(n % 2, k, e_for_rate(k, rate, code), n < 2 ? 1 : 2, 1'b0, 1'b1, RecValid, code);
+    end
+    post(job);
+    wait_done(200_000);
+    note($sformatf("%s: %0d cycles from the descriptor read to the record", job.name(),
+                   record_cycle(job.queue, job.index) - fetch_cycle(job)));
+  end
 endtask
 
 // Design review SE-4: a CRC-32 mismatch in a stream of back-to-back combining export jobs at
