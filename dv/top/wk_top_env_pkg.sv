@@ -954,8 +954,10 @@ package wk_top_env_pkg;
               "%s: %0d soft-output bursts of a job that did not decode", where, list.size()));
       end
 
-      // Every record but a TIMEOUT waits for the soft output's responses
-      if (job.status != StatusTimeout && list.size() != 0) begin
+      // Every record but a TIMEOUT waits for the soft output's responses. A TIMEOUT that was not
+      // expected is reported by the record check already.
+      if (job.status != StatusTimeout && job.record[7:0] != StatusTimeout && list.size() != 0)
+      begin
         check(open_bursts == 0 && completion > last_response, $sformatf(
               "%s: completion issued at %0d, last soft-output response at %0d, %0d without one",
               where,

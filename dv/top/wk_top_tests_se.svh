@@ -417,6 +417,22 @@ task test_se_writeback();
           ));
     faults.delete();
   end
+
+  // Slow memory with responses reordered across IDs, so that the read-out of record and soft
+  // output at K=6144 outlasts a watchdog window while its responses keep coming
+  bus_setup(78, 6, 28, 2);
+  reorder = 1'b1;
+  reorder_delay = 120;
+  reorder_interleave = 1'b1;
+  for (int code = 0; code < 2; code++) begin
+    int k = 6144;
+    int e = ncb(k, code);
+    wk_top_job job = export_harq(0, new_packet(k, -1, code), 0, e, 2, 1'b1, 1'b0, 1'b1,
+                                 snr_for(k, e, -3.0), ChanAwgn, -1, 3, 0);
+    check(job.rec_written, $sformatf("%s: model fails the decode", job.name()));
+    post(job);
+    wait_done(400_000);
+  end
 endtask
 
 // EXPORT in validation: its field code, SOFT_ADDR as a reserved field without it, the address
