@@ -143,5 +143,19 @@ bind wk_fec wk_cov_points #(
                    u_softbuf.u_read.hdr_seq == u_softbuf.u_read.job_seq),
     .commit_bank(u_il_agen.u_table.commit_db),
     .siso_job_start(siso_ctl.job_start),
-    .siso_log_map(siso_ctl.log_map)
+    .siso_log_map(siso_ctl.log_map),
+    .ro_job(wb.job),
+    .ro_record(wb.record),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .awid(m_axi_awid),
+    .wvalid(m_axi_wvalid),
+    .wready(m_axi_wready),
+    .wdata(m_axi_wdata),
+    .wstrb(m_axi_wstrb),
+    .wlast(m_axi_wlast),
+    .bready(m_axi_bready),
+    .bid(m_axi_bid),
+    .rready(m_axi_rready),
+    .rid(m_axi_rid)
 );

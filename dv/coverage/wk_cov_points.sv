@@ -137,7 +137,23 @@ module wk_cov_points
 
     // Log-MAP mode of the decoder's job, from its start
     input logic siso_job_start,
-    input logic siso_log_map
+    input logic siso_log_map,
+
+    // Soft-output export: the read-out's start and end, and the memory port by AXI ID
+    input job_t                    ro_job,
+    input logic                    ro_record,
+    input logic                    awvalid,
+    input logic                    awready,
+    input logic [  AxiIdWidth-1:0] awid,
+    input logic                    wvalid,
+    input logic                    wready,
+    input logic [AxiDataWidth-1:0] wdata,
+    input logic [AxiStrbWidth-1:0] wstrb,
+    input logic                    wlast,
+    input logic                    bready,
+    input logic [  AxiIdWidth-1:0] bid,
+    input logic                    rready,
+    input logic [  AxiIdWidth-1:0] rid
 );
   localparam int FetchPtrWidth = 4;
   localparam int FetchDepth = 1 << FetchPtrWidth;
@@ -772,4 +788,195 @@ module wk_cov_points
   cp_field_log_map :
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_fire && cpl_record.status == StatusDescInvalid && cpl_record.detail == FieldLogMap);
+
+  // Soft-output export. Client c owns AXI IDs 2c and 2c + 1: the LLR read is read client 2,
+  // the record write-back write client 2 and the soft output write client 4.
+  localparam int LlrReadClient = 2;
+  localparam int RecordWriteClient = 2;
+  localparam int SoftWriteClient = 4;
+  localparam int AwTrackDepth = 32;
+  localparam int SoftLateBursts = 8;
+
+  logic ro_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic r_fire;
+  logic soft_b;
+  logic record_b;
+  logic llr_r;
+
+  assign ro_fire = wb_start_valid && wb_start_ready;
+  assign aw_fire = awvalid && awready;
+  assign w_fire = wvalid && wready;
+  assign b_fire = bvalid && bready;
+  assign r_fire = rvalid && rready;
+  assign soft_b = b_fire && (bid >> 1) == AxiIdWidth'(SoftWriteClient);
+  assign record_b = b_fire && (bid >> 1) == AxiIdWidth'(RecordWriteClient);
+  assign llr_r = r_fire && (rid >> 1) == AxiIdWidth'(LlrReadClient);
+
+  // Export read-out from its start to its done, with what it writes and whether it re-reads
+  // the burst, and the soft-output responses that came back OKAY since it started
+  logic ro_export;
+  logic ro_shared;
+  logic ro_combine;
+  logic ro_export_q;
+  logic [15:0] soft_okay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ro_export <= 1'b0;
+      ro_shared <= 1'b0;
+      ro_combine <= 1'b0;
+      soft_okay <= '0;
+    end else if (ro_fire) begin
+      ro_export <= ro_job.export_soft;
+      ro_shared <= ro_job.export_soft && ro_record;
+      ro_combine <= ro_job.export_soft && ro_job.combine;
+      soft_okay <= '0;
+    end else begin
+      if (wb_done) begin
+        ro_export  <= 1'b0;
+        ro_shared  <= 1'b0;
+        ro_combine <= 1'b0;
+      end
+      if (soft_b && !bresp[1] && soft_okay != '1) soft_okay <= soft_okay + 1'b1;
+    end
+  end
+
+  // Sampled before the reset, so its first cycle still sees the read-out
+  always_ff @(posedge clk) begin
+    ro_export_q <= rst_n && ro_export;
+  end
+
+  // AXI IDs of the write bursts in address order, since W beats follow their addresses in
+  // that order. A W burst ahead of its address is not classed.
+  logic [AxiIdWidth-1:0] aw_ids[AwTrackDepth];
+  logic [31:0] aw_count;
+  logic [31:0] w_count;
+  logic w_known;
+  logic soft_w;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count <= '0;
+      w_count  <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_ids[aw_count[$clog2(AwTrackDepth)-1:0]] <= awid;
+        aw_count <= aw_count + 1;
+      end
+      if (w_fire && wlast) w_count <= w_count + 1;
+    end
+  end
+
+  assign w_known = w_count < aw_count;
+  assign soft_w = w_fire && w_known
+      && (aw_ids[w_count[$clog2(AwTrackDepth)-1:0]] >> 1) == AxiIdWidth'(SoftWriteClient);
+
+  // A soft-output byte at the end of the range, +31 or -31
+  logic soft_saturated;
+
+  always_comb begin
+    soft_saturated = 1'b0;
+    for (int b = 0; b < AxiStrbWidth; b++) begin
+      if (wstrb[b] && (wdata[8*b+:8] == 8'h1F || wdata[8*b+:8] == 8'hE1)) begin
+        soft_saturated = 1'b1;
+      end
+    end
+  end
+
+  // Soft-output bursts still open on each of the client's two IDs
+  logic [7:0] soft_open[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_open[0] <= '0;
+      soft_open[1] <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        soft_open[slot] <= soft_open[slot]
+            + 8'(aw_fire && awid == AxiIdWidth'(2 * SoftWriteClient + slot))
+            - 8'(b_fire && bid == AxiIdWidth'(2 * SoftWriteClient + slot));
+      end
+    end
+  end
+
+  // Combining load of an export job, for the repeated walk
+  logic load_export;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_export <= 1'b0;
+    else if (load_fire) load_export <= load_job.export_soft;
+  end
+
+  // Export decodes of each code and mode
+  cp_se_binary_max_log :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.export_soft && dec_job.code == CodeBinary && !dec_job.log_map);
+  cp_se_binary_log_map :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.export_soft && dec_job.code == CodeBinary && dec_job.log_map);
+  cp_se_db_max_log :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.export_soft && dec_job.code == CodeDoubleBinary && !dec_job.log_map);
+  cp_se_db_log_map :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_fire && dec_job.export_soft && dec_job.code == CodeDoubleBinary && dec_job.log_map);
+
+  // Read-outs that combine, that write a record as well, and a saturated soft-output byte of
+  // a combining read-out
+  cp_se_combine :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ro_fire && ro_job.export_soft && ro_job.combine);
+  cp_se_combine_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) ro_combine && soft_w && soft_saturated);
+  cp_se_with_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ro_fire && ro_job.export_soft && ro_record);
+
+  // Errors in the read-out: on the first and on a later soft-output burst, on a record burst
+  // of a shared read-out and on the re-read of a combining one
+  cp_se_soft_error_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ro_export && soft_b && bresp[1] && soft_okay == '0);
+  cp_se_soft_error_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ro_export && soft_b && bresp[1] && soft_okay >= 16'(SoftLateBursts));
+  cp_se_record_error_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) ro_shared && record_b && bresp[1]);
+  cp_se_reread_error :
+  cover property (@(posedge clk) disable iff (!rst_n) ro_combine && llr_r && rresp[1]);
+  cp_se_write_error_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDmaWriteError
+      && cpl_record.detail == PhaseSoftOutput);
+  cp_se_read_error_readout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDmaReadError && cpl_record.detail == PhaseLlrRead
+      && cpl_record.half_iters != '0);
+
+  // A held soft-output response: the client goes on on its other ID, and the job behind
+  // both retired IDs times out in phase 10
+  cp_se_soft_spare_id :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && (awid >> 1) == AxiIdWidth'(SoftWriteClient) && soft_open[!awid[0]] != '0);
+  cp_se_timeout_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusTimeout && cpl_record.detail == PhaseSoftOutput);
+
+  // Resets in mid read-out
+  cp_se_qreset_readout :
+  cover property (@(posedge clk) disable iff (!rst_n) ro_export && (qreset_req != '0));
+  cp_se_global_reset_readout :
+  cover property (@(posedge clk) !rst_n && ro_export_q);
+
+  // EXPORT on an encode job, and a repeated walk after a CRC-32 mismatch of an export job
+  cp_field_export :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && cpl_record.status == StatusDescInvalid && cpl_record.detail == FieldExport);
+  cp_se_walk_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      combine_done && load_export && load_done_discarded
+      && record_taken >= 32'(load_record_size));
 endmodule
