@@ -312,6 +312,18 @@ module tb_sb;
   phase_e wb_phase;
   int wb_done_cycle;
 
+  // Longest run of cycles in which the write-back reports a wait, as the watchdog counts it
+  int waiting_run = 0;
+  int max_waiting_run = 0;
+  always @(posedge clk) begin
+    if (wb.busy && wb.waiting) begin
+      waiting_run <= waiting_run + 1;
+      if (waiting_run + 1 > max_waiting_run) max_waiting_run <= waiting_run + 1;
+    end else begin
+      waiting_run <= 0;
+    end
+  end
+
   task automatic run_wb(input job_s job, input bit buf_sel, input int abort_after,
                         output status_e status, output int cycles, output int released_at);
     int start_cycle;
@@ -334,6 +346,7 @@ module tb_sb;
     while (!wb.start_ready) @(posedge clk);
     wb.start_valid <= 1'b0;
     start_cycle = cycle;
+    max_waiting_run <= 0;
     released_at = -1;
     while (!wb.done) begin
       @(posedge clk);

@@ -96,6 +96,9 @@ task automatic export_and_check(input job_s job, input bit buf_sel, input string
   end else if (u_wr_dma.requests != rec_requests || wb_issued) begin
     rec_errors++;
   end
+  // Beats flow all through a clean read-out, so the window never counts for long
+  check(max_waiting_run < 4 * u_soft_dma.latency, $sformatf(
+        "%s: longest wait of a clean read-out %0d cycles", name, max_waiting_run));
   check(
       status == StatusOk && wb_phase == PhaseNone && errors == 0 && rec_errors == 0
         && released_at >= 0 && !soft_wr.busy && !wb.pending && u_soft_dma.bytes_after_stop == 0,

@@ -24,7 +24,8 @@ module tb_sb_rd_dma
 
   assign port.req_ready = rst_n && !active;
   assign port.busy = active;
-  assign port.axi_pending = active && left > 0;
+  // A beat held back by the user stands for a full return FIFO, with no burst outstanding
+  assign port.axi_pending = active && left > 0 && !(port.dat_valid && !port.dat_ready);
 
   always @(posedge clk) begin
     now <= now + 1;

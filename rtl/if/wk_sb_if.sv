@@ -55,6 +55,7 @@ interface wk_sb_if;
   logic so_error;
   logic rb_waiting;
   logic rb_error;
+  logic ro_beat;
 
   logic wb_valid;
   logic wb_ready;
@@ -105,6 +106,7 @@ interface wk_sb_if;
       output so_error,
       output rb_waiting,
       output rb_error,
+      output ro_beat,
       output wb_valid,
       input wb_ready,
       output wb_data,
@@ -154,6 +156,7 @@ interface wk_sb_if;
       input so_error,
       input rb_waiting,
       input rb_error,
+      input ro_beat,
       input wb_valid,
       output wb_ready,
       input wb_data,

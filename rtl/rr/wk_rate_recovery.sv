@@ -697,6 +697,10 @@ module wk_rate_recovery
   assign sb.so_error = soft_error;
   assign sb.rb_error = readout && failed && (state != StIdle);
 
+  // Waits of the read-out's own clients, and their beats, which restart the job's window
+  assign sb.rb_waiting = readout && reread && (state == StRun) && llr_pending;
+  assign sb.ro_beat = dma_soft.axi_beat || (readout && reread && llr_rd.axi_beat);
+
   // Status towards the scheduler and the soft-buffer manager
   logic llr_pending;
   logic rec_pending;
@@ -717,7 +721,6 @@ module wk_rate_recovery
       load.waiting <= 1'b0;
       load.waiting_phase <= PhaseLlrRead;
       sb.ro_done <= 1'b0;
-      sb.rb_waiting <= 1'b0;
     end else begin
       load.done <= (state == StDone) && !readout;
       load.done_status <= failed ? StatusDmaReadError : StatusOk;
@@ -728,7 +731,6 @@ module wk_rate_recovery
       load.waiting_phase <= (rec_pending && (rec_hold || !llr_pending)) ? PhaseRecordRead :
           PhaseLlrRead;
       sb.ro_done <= (state == StDone) && readout;
-      sb.rb_waiting <= readout && reread && (state == StRun) && llr_pending && !llr_rd.axi_beat;
     end
   end
 

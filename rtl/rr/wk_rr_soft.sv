@@ -311,7 +311,7 @@ module wk_rr_soft
   // Status
   assign pending = (state != SoIdle);
   assign handed = (state == SoIdle) || (state == SoWait && !second_due) || stopping;
-  assign waiting = ((state == SoData || state == SoWait) && dma.axi_pending && !dma.axi_beat)
+  assign waiting = ((state == SoData || state == SoWait) && dma.axi_pending)
       || (dma.req_valid && !dma.req_ready && !dma.busy);
   assign error = errored;
 endmodule

@@ -76,6 +76,7 @@ module wk_sb_write
   logic so_failed;
   logic rb_failed;
   logic halting;
+  logic rec_pending;
   logic rec_waiting;
 
   // Beat assembly
@@ -501,11 +502,14 @@ module wk_sb_write
 
   // Status towards the scheduler
   assign wb.busy = (state != WbIdle);
-  assign rec_waiting = ((state == WbPayloadWait || state == WbHdrWait || state == WbStop
-      || ((state == WbPayload || state == WbHdrData) && rec_wr.busy))
-      && rec_wr.axi_pending && !rec_wr.axi_beat)
-      || (rec_wr.req_valid && !rec_wr.req_ready && !rec_wr.busy);
-  assign wb.waiting = rec_waiting || sb.so_waiting || sb.rb_waiting;
+  assign rec_pending = (state == WbPayloadWait || state == WbHdrWait || state == WbStop
+      || ((state == WbPayload || state == WbHdrData) && rec_wr.busy)) && rec_wr.axi_pending;
+  assign rec_waiting = rec_pending || (rec_wr.req_valid && !rec_wr.req_ready && !rec_wr.busy);
+
+  // A beat of any client of the read-out ends the wait, because the window counts the
+  // cycles in which none of the job's transfers moves
+  assign wb.waiting = (rec_waiting || sb.so_waiting || sb.rb_waiting)
+      && !rec_wr.axi_beat && !sb.ro_beat;
   assign wb.waiting_phase = rec_waiting ? PhaseRecordWrite :
       sb.so_waiting ? PhaseSoftOutput : PhaseLlrRead;
   assign wb.pending = sb.so_pending;

@@ -28,6 +28,7 @@ module wk_sb_write_miter
     input logic        so_error,
     input logic        rb_waiting,
     input logic        rb_error,
+    input logic        ro_beat,
 
     input logic req_ready,
     input logic dat_ready,
@@ -129,6 +130,7 @@ module wk_sb_write_miter
   assign sb_plain.so_error = so_error;
   assign sb_plain.rb_waiting = rb_waiting;
   assign sb_plain.rb_error = rb_error;
+  assign sb_plain.ro_beat = ro_beat;
   assign wr_plain.req_ready = req_ready;
   assign wr_plain.dat_ready = dat_ready;
   assign wr_plain.done = done;
@@ -152,6 +154,7 @@ module wk_sb_write_miter
   assign sb_replaced.so_error = so_error;
   assign sb_replaced.rb_waiting = rb_waiting;
   assign sb_replaced.rb_error = rb_error;
+  assign sb_replaced.ro_beat = ro_beat;
   assign wr_replaced.req_ready = req_ready;
   assign wr_replaced.dat_ready = dat_ready;
   assign wr_replaced.done = done;
