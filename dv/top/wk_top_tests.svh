@@ -358,7 +358,7 @@ task test_validation();
   int q[4];
   // Reserved bits as {bit, word}
   logic [15:0] reserved_bits[10] = '{
-      {8'd14, 8'd0},
+      {8'd15, 8'd0},
       {8'd21, 8'd0},
       {8'd28, 8'd0},
       {8'd14, 8'd1},
