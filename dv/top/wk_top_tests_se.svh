@@ -70,10 +70,45 @@ function void se_saturation(wk_top_job job, output int full, output int zero);
   end
 endfunction
 
+// Reads of a job's burst between its posting and its record, as the least and the most reads
+// of one 32-byte line. The lines at the ends and at the split between the two pieces are left
+// out, because both pieces may read them.
+function void se_burst_reads(wk_top_job job, output int least, output int most);
+  addr_t first_line = job.in_addr >> 5;
+  addr_t last_line = (job.in_addr + addr_t'(job.e - 1)) >> 5;
+  int length = ncb(job.k, job.code);
+  int split = length - job.rv * length / 4;
+  addr_t split_line = (job.in_addr + addr_t'(split)) >> 5;
+  longint unsigned stop = record_cycle(job.queue, job.index);
+  int reads[];
+  reads = new[int'(last_line - first_line) + 1];
+  foreach (ar_events[i]) begin
+    if (ar_events[i].cycle < job.posted_cycle || ar_events[i].cycle > stop) continue;
+    for (int n = 0; n <= ar_events[i].len; n++) begin
+      addr_t line = (ar_events[i].addr >> 5) + addr_t'(n);
+      if (line >= first_line && line <= last_line) begin
+        int slot = int'(line - first_line);
+        reads[slot] = reads[slot] + 1;
+      end
+    end
+  end
+  least = -1;
+  most = 0;
+  foreach (reads[n]) begin
+    addr_t line = first_line + addr_t'(n);
+    if (line == first_line || line == last_line || line == split_line ||
+        line + 1 == split_line)
+      continue;
+    if (least < 0 || reads[n] < least) least = reads[n];
+    if (reads[n] > most) most = reads[n];
+  end
+endfunction
+
 // Decodes of both codes and modes, several K, every rv, E at Ncb and at ceil(6K/5)
 
 task test_se_decode();
   se_case_t cases[$];
+  wk_top_job jobs[$];
   int passes = 0;
   int fails = 0;
   int wrapped = 0;
@@ -113,6 +148,7 @@ task test_se_decode();
     else fails++;
     if (se_wraps(job)) wrapped++;
     post(job);
+    jobs.push_back(job);
   end
   note($sformatf(
        "%0d export jobs, %0d passing and %0d failing in the model, %0d wrapped",
@@ -123,6 +159,15 @@ task test_se_decode();
        ));
   check(passes > 0 && fails > 0, "the model passes some jobs and fails others");
   wait_done(2_000_000);
+
+  // Without COMBINE the read-out reads nothing
+  foreach (jobs[n]) begin
+    int least;
+    int most;
+    se_burst_reads(jobs[n], least, most);
+    check(least == 1 && most == 1, $sformatf(
+          "%s: burst lines read %0d to %0d times, expected once", jobs[n].name(), least, most));
+  end
 endtask
 
 // Early termination on decoder 1 and on decoder 2, and decodes to the limit (SE-1). Bursts are
@@ -301,6 +346,8 @@ endfunction
 // with wrong signs, write-back after a failed decode, and refused records
 
 task test_se_combine();
+  wk_top_job combined[$];
+  int passes[$];
   se_setup();
   for (int code = 0; code < 2; code++) begin
     for (int mode = 0; mode < 2; mode++) begin
@@ -317,6 +364,8 @@ task test_se_combine();
       sums = se_saturated_sums(job);
       check(sums == e, $sformatf("%s: %0d of %0d combined LLRs saturate", job.name(), sums, e));
       post(job);
+      combined.push_back(job);
+      passes.push_back(2);
 
       // A third of each with wrong signs, so that the decode fails and writes back
       pkt = new_packet(k, -1, code);
@@ -327,6 +376,8 @@ task test_se_combine();
                      job.status));
       check(sums > 0, $sformatf("%s: no combined LLR saturates", job.name()));
       post(job);
+      combined.push_back(job);
+      passes.push_back(2);
 
       // AWGN record and burst, then the next redundancy version combines with the write-back
       pkt = new_packet(k, -1, code);
@@ -346,14 +397,29 @@ task test_se_combine();
                         mode);
       check(job.flags[FlagSbDiscarded], $sformatf("%s: model refuses the stale record", job.name()));
       post(job);
+      combined.push_back(job);
+      passes.push_back(2);
       pkt = new_packet(k, -1, code);
       preset_record(pkt, RecBadCrc, snr_for(k, ncb(k, code), 1.0));
       job = export_harq(3, pkt, 2, e, 4, 1'b1, 1'b1, 1'b0, snr_for(k, e, 1.0), ChanAwgn, -1, 2,
                         mode);
       check(job.flags[FlagSbDiscarded], $sformatf("%s: model refuses the torn record", job.name()));
       post(job);
+      combined.push_back(job);
+      passes.push_back(3);
       wait_done(1_500_000);
     end
+  end
+
+  // A job that combines and exports reads its burst again in the read-out, also after a refused
+  // record, and after a CRC-32 mismatch also in the repeated walk
+  foreach (combined[n]) begin
+    int least;
+    int most;
+    se_burst_reads(combined[n], least, most);
+    check(least >= passes[n], $sformatf(
+          "%s: burst lines read at least %0d times, expected %0d", combined[n].name(), least,
+          passes[n]));
   end
 endtask
 
