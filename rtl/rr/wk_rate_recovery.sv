@@ -697,10 +697,6 @@ module wk_rate_recovery
   assign sb.so_error = soft_error;
   assign sb.rb_error = readout && failed && (state != StIdle);
 
-  // Waits of the read-out's own clients, and their beats, which restart the job's window
-  assign sb.rb_waiting = readout && reread && (state == StRun) && llr_pending;
-  assign sb.ro_beat = dma_soft.axi_beat || (readout && reread && llr_rd.axi_beat);
-
   // Status towards the scheduler and the soft-buffer manager
   logic llr_pending;
   logic rec_pending;
@@ -711,6 +707,10 @@ module wk_rate_recovery
       || (llr_rd.req_valid && !llr_rd.req_ready && !llr_rd.busy);
   assign rec_pending = (sb.rd_pending || sb.rd_refused) && combine;
   assign rec_hold = combine && !rec_all_in && rec_avail < QueueCountWidth'(unsigned'(ChunkWidth));
+
+  // Waits of the read-out's own clients, and their beats, which restart the job's window
+  assign sb.rb_waiting = readout && reread && (state == StRun) && llr_pending;
+  assign sb.ro_beat = dma_soft.axi_beat || (readout && reread && llr_rd.axi_beat);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
