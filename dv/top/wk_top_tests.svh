@@ -1007,7 +1007,7 @@ task test_regmap();
       32'h8000,
       32'hFFFC
   };
-  logic [31:0] caps = num_siso == 8 ? 32'h1280_1408 : 32'h1280_1402;
+  logic [31:0] caps = num_siso == 8 ? 32'h1380_3408 : 32'h1380_3402;
   bus_setup(20, 0, 0, 3);
 
   globals = '{

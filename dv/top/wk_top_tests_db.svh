@@ -541,7 +541,7 @@ task test_db_k896();
   job.combine = 1'b1;
   post(job);
   job = db_invalid(0, OpDecode, k, 2 * k, FieldReserved);
-  job.extra_word[0] = 32'h0000_4000;
+  job.extra_word[0] = 32'h0000_8000;
   post(job);
   job = db_invalid(0, OpEncode, k, 2 * k, FieldReserved);
   job.extra_word[9] = 32'h1;

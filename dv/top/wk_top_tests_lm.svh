@@ -386,7 +386,7 @@ task test_lm_validation();
   job.combine = 1'b1;
   post(job);
   job = lm_invalid(0, OpEncode, 1'b0, 1088, 2 * 1088, FieldReserved);
-  job.extra_word[0] = 32'h0000_4000;
+  job.extra_word[0] = 32'h0020_0000;
   post(job);
   job = lm_invalid(0, OpEncode, 1'b1, 1088, 2 * 1088, FieldReserved);
   job.extra_word[12] = 32'h8000_0000;
@@ -425,18 +425,18 @@ task test_lm_validation();
   wait_done(100_000);
 endtask
 
-// CAPS of release 1.2 with LOG_MAP advertised
+// CAPS with LOG_MAP advertised, at release 1.3
 
 task test_lm_caps();
   logic [31:0] caps;
-  logic [31:0] want = num_siso == 8 ? 32'h1280_1408 : 32'h1280_1402;
+  logic [31:0] want = num_siso == 8 ? 32'h1380_3408 : 32'h1380_3402;
   bus_setup(20, 0, 0, 2);
   reg_read(RegCaps, caps);
   check(caps == want, $sformatf("CAPS reads %08h, expected %08h", caps, want));
   check(caps[12], "CAPS.LOG_MAP set");
   check(caps[11:8] == 4'(NumQueues), $sformatf("CAPS queue count %0d", caps[11:8]));
-  check(caps[15:13] == 3'd0, $sformatf("CAPS[15:13] reads %0d", caps[15:13]));
-  check(caps[31:24] == 8'h12, $sformatf("CAPS version %02h", caps[31:24]));
+  check(caps[15:14] == 2'd0, $sformatf("CAPS[15:14] reads %0d", caps[15:14]));
+  check(caps[31:24] == 8'h13, $sformatf("CAPS version %02h", caps[31:24]));
 
   // Read-only under a write
   reg_write(RegCaps, ~want);
