@@ -532,17 +532,18 @@ Errors and stops in the read-out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every write client, the soft output and the record write-back among them,
-reports an error to its job at the first error response of its request. From
-then on it issues no further burst of that request, and the request ends once
-every burst already issued has its response. The read-out stops at the first
+reports an error to its job at the first error response of its request. No
+address of a further burst of that request is sent after the cycle that
+follows the error response's handshake, and the request ends once every burst
+already issued has its response. The read-out stops at the first
 error of either write client or of the burst's read, so a job that exports,
 writes back, or both, ends within a few hundred cycles of the fault at any K.
 
 =========================================  =====================================
 fault in the read-out                      job ends with
 =========================================  =====================================
-error response on a soft-output write      DMA_WRITE_ERROR, phase 10
 error response on a record write           DMA_WRITE_ERROR, phase 6
+error response on a soft-output write      DMA_WRITE_ERROR, phase 10
 error response on the burst read           DMA_READ_ERROR, phase 3
 error on the decoded output                DMA_WRITE_ERROR, phase 5
 watchdog expiry                            TIMEOUT, phase of the wait (below)
@@ -552,7 +553,9 @@ When several of these meet in one job, the first row of the table that
 applies gives the status, except that an error on the decoded output always
 gives phase 5 (HARQ records). Each of them stops the soft output and the
 write-back together, and the record of an error is written once every write
-of the job has its response. A TIMEOUT reports phase 6 when the job waited on
+of the job has its response. A write-back whose record payload has been
+issued whole when the read-out stops still writes its header, so the stored
+record stays intact. A TIMEOUT reports phase 6 when the job waited on
 a record write in the last counted cycle, otherwise phase 10 when it waited
 on a soft-output write, otherwise phase 3. A TIMEOUT in phase 10 carries
 WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the soft output
