@@ -379,3 +379,79 @@ checked and held.
        mode was added and is proved equivalent (``make mutants-equiv-M09``,
        with the three hand-over assertions of the SISO checker as its
        assumptions).
+
+Review of the soft-output export
+--------------------------------
+
+The soft-output export of release 1.3 went through the same review, with
+the requirements and the whole architecture read and cases worked through
+its export section. It showed the three serious faults and the minor one
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SE-1
+     - Binary K=6144 with early termination stops on decoder 2 at h=5. If
+       half-iteration 6 were abandoned once the CRC is known, the
+       systematic and parity-1 exports still in the output pipeline would
+       keep the values of half-iteration 4 and the rest those of 6, by a
+       count that depends on pipeline depths.
+     - breaks bit-exactness
+     - Half-iteration h+1 runs to its end, as the iteration control already
+       did, and its decisions are not delivered. After a stop on decoder 2
+       at h, systematic and parity-1 come from h+1 and parity-2 from h. A
+       stop is decided only after the last write of a half-iteration, and
+       the next one is started only from there, so no half-iteration is
+       cut short except by an abort, which ends the job.
+     - ``make test-deccore`` (export cases that stop on decoder 1, on
+       decoder 2 and at the limit, both codes and modes, with a check of the
+       half-iterations each job started); ``make test-top`` se_stop at both
+       builds, every exported byte against the model
+   * - SE-2
+     - K=8192, a failed HARQ decode with EXPORT. The read-out writes 24,620
+       record bytes and 24,588 export bytes through seven shared write
+       bursts at an 80-cycle response, about 4,700 clocks. An error on the
+       first soft-output burst, reported at the end of the request as the
+       record write client did, surfaces about 4,600 cycles after the fault.
+     - breaks a target
+     - Every write client reports an error at its first error response,
+       issues no further burst of the request and ends once the bursts
+       already issued have their responses. The read-out stops at the first
+       error of either write client or of the burst read. Jobs that export
+       and write back are measured without a throughput target.
+     - ``make test-top`` se_write_errors (SLVERR and DECERR on the first and
+       a late soft-output burst and on a record write of a shared read-out
+       at K=8192, both builds, each within 4,000 cycles); ``make test-dma``
+       and the DMA formal tasks client_soft and bus_soft (no burst after an
+       error or a stop); ``make test-sched`` (rate recovery bench); ``make
+       perf`` se_wb_perf_6144
+   * - SE-3
+     - A position sent twice, stored LLR 12, burst LLR 4, code extrinsic 6.
+       The a-posteriori LLR is 22, and exporting it less the combined LLR
+       gives 6 where the burst's demapper should get 18. With stored 25 and
+       burst 20 the combined LLR saturates at 31, so software cannot add the
+       stored value back.
+     - breaks function
+     - The export is taken against the burst's own LLR. A job that combines
+       and exports reads its burst again during the read-out and writes
+       sat31(X + C - B).
+     - ``make test-top`` se_combine (stored and burst LLRs chosen so that
+       the combined LLR saturates, and a refused record) at both builds;
+       ``make test-model`` (the two examples of the interface
+       specification); ``make ber-bicm`` combining point (Error-rate runs)
+   * - SE-4
+     - With exports on every job at K=6144, the previous job's read-out,
+       the load and the repeated walk after a CRC-32 mismatch come to about
+       6,900 clocks against a job period of about 5,500.
+     - minor
+     - The budget states the cost. The delay stays within the 4,000 cycles
+       that a survived fault may add.
+     - ``make test-top`` se_walk_repeat, a CRC-32 mismatch in a stream of
+       export jobs at K=6144, adds 2,655 cycles against 4,000
