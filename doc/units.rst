@@ -15,21 +15,24 @@ unit                          job
                               completion slots and writes, interrupts,
                               queue reset
 ``wk_dma``                    AXI4 master, one read or write stream per
-                              client, error routing, drain after abort
+                              client (four read, five write), error
+                              routing, drain after abort
 ``wk_sched``                  descriptor fetch and validation, job
                               contexts, buffer ownership, watchdog
 ``wk_rate_recovery``          circular-buffer walk into the LLR banks,
                               combining with the stored record,
-                              read-out of a buffer for write-back
+                              read-out of a buffer for write-back and
+                              soft output
 ``wk_softbuf``                HARQ record address, header build and
                               check, CRC-32, record read and
-                              write-back sequencing
+                              read-out sequencing
 ``wk_il_agen``                interleaver table, entry validation,
                               per-step bank routing, conflict detector
 ``wk_siso_array``             eight radix-4 decoders (max-log-MAP or log-MAP), tail
-                              metrics, boundary metric storage
-``wk_llr_mem``                channel LLR ping-pong buffers, extrinsic
-                              copies, crossbars
+                              metrics, boundary metric storage,
+                              code extrinsics for the soft output
+``wk_llr_mem``                channel LLR ping-pong buffers with their
+                              export areas, extrinsic copies, crossbars
 ``wk_iter_ctrl``              half-iteration sequencing, CRC lanes,
                               stopping, output pass, output reorder store
 ``wk_encoder``                two payload buffers, CRC attach, two RSCs
@@ -108,19 +111,40 @@ Loading a K=6144 rate-1/3 burst needs about 580 beats, well inside one
 decode.
 
 ``wk_dma_wr_if`` is the same for writes. The client pushes the byte stream of
-its request (every beat full except the last). ``done`` is a pulse once every
-burst of the request has its B response, with ``done_error`` when any of them
-was SLVERR or DECERR. After an error the DMA accepts and drops the rest of the
-request's data, so the client can always finish its stream. After ``abort``
-the DMA sends the data of bursts whose address was already issued, drops the
-rest, and counts the bursts whose B response is still outstanding in the
-abandoned-write count that the register block shows. ``abandoned`` is high
-while such bursts of the client are still outstanding.
+its request (every beat full except the last). ``error`` rises two cycles
+after the B handshake of the request's first SLVERR or DECERR response and
+stays high through ``done``. From then on the DMA issues no further burst of
+the request, drops the bursts it has queued and takes and drops any data
+offered, so the client can always finish its stream. The client can end its
+request early in the same way with ``stop``. ``done`` is a pulse once every
+burst already issued has its B response and the client has either stopped
+or handed over its last beat, with ``done_error`` when any response was an
+error. After ``abort`` the DMA sends the data of bursts whose address was
+already issued, drops the rest, and counts the bursts whose B response is
+still outstanding in the abandoned-write count that the register block
+shows. ``abandoned`` is high while such bursts of the client are still
+outstanding.
+
+Every write client of the block stops at ``error``, so a job never waits for
+the rest of a long write after its first error response. For example, a
+soft-output write of a K=8192 job that gets SLVERR on its third burst ends
+once the few bursts already issued have their responses, instead of after
+all of its bursts. Note that ``stop`` is only seen while the client is busy
+and past the cycle that accepts the request, so a one-cycle stop must come
+while ``busy`` is high. ``stop`` and ``abort`` also reach the AW arbiter
+without a register, which makes them part of the arbiter's timing path.
+The completion writer ties its ``stop`` low.
 
 Client numbers in ``wk_pkg`` give each client its own return FIFO and AXI
 IDs: reads are descriptor (0), HARQ record (1), channel LLRs (2) and encoder
-payload (3), writes are completion (0), decoded output (1), HARQ record (2)
-and encoder output (3).
+payload (3), writes are completion (0), decoded output (1), HARQ record (2),
+encoder output (3) and soft output (4). The soft output therefore writes on
+IDs 8 and 9, which fit the 4-bit ID because read and write IDs are separate.
+It follows every rule above, and its bursts count in the 7 shared writes.
+The AW arbiter and its index selects are padded to eight entries, with the
+three unused ones tied off, which the equivalence proof of mutant M06 needs
+(dv/mutants/README.rst). The arbitration order of the other clients is
+unchanged.
 
 Job path
 --------
@@ -228,6 +252,32 @@ record write IDs are retired, the read-out waits until the request is taken,
 so a write-back that is refused never holds rate recovery, and its window
 ends it while the next load runs.
 
+The same interface starts the read-out of a job with EXPORT set, and one
+read-out serves a job that exports and writes back. ``record`` comes with the
+start and says whether the read-out writes the HARQ record, and
+``job.export_soft`` whether it writes the soft output, so an export job whose
+decode passed its CRC, or that has no HARQ, starts a read-out with ``record``
+low. Such an export-only read-out writes no record payload and no header, and
+``issued`` stays low. ``done`` now waits for the soft output's last response as
+well as the record's, and ``done_phase`` gives the phase of a failed read-out
+with ``done_status``. ``pending`` is high while the soft output has a request
+open or bursts without a response, and ``waiting_phase`` names the stream that
+the read-out waits on while ``waiting`` is high:
+
+=========================================  =====  ==========================
+read-out waits on                          phase  precedence
+=========================================  =====  ==========================
+a record write                             6      first
+a soft-output write                        10     second
+the burst read of a combining export       3      last
+=========================================  =====  ==========================
+
+The first error of either write or of the burst read stops the whole
+read-out (Rate recovery below). ``done_status`` then follows the table of the
+interface specification (Soft-output export, Errors and stops in the
+read-out), and the record's header is written only if the record payload was
+issued whole when the read-out stopped.
+
 ``wk_sb_if``: rate recovery starts the record read of a combining load with
 ``rd_start`` and the job's PID, K, NDI, SEQ and code (``rd_code``). The
 soft-buffer manager pulses ``hdr_valid`` once the header is in, with ``hdr_ok``
@@ -254,6 +304,18 @@ word of a double-binary job is full. ``ro_done`` pulses once per read-out,
 after the last word or once ``ro_abort`` has stopped it, and the buffer is no
 longer read from then on.
 
+For an export job the manager also gives the read-out what the soft output
+needs: ``ro_record`` and ``ro_export`` (what the walk writes), ``ro_combine``,
+E, the redundancy version, the burst's address for the re-read
+(``ro_in_addr``) and SOFT_ADDR (``ro_soft_addr``). Rate recovery writes the
+soft output on its own DMA client, and reports it back on ``so_pending``,
+``so_waiting`` and ``so_error``, and the re-read of the burst on
+``rb_waiting`` and ``rb_error``. ``ro_beat`` is high in a cycle in which any
+client of the read-out gets a beat, which restarts the read-out's watchdog
+window. ``ro_stop`` stops the walk and the soft output at the first error of
+the record write, and ``so_abort`` aborts the soft output when the job is
+aborted. An export-only read-out sends no word on ``wb_valid``.
+
 ``wk_llr_rb_if``: rate recovery reads one word of an input buffer per cycle,
 addressed like a write on ``wk_llr_wr_if`` (``buf_sel``, ``stream``, ``pair``,
 ``odd``), and the word returns two cycles later with ``data_valid``. ``tail``
@@ -261,7 +323,9 @@ shows the twelve tail LLRs of buffer ``buf_sel``. A double-binary load
 writes no tail LLR, so the tail of its buffer keeps what an earlier binary
 load wrote, and its read-out does not read it. The port never stalls. It is
 only used on a buffer that no decode or load uses, and a decoder read of the
-same array would take precedence.
+same array would take precedence. Every read also returns the word of the
+buffer's export area at the same address on ``exp_data``, with the same
+latency, and tail positions have no export word.
 
 ``wk_enc_if``: the scheduler starts an encode job, and the encoder holds up to
 two at once, one per payload buffer. Each payload buffer offers ``result_*``
@@ -313,16 +377,25 @@ LOADING      a load is started into it                 the load ends (READY), or
 READY        the load ends                             the decode takes it (DECODING),
                                                        or the job is reset (FREE)
 DECODING     the decode takes it                       the decoder releases it or is
-                                                       stopped (FREE), or a decode with
-                                                       HARQ set fails its CRC (WRITEBACK)
-WRITEBACK    a decode with HARQ set fails its CRC      ``wb.released`` or ``wb.done``,
-                                                       or the write-back is skipped
-                                                       because the job stopped (FREE)
+                                                       stopped (FREE), or the job needs
+                                                       a read-out (WRITEBACK)
+WRITEBACK    the decoder releases a job with EXPORT    ``wb.released`` or ``wb.done``,
+             set, or a decode with HARQ set fails its  or the read-out is skipped
+             CRC                                       because the job stopped (FREE)
 ===========  ========================================  ==================================
 
-Write-backs run one at a time, oldest first, as soon as the soft-buffer
+WRITEBACK is the read-out state of both features. At the decoder's release
+the scheduler keeps the buffer when the job exports or writes back, and sets
+the context's record bit (``ctx_wb_record``) only for a failed HARQ decode.
+The bit goes to the soft-buffer manager as ``record`` with the read-out's
+start, so one read-out serves the record, the soft output or both.
+
+Read-outs run one at a time, oldest first, as soon as the soft-buffer
 manager takes one. The decoded output of the same job drains meanwhile, and
-the record is handed over once both are over. A job stopped by an error or a
+the record is handed over once both are over. The completion of a job with
+a read-out takes its status and phase from ``wb.done_status`` and
+``wb.done_phase``, except that an error of the decoded output stops the job
+and keeps phase 5. A job stopped by an error or a
 reset skips a write-back that has not started and aborts one that has. The
 aborted write-back ends as soon as the record write client is idle, so the
 next write-back, of any process, starts on the client's other AXI ID. When
@@ -351,7 +424,20 @@ order) of the same PID with either flag is staged, loading, decoding,
 draining, writing back, still waiting on an aborted unit or holding its
 record writes. The check uses
 the age matrix that orders every pick, so a retransmission never loads
-before the packet it retransmits.
+before the packet it retransmits. A job whose decode has ended and whose
+read-out writes the soft output alone (record bit clear) no longer holds its
+process, so the next packet of a process never waits for a soft output. A
+job that exports and writes back holds it until its read-out is over, as a
+plain write-back does.
+
+Validation in ``wk_sched_fetch`` takes EXPORT (word 0 bit 14) and SOFT_ADDR
+(words 8 and 9) into the checks of the field codes 1 to 11. Words 8 and 9 are
+reserved bits (field code 7) unless the job is a decode with EXPORT set, and
+bits 31:16 of word 9 are always reserved. The address check (field code 8)
+also covers SOFT_ADDR + E - 1, from a register ``soft_end`` beside
+``in_end`` and ``out_end``, and EXPORT on an encode job fails with field code
+11, after every lower code. The job context carries both fields to the
+loader, the decoder and the read-out.
 
 Encode jobs go to the encoder from staging, oldest first, whenever it takes a
 job, so an encode passes a decode that waits for a buffer or for the
@@ -370,8 +456,9 @@ record read, LLR read      the load waits (``waiting``), phase from
                            ``waiting_phase``
 decoded output             the job in the output drain waits on its output
                            writes (``waiting``, ``waiting_ctx``)
-record write               the started write-back waits on its record writes
-                           or on its refused request
+read-out                   the started read-out waits on its record writes,
+                           its soft-output writes or the burst read, or on a
+                           refused request, phase from ``wb.waiting_phase``
 payload read, encoded      per payload buffer of the encoder, ``slot_waiting``,
 output                     phase from ``slot_phase``
 =========================  ======================================================
@@ -412,8 +499,9 @@ payload read      in its payload buffer, for the       when the load engine
                   load engine                          takes its buffer
 decoded output    in the decoder or the filled slot    when it enters the drain
                   of the drain
-record write      staged for the write-back, one at a  when its write-back starts
-                  time
+record write,     staged for the read-out, one at a    when its read-out starts
+soft output,      time
+burst re-read
 encoded output    in its payload buffer, for the       when the output engine
                   output engine                        takes its buffer
 ================  ===================================  ==========================
@@ -428,6 +516,21 @@ client's other ID. An aborted write-back works the same way: it ends once
 the record write client is idle, and the process interlock, not the next
 write-back, waits for the held response.
 
+A read-out has one window for all of its clients, the record write, the soft
+output and the re-read of the burst, and a cycle counts only when none of
+them gets a beat, so a shared read-out is not timed out on a wait of one
+client while the writes of the other still stream. When the window expires the job ends with TIMEOUT in the phase
+of ``wb.waiting_phase`` at that cycle (6 before 10 before 3). The record
+carries WRITES_PENDING in phase 10, and in phase 3 or 6 when ``wb.pending``
+shows that the soft output has been requested, because the soft-output
+bursts already on AXI are not waited for. Note that this rule is literal: a
+read-out that times out behind two held soft-output responses on both IDs
+never issued a soft-output burst, yet its record has WRITES_PENDING.
+
+The read-out holds rate recovery for its whole walk, so a read-out that
+stalls behind held record or soft-output writes delays the next load by at
+most its own window, as a write-back did before.
+
 The scheduler is made of the modules below. ``wk_sched`` is the top of the
 unit, and the pickers sit inside ``wk_sched_select``.
 
@@ -435,50 +538,100 @@ unit, and the pickers sit inside ``wk_sched_select``.
 module                 contains
 =====================  ==========================================================
 ``wk_sched``           context and buffer state, start, result and abort
-                       handshakes with the units, the record hand-over
+                       handshakes with the units, the record hand-over, the
+                       read-out's status
 ``wk_sched_select``    free-context search, queue-reset flush, process
                        interlock, the candidates of every unit and their picks
 ``wk_sched_pick``      oldest candidate in fetch order, from the age matrix
 ``wk_sched_fetch``     descriptor fetch and validation
 ``wk_sched_enc``       encode dispatch, encoder results and aborts, the
                        watchdogs of the payload buffers
-``wk_sched_wb``        write-back start and abort, its watchdog, the
+``wk_sched_wb``        read-out start and abort, its watchdog, the
                        record-write holds of stopped write-backs
 ``wk_sched_wdog``      one watchdog window
 =====================  ==========================================================
 
 The selection is combinational, so every pick follows the context table in the
-same cycle.
+same cycle. ``wk_sched.sv`` has grown to about 720 lines with the read-out,
+past the split guideline of about 600, and should be split.
 
 Rate recovery
 -------------
 
 Rate recovery walks the whole circular buffer of a job in column order,
 cutting at most one chunk of up to eight positions per clock, and writes the
-chunks into an input buffer through a double-buffered column store. A write-back read-out runs the
-same walk over the store filled from the buffer. The unit is made of the
-modules below, and ``wk_rate_recovery`` is its top.
+chunks into an input buffer through a double-buffered column store. A read-out,
+for a write-back or a soft output, runs the same walk over the store filled
+from the buffer. The unit is made of the modules below, and
+``wk_rate_recovery`` is its top.
 
 =====================  ==========================================================
 module                 contains
 =====================  ==========================================================
 ``wk_rate_recovery``   job set-up, load and read-out sequencing, the burst
-                       requests, the record read and its verdicts, store-half
-                       claims, the walk's stall and the status to the scheduler
+                       requests (also the re-read of a read-out), the record
+                       read and its verdicts, store-half claims, the walk's
+                       stall, the soft-output bytes and the status to the
+                       scheduler
 ``wk_rr_walk``         circular-buffer walk, cutting chunks
 ``wk_rr_combine``      byte queues of the burst and the record, and the two
                        stages that saturate and sum the LLRs of each chunk
 ``wk_rr_bytes``        one byte queue
-``wk_rr_store``        column store and the LLR buffer ports
+``wk_rr_store``        column store with its export banks, and the LLR buffer
+                       ports
 ``wk_rr_pack``         read-out packer into words of eight bytes
+``wk_rr_soft``         soft-output writer on the soft-output DMA client
 =====================  ==========================================================
 
 A chunk of a load reaches the store two clocks after the walk cut it, and a
 chunk of a read-out goes to the store in the clock it was cut.
 
+The read-out of an export job walks the circular buffer from position 0 once,
+exactly like a write-back, and one walk feeds the record stream, the soft
+output or both. Each read of the buffer also returns the export word at the
+same address, which the store keeps in eight export banks beside its eight
+LLR banks, so the store holds twice the bits it held before. For every
+position of the chunk that lies in the burst the walk forms the byte
+
+    S = sat31(X + C - B)
+
+from the export word X, the buffer's LLR C and the burst byte B, or S = X
+when the job does not combine, and S = 0 at the twelve binary tail
+positions. Because the walk starts at position 0, the bytes come in the
+order of the load: the wrapped piece first when the burst wraps, then the
+unwrapped piece. The walk stalls when either the record stream or the soft
+output backs up.
+
+The buffer holds only C, so a job that combines and exports reads its burst
+again during the read-out, through the LLR read client and in the same two
+pieces as its load. The burst byte queue of ``wk_rr_combine`` merges the
+bytes into the walk by position, as in a load, and hands them to the
+subtraction instead of the sum. The re-read runs whenever COMBINE is set,
+also after a refused record, where C = B and the bytes come out the same.
+A job that does not combine reads nothing.
+
+``wk_rr_soft`` compacts the walk's bytes, up to eight a cycle, into a 64-byte
+queue and writes them in 32-byte beats as two requests, the wrapped piece
+first. The client serves one request at a time, so when a burst wraps the
+second request waits for the responses of the first, and the walk stalls
+for about one write latency there, once per job. The writer stays pending
+until its last response.
+
+The read-out stops at the first error of any of its streams: an error
+response on a soft-output write (the writer stops itself), on the burst
+re-read, or on a record write (``ro_stop`` from the soft-buffer manager).
+No further soft-output or record byte is then written, and the job ends
+once the bursts already issued have their responses, 9 to 110 cycles after
+the error response at K=8192 in the rate-recovery and soft-buffer benches
+(``make test-sched``, ``make test-sb``). An abort stops the walk, aborts
+the writer's request or withdraws it if the client has not taken it.
+The buffer is released (``wb.released``) once every byte has been handed to
+the writers, before the soft output's responses come back, so the next load
+can start while they are outstanding.
+
 The unit serves one load or one read-out at a time. A read-out follows the
-record writes of its write-back, so it stalls when their bursts back up
-behind a held response on the write-back's own AXI ID. The next load then
+record writes of its write-back and the soft output, so it stalls when their
+bursts back up behind a held response on the job's own AXI ID. The next load then
 waits in the unit, and no window counts that wait. The write-back's window
 does count, so the delay of that load is bounded by one WDOG_LIMIT window
 plus the few cycles in which the aborted read-out stops. We keep this bound
@@ -786,3 +939,80 @@ mode, which max-log jobs pay too, took the last two clocks of margin of both
 allowances. Double-binary entries are always contention-free, so
 iteration control never sets ``serialize`` for a double-binary job and does
 not lower its iteration limit, whatever the CF bit that comes with the entry.
+
+The soft-output export adds a third output of the decoder core beside the
+extrinsics and decisions. ``export_soft`` of ``wk_siso_ctl_if`` gives the job's
+EXPORT flag with ``job_start``, and the array holds it for the job like the
+mode. Note that the array takes the flag at ``job_start`` only: a
+``job_start`` while the pipeline still holds outputs of the previous job would
+give its last exports the new flag. Iteration control never does that, but no
+assertion checks it yet.
+
+The output unit of each decoder (``wk_siso_llr``) already sums every radix-4
+path for the four groups by information bits. The export groups the same path
+sums again, by the two parity bits of the step pair for the binary code and by
+(Y, W) of the couple for the double-binary code, and reduces them with four
+more trees of the same shape, with max* in log-MAP mode. The parity export is
+the parity LLR less the channel parity LLR. The systematic export of the
+binary code is sat31(La + Le), taken before the 3/4 scale and the 8-bit
+saturation of the extrinsic, and that of the double-binary code is the bit
+LLR of A or B from the four symbol maxima less its channel LLR. The channel
+subtraction and the saturation to [-31, 31] sit in stage 8, the stage that
+already saturates the extrinsics, so no stage is added and a half-iteration
+still takes K/16 + 40 clocks for the binary code and K/16 + 56 for the
+double-binary code, 424 and 440 at K=6144 in both modes (``make
+test-deccore`` asserts them). The subtraction needs the channel systematic
+LLRs at the output, so the reversal buffer entry grows from 126 to 138 bits.
+The export trees hold their registers in jobs without export, so they do not
+toggle there.
+
+On ``wk_siso_mem_if`` the array offers the exports with the extrinsic writes:
+
+=================  ==========================================================
+signal             meaning
+=================  ==========================================================
+``exp_valid``      the extrinsic write valid, gated by the job's EXPORT flag
+``exp_pair``       the step pair or couple offset, the same as ``wr_pair``
+``exp_parity2``    high in interleaved half-iterations, where the exports are
+                   parity-2 values, low in natural ones (systematic and
+                   parity-1)
+``exp_sys``        per decoder, the systematic exports of both steps
+``exp_par``        per decoder, the parity exports of both steps
+=================  ==========================================================
+
+Decoder d writes segment d at its own offset, two positions per clock, the
+way it reads its channel LLRs, so the exports need no crossbar. Each later
+half-iteration of the same kind writes the same words again, so the area
+ends up holding decoder 1's last natural half-iteration and decoder 2's
+last interleaved one. This only works because every half-iteration runs to
+its end: iteration control decides stops and the limit only in its settle
+state after ``hi_done`` and launches the next half-iteration only from there,
+and only an abort cuts a half-iteration short, which makes the job void. A
+stop on decoder 2 at h is taken after the natural half-iteration h+1, so
+systematic and parity-1 values come from h+1 and parity-2 values from h. The
+decoder-core bench checks the half-iterations that every job started and
+the export planes against the model.
+
+Each input buffer of ``wk_llr_mem`` has an export area beside its channel
+arrays, split by sub-bank parity like them. The systematic and parity-1
+exports share a word, because decoder 1 writes them together, and the
+parity-2 exports have their own array, because decoder 2 writes them in
+other cycles and the macros have no write mask. Per buffer and parity that
+is a word array of Depth x 2 x NumSiso x 6 bits (parity-1 above systematic)
+and a parity-2 array of Depth x NumSiso x 6 bits. The memories take
+``exp_valid`` in cycles without stall, through one register stage that also
+captures the buffer, and write element 0 to the even array and element 1 to
+the odd one. A read on ``wk_llr_rb_if`` of stream 0 or 1 returns the
+systematic or parity-1 half of the word array, and stream 2 the parity-2
+array, registered beside the channel data. Every read-back reads the export
+arrays, also in a read-out that only writes a HARQ record back, which costs
+power and nothing else. The arrays are never cleared, so an export word that
+no job wrote reads as unknown at gate level.
+
+The memory checker (``wk_llr_mem_chk``) asserts that an export array is
+never read back and written in one cycle (``a_export_not_read_and_written``),
+that a channel array is never read back in a cycle in which it is loaded or
+decoded (``a_chan_readback_alone``), that the read-out reads only a buffer
+that no load, decode or export uses (``a_readout_buffer_owned``), and that
+exports go to the buffer being decoded, never to one being loaded
+(``a_export_not_in_loading_buffer``).
