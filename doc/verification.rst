@@ -45,8 +45,9 @@ reported as KNOWN and does not fail the run.
    * - ``make test-regs``
      - ``tb_regs``
      - 18 directed tests of the register block with models of the
-       scheduler, the completion DMA and the table: register map (with
-       CAPS of release 1.2 and LOG_MAP), ring rules, fetch and in-order
+       scheduler, the completion DMA and the table, at both builds:
+       register map (with CAPS of release 1.3, LOG_MAP and SOFT_OUT), ring
+       rules, fetch and in-order
        completion, ring full, weighted and strict arbitration, coalescing,
        completion write error, held completion writes, queue reset (also
        with a pending offer), table commit, commit and read-back of both
@@ -54,38 +55,43 @@ reported as KNOWN and does not fail the run.
        traffic on four queues
    * - ``make test-dma``
      - ``tb_dma``
-     - seeds 1 to 3: eight clients against a random AXI memory with error
+     - seeds 1 to 3: nine clients against a random AXI memory with error
        granules, aborts with held responses, descriptor reads and
        completion writes beside held IDs of the other clients, reset in
-       traffic, read bandwidth
+       traffic, read bandwidth, stops and the stop at the first error of
+       every write client
    * - ``make test-sched``
      - ``wk_sched_tb``, ``wk_rr_tb``
      - the scheduler against models of every neighbour (validation, mixed
        results, watchdog in each phase, long decode, HARQ interlock, a
        refused write-back that holds no process, queue reset, double-binary
        validation, lookup bank and flow, log-MAP validation and the mode
-       handed to the units), and rate recovery of both codes against the
-       model's de-rate-matching and combining with eight and two decoders
+       handed to the units, export validation, ownership, errors and
+       watchdog of the read-out), and rate recovery of both codes against
+       the model's de-rate-matching and combining, and its read-outs with
+       soft output, with eight and two decoders
    * - ``make test-il``
      - ``tb_il``
      - defaults of both table banks, 300 binary and 320 double-binary
        commits, contention-free and serialized jobs, double-binary walks over
        couples at K=256, 576, 1024, 6144 and 8192, forced misroutes of both
-       codes, with eight and two decoders
+       codes, export jobs into both buffers, with eight and two decoders
    * - ``make test-siso``
      - ``tb_siso_array``
      - 60 checks with eight decoders and 43 with two, one per job and two
        per mode change: jobs of both codes in both modes at K from 256 to
        8192, random, zero, saturated and AWGN inputs, 0 to 30% stalls,
        aborts, and the same job in max-log, log-MAP and max-log mode on the
-       same decoders (Log-MAP mode)
+       same decoders (Log-MAP mode), with the exports of every export job
+       against the model
    * - ``make test-deccore``
      - ``tb_deccore``
-     - 113 cases with eight decoders and 47 with two, through the SISO
+     - 131 cases with eight decoders and 56 with two, through the SISO
        array, memories, address generator and iteration control, with every
        read and write of the SISO array against the step-level model, and
-       four checks over the whole run (117 and 51 checks). 45 and 26 of the
-       cases belong to log-MAP mode (Log-MAP mode). Of the others, 29 and 9
+       four checks over the whole run (135 and 60 checks). 45 and 26 of the
+       cases belong to log-MAP mode (Log-MAP mode), and 18 and 9 to the
+       soft-output export (Soft-output export). Of the others, 29 and 9
        are double-binary (K=256 to 8192, stops on each decoder, saturated,
        zero and random bursts, a wrapping redundancy version, a committed
        entry of the double-binary bank, an abort in the interleaved
@@ -99,13 +105,13 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 135 runs with eight decoders and 32 with two (smoke, random,
+     - 158 runs with eight decoders and 51 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
        encode_order runs, the harq runs, cover_fetch, cover_reset, the abort
        runs, the config runs, the double-binary runs, the held-response
-       runs and the log-MAP runs below)
+       runs, the log-MAP runs and the export runs below)
    * - ``make test-sb``
      - ``tb_sb``
      - rate recovery and the soft-buffer manager against the model's record
@@ -114,7 +120,8 @@ reported as KNOWN and does not fail the run.
        every phase, write-backs compared byte for byte, a header held by the
        memory, a write-back whose every request the client refuses,
        read-out ahead of a load, double-binary records and records of the
-       other code refused
+       other code refused, and read-outs with soft output (Soft-output
+       export)
    * - ``make test-enc``
      - ``tb_enc``
      - the encoder with the DMA against a random AXI memory, bit for bit
@@ -133,11 +140,12 @@ reported as KNOWN and does not fail the run.
 
 ``make test`` also repeats some tests in the second simulator (see the tools
 README). Outside ``make test`` we have ``make perf`` (decode throughput at K=6144
-and 512 in both decoder modes, with write-backs and with encodes beside,
-encode throughput, and decode throughput of the two-decoder build without a
-target),
+and 512 in both decoder modes, with write-backs, with export on every job and
+with encodes beside, encode throughput, and decode throughput of the
+two-decoder build without a target),
 ``make perf-enc``, ``make test-deccore-long``, ``make ber`` (fixed point against floating
-point and the metric span search), ``make model`` (the protocol models),
+point and the metric span search), ``make ber-bicm`` (iterative demapping
+with the soft-output export), ``make model`` (the protocol models),
 ``make formal``, ``make mutants`` and ``make coverage``.
 
 Run time
@@ -286,7 +294,9 @@ DMA
    rules, ``done`` a pulse), ``wk_dma_budget_checker`` (at most 15 reads and
    7 writes of the clients other than the descriptor fetch and the
    completion writes, the DMA's counts and room flags against the bus,
-   grants only within their budget), the memory image of ``tb_dma`` and the
+   grants only within their budget), ``wk_dma_wr_checker`` (no burst after
+   a stop or the first error response, ``error`` and ``done`` rules, bound
+   to all five write clients), the memory image of ``tb_dma`` and the
    top-level byte checks.
 :Cover points: ``cp_axi_read_error``, ``cp_axi_write_error``,
    ``cp_desc_abort``, ``cp_llr_abort``, ``cp_output_abort``,
@@ -1044,6 +1054,300 @@ modes back to back give what fresh decodes give.
    because the point is off while ``rst_n`` is low, and counted
    ``cp_global_reset_busy`` twice.
 
+Soft-output export
+~~~~~~~~~~~~~~~~~~
+
+An export job is checked at the top level against the model's export of the
+same job. ``wk_top_se_expect`` runs the model's export functions on the input
+buffer that the job actually decoded and on its raw burst, so a combining
+job is expected from the record it really read, refused or not. The memory
+model logs every soft-output burst, and at the completion of each export job
+(OK or CRC_FAIL) the scoreboard checks that:
+
+- the E bytes at SOFT_ADDR match the model byte for byte;
+- the job's bursts cover exactly E bytes with no overlap, and no other ID
+  writes into the soft-output buffer;
+- the wrapped piece is issued before the unwrapped one, and each piece in
+  address order;
+- the completion comes after the last soft-output B response.
+
+A job that never decoded writes no soft output. The share of export jobs in
+the random runs is set with the ``se_pct`` knob. The export runs place their
+soft-output buffers at the top of the address space.
+
+Below the top level every bench on the export's path has export jobs of its
+own. ``make test-model`` (765 checks passed, and the 10 known failures of
+r56_rv3_alone) checks the systematic and parity exports against a second
+implementation written from the code definition apart from the model, the
+binary systematic export as sat31(La + Le), all eight branches of each
+double-binary (Y, W) group, stops on decoder 1, on decoder 2 and at the limit
+in both codes and modes, saturated and all-zero bursts, and the floating-point
+export against the fixed-point one. It also compares ``wk_export_bytes``
+with a separate walk in read-out order on the examples of the interface
+specification: K=256, rv 3, E=308 with the wrap and the tail bytes 183 to
+194, stored 12 with burst 4 giving 18, and stored 25 with burst 20 giving
+20. A hash of all outputs of jobs without export is unchanged, so those
+stay bit-exact. The DPI smoke test runs 490 checks.
+
+:Tests: ``make test-top``, 42 export runs, 23 with eight decoders and 19
+   with two:
+
+   - se_decode, also with two decoders: 26 export decodes, 13 in each mode,
+     of the binary code at K=256, 1024, 6144 and 8192 and of the
+     double-binary code at K=1024, 2048, 6144 and 8192, with E at Ncb and at
+     higher rates, all redundancy versions, early termination on and off.
+     It includes the interface specification's K=256, rv 3, E=308 job. The
+     model must pass some of the jobs and fail others, and without COMBINE
+     every line of a burst must be read exactly once.
+   - se_stop, also with two decoders: for each code and mode, bursts are
+     drawn at K=1088 (binary) or 1024 (double-binary), rate 1/2 and six
+     iterations until the model stops on decoder 1, on decoder 2 and at the
+     limit, and a two-iteration job runs with early termination off. Every
+     byte of each is checked, so a half-iteration cut short would fail
+     (design review SE-1).
+   - se_saturated, also with two decoders: saturated, random and erased
+     bursts at K=1088 (binary) and 2048 (double-binary) in both modes. The
+     model must give full-scale exported bytes.
+   - se_combine, also with two decoders: stored LLRs of 25 under a burst of
+     20, so that the combined LLR saturates, also with a third of the signs
+     wrong so that the decode fails and writes back, an AWGN record followed
+     by the next redundancy version combining with the write-back, and
+     refused records (another SEQ, and a CRC-32 mismatch that repeats the
+     walk). It checks that a combining export reads its burst again in the
+     read-out, also after a refused record, and after a mismatch also in the
+     repeated walk (design review SE-3).
+   - se_writeback, also with two decoders: a failed HARQ decode with EXPORT
+     writes its record in the read-out that writes its soft output, and the
+     next job of the process combines with that record. The last
+     soft-output response is held for most of a watchdog window, and the
+     next job must read the record after the record's responses and no later
+     than shortly after the read-out ended. A K=6144 read-out on slow,
+     reordering memory then outlasts a watchdog window while its responses
+     keep coming, and must not time out.
+   - se_validation, also with two decoders: field code 11 for EXPORT on
+     encodes of either code, SOFT_ADDR without EXPORT and word 9 bits 31:16
+     as reserved bits (code 7), SOFT_ADDR + E - 1 one byte past 2^48 - 1
+     (code 8), the order of the field codes around them, DESC_INVALID before
+     TABLE_INVALID, and buffers that end exactly at 2^48 - 1 in each code
+     and mode.
+   - se_caps with both builds: CAPS of release 1.3 with SOFT_OUT set, and
+     the advertised export running.
+   - se_mixed, also with two decoders: jobs with and without EXPORT back to
+     back on every queue, decodes of both codes and modes, HARQ jobs and
+     encodes.
+   - se_random_mixed (seeds 517 and 518, and 519 with two decoders): the
+     random test with half the decodes in log-MAP mode and half exporting,
+     and responses reordered across IDs.
+   - se_write_errors, also with two decoders: SLVERR and DECERR on the first
+     and on a late soft-output burst, and on a record write of a shared
+     read-out, at K=8192, each on its own queue with an export job behind
+     it. The stopped client must issue no burst after the error response,
+     and the next job of each process must find the old or a torn record.
+     Each job ended 22 to 37 cycles after the fault in both builds, in
+     phase 10 or 6 (design review SE-2).
+   - se_read_error, also with two decoders: an error response on the burst
+     re-read of a combining export, on the first and on a late burst, after
+     a refused record and in a read-out that also writes back, ends the job
+     with DMA_READ_ERROR in phase 3.
+   - se_held, also with two decoders: one held soft-output response. The
+     held job ends with TIMEOUT in phase 10, the export jobs behind it go
+     out on the spare ID before the response returns, an encode on other
+     clients does not wait, WR_DRAIN counts the bursts of the retired ID,
+     and the ID is used again after the release.
+   - se_two_held (seed 607, and 621 with two decoders): held responses on
+     both soft-output IDs. A times out, B waits without counting, goes out
+     on the other ID and is held too, and C finds both IDs retired and ends
+     with TIMEOUT in phase 10 a window after B ended (2,037 cycles after the
+     end of B's window), while encodes go on.
+   - se_watchdog, also with two decoders: TIMEOUT in phase 10 with
+     WRITES_PENDING and WR_DRAIN counting the held bursts, in phase 6 in a
+     shared read-out whose record write is held, and in phase 3 on a held
+     re-read.
+   - se_queue_reset and se_global_reset, also with two decoders: a reset in
+     mid read-out of an export alone at K=6144 and of an export with
+     write-back. After a queue reset the next job of the process refuses the
+     torn record once the held record response has returned. After a global
+     reset the old header stands over a partly new payload. Both runs check
+     a register access in the first cycle after the reset and a new export
+     job.
+   - se_walk_repeat: a CRC-32 mismatch in a stream of back-to-back combining
+     export jobs at K=6144, against the same stream without it. The mismatch
+     added 2,655 cycles, against the 4,000 that a survived fault may add
+     (design review SE-4).
+   - se_readout_long (seed 622, and 623 with two decoders): full shared
+     read-outs at K=8192 of both codes under slow, reordered responses with
+     backpressure, in which no watchdog window may expire.
+   - se_random (seeds 615 and 616, and 617 with two decoders) and
+     se_random_errors (618 and 619, and 620 with two decoders): random
+     traffic with export on half of the decodes, both codes and modes and
+     reordered responses, and in se_random_errors faults also on the soft
+     output and on the re-read.
+
+   ``make perf`` runs every job with EXPORT in se_perf_6144, se_perf_512,
+   se_db_perf_6144, se_db_perf_512 and the se_lm\_ and se_lm_db\_ runs of the
+   same names, set up as the runs without export, and se_wb_perf_6144, in
+   which every job also combines, fails and writes back (no target). With
+   two decoders the se\_ perf_measure runs print the rate without a target.
+   They measured these decoded bits per clock, with six iterations, early
+   termination off and 80 cycles of read latency:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 40 30 30
+
+      * - code, mode and K
+        - with export
+        - target
+      * - binary, max-log, K=6144
+        - 1.123
+        - 1.0
+      * - binary, log-MAP, K=6144
+        - 1.122
+        - 1.0
+      * - double-binary, max-log, K=6144
+        - 1.085
+        - 1.0
+      * - double-binary, log-MAP, K=6144
+        - 1.085
+        - 1.0
+      * - binary, max-log, K=512
+        - 0.430
+        - 0.45, missed
+      * - binary, log-MAP, K=512
+        - 0.429
+        - 0.45, missed
+      * - double-binary, max-log, K=512
+        - 0.428
+        - 0.45, missed
+      * - double-binary, log-MAP, K=512
+        - 0.428
+        - 0.45, missed
+      * - binary, max-log, K=6144, with write-back
+        - 1.117
+        - none
+
+   The K=512 target is missed in all four runs. Without export the max-log
+   runs at K=512 gave 0.575 (binary) and 0.471 (double-binary). With two
+   decoders the export runs gave 0.298 to 0.301 at K=6144 and 0.219 to
+   0.239 at K=512.
+
+   The unit benches:
+
+   - ``make test-siso``: every job exports, except the max-log jobs after
+     an aborted log-MAP job, and each export is compared with the model at
+     its write (the systematic export in natural half-iterations, the parity
+     export in all). A strong job must export full-scale values of both
+     signs. The counts stay at 60 and 43 checks.
+   - ``make test-deccore``: 18 export cases with eight decoders and 9 with
+     two, of both codes and modes, with stops on decoder 1, on decoder 2 and
+     at the limit, early termination on and off, saturated bursts, an
+     aborted export job, and jobs without export between them. The bench
+     checks the half-iterations that each job started, that export writes
+     come with every extrinsic write of an export job and never otherwise,
+     and the export planes against the model's last half-iteration of each
+     kind. Half-iterations stay at 424 and 440 clocks at K=6144.
+   - ``make test-il``: four export jobs, both kinds of export into both
+     buffers, K=8192 up to the last pair, a serialized job, a double-binary
+     job and a read-out of the other buffer during a decode. With eight
+     decoders 2,896 export writes and 72,576 lanes were checked, with two
+     11,584 writes.
+   - ``make test-sched``: the rate-recovery bench (284 checks in each build)
+     runs read-outs of wrapped and unwrapped bursts, E at both ends, every
+     redundancy version and both codes, with and without combining and with
+     the record stream beside the export or alone, the read-out time at
+     K=6144 against Ncb/8, a soft-output error, a burst read error and a
+     record stop, and aborts in mid-walk. The scheduler bench (3,265 checks
+     in all) adds the validation of EXPORT and SOFT_ADDR in the order of the
+     field codes, buffer ownership through the read-out, completion order,
+     the interlock (an export without a record leaves its process free, one
+     with a write-back holds it), errors and the phase 5 precedence, the
+     watchdog in each read-out phase with and without the soft output
+     requested, and queue and global resets in a read-out.
+   - ``make test-sb`` (548 checks with eight decoders and 553 with two):
+     export alone and with write-back, combining exports, the saturating
+     combined LLR of the interface specification, a refused record, faults
+     at K=8192 (a soft-output error on the first and on a late burst, a
+     record error in a shared read-out, both at once, and a burst read
+     error) with the status, the phase, no byte handed to a client after its
+     stop and the time from the error response to ``done``, which was 9 to
+     110 cycles, aborts in mid-walk and held soft-output responses.
+   - ``make test-dma`` (seeds 1 to 3, 12,191, 12,214 and 12,203 checks): the
+     soft-output client in the random traffic, random stops and the stop at
+     the first error on every write client, directed errors on the first and
+     a late burst of each client, a stop after no beat and after a random
+     number of beats, held responses on IDs 8 and 9 and on both, withdrawal,
+     and the budget of 7 shared writes.
+   - ``make formal``: the DMA write tasks bus_one, client_one, data_one,
+     bus_two, client_two and cover_two now include the soft-output client and
+     the stop at the first error, and bus_soft (depth 11) and client_soft
+     (depth 13) are new. The DMA tasks bmc_one, bmc_two and cover_two pass
+     too. The scheduler tasks bmc_short and cover_short pass, and
+     cover_short reaches the two new export goals at steps 11 and 12.
+     bmc_full passed on the scheduler before its last change and has not
+     been run since (Not run or not built).
+   - ``make test-regs``: 18 tests at each build, with CAPS 0x13803408 at
+     eight decoders and 0x13803402 at two.
+:Checks: the top-level soft-output scoreboard above, and these assertions:
+
+   - ``wk_dma_wr_checker``, bound to all five write clients:
+     ``a_wr_one_id``, ``a_wr_no_burst_after_error``,
+     ``a_wr_no_burst_after_stop``, ``a_wr_error_flag``,
+     ``a_wr_done_drained``, ``a_wr_done_stream``, ``a_wr_done_error_flag``.
+   - ``wk_rr_soft_checker`` on the soft-output writer: queue bounds, the
+     request held until taken or withdrawn, full beats inside a request, no
+     beat at a stop or after an error, and the length of each piece.
+   - ``a_exp_with_write`` and ``a_exp_hold`` of ``wk_siso_array_chk``.
+   - ``a_export_not_read_and_written``, ``a_chan_readback_alone``,
+     ``a_readout_buffer_owned`` and ``a_export_not_in_loading_buffer`` of
+     ``wk_llr_mem_chk``.
+   - ``a_export_only_quiet``, ``a_done_phase``, ``a_done_soft_over``,
+     ``a_pending_view``, ``a_waiting_phase``, ``a_wr_no_beat_at_stop`` and
+     ``a_wr_stop_in_request`` of ``wk_softbuf_checker``.
+   - ``a_readout_due``, ``a_readout_owner``, ``a_readout_ends_free``,
+     ``a_soft_no_hold``, ``a_readout_kept`` and ``a_readout_record_flag`` in
+     the scheduler checker and ``wk_sched_own_sva``, also proved in the
+     scheduler tasks of ``make formal``.
+:Cover points: 19 points count export jobs in the top-level runs, on the
+   decoder's and the read-out's start and on the memory port by AXI ID.
+
+   - ``cp_se_binary_max_log``, ``cp_se_binary_log_map``,
+     ``cp_se_db_max_log``, ``cp_se_db_log_map``: an export decode of each
+     code and mode starts.
+   - ``cp_se_combine``, ``cp_se_with_writeback``: a read-out of a combining
+     export, and one that writes the record as well.
+   - ``cp_se_combine_saturated``: a soft-output byte of +31 or -31 in a
+     combining read-out. Any full-scale byte counts, so the point shows the
+     case of se_combine only roughly.
+   - ``cp_se_soft_error_first``, ``cp_se_soft_error_late``: an error
+     response on the first soft-output burst of a read-out, and on one after
+     at least 8 OKAY responses.
+   - ``cp_se_record_error_shared``, ``cp_se_reread_error``: an error
+     response on a record write of a shared read-out, and on the re-read.
+   - ``cp_se_write_error_soft``, ``cp_se_read_error_readout``: a completion
+     record with DMA_WRITE_ERROR in phase 10, and one with DMA_READ_ERROR in
+     phase 3 of a job that decoded, which only the re-read gives.
+   - ``cp_se_soft_spare_id``, ``cp_se_timeout_soft``: a soft-output burst
+     on one ID while the other still has bursts open, and a TIMEOUT in phase
+     10.
+   - ``cp_se_qreset_readout``, ``cp_se_global_reset_readout``: a queue
+     reset and a global reset during an export read-out.
+   - ``cp_field_export``, ``cp_se_walk_repeat``: DESC_INVALID with field
+     code 11, and a repeated walk of an export job after a CRC-32 mismatch.
+
+   They were added after the coverage run of the Results below, so no run
+   of the whole suite has measured them yet.
+
+Some things are not seen at the ports. The process interlock against a soft
+output cannot be observed there, because rate recovery loads the next job
+only after the read-out has ended, so se_writeback bounds the next job's
+record read instead, and the scheduler bench checks the interlock itself.
+Soft-output writes that arrive after their job's completion are caught only
+by the bounds check at the end of a run. The burst-read counts leave out the
+lines at the ends of a burst and at the split between its pieces, which both
+pieces may read. A TIMEOUT behind two held soft-output responses that never
+issued a soft-output burst still carries WRITES_PENDING, as the rule of the
+interface specification reads literally.
+
 Design review
 -------------
 
@@ -1119,9 +1423,27 @@ that the top-level runs reach the case as well.
        ``make test-deccore``, ``make synth``
      - ``cp_lm_binary_half``, ``cp_lm_db_half``, ``cp_lm_to_max_log``,
        ``cp_lm_from_max_log``
+   * - SE-1
+     - ``make test-deccore`` (export cases stopping on decoder 1, on decoder
+       2 and at the limit, with the half-iterations each job started),
+       ``make test-top`` se_stop
+     - ``cp_se_binary_max_log`` to ``cp_se_db_log_map``
+   * - SE-2
+     - ``make test-top`` se_write_errors, ``make test-dma`` and the DMA
+       write tasks of ``make formal`` (bus_soft, client_soft), ``make
+       test-sched``, ``make test-sb``, ``make perf`` se_wb_perf_6144
+     - ``cp_se_soft_error_first``, ``cp_se_soft_error_late``,
+       ``cp_se_record_error_shared``, ``cp_se_write_error_soft``
+   * - SE-3
+     - ``make test-top`` se_combine, ``make test-model``, ``make test-sb``,
+       ``make ber-bicm`` (the combining point)
+     - ``cp_se_combine``, ``cp_se_combine_saturated``
+   * - SE-4
+     - ``make test-top`` se_walk_repeat
+     - ``cp_se_walk_repeat``
 
-The cover points of the LM rows have not been through a coverage run yet
-(Results).
+The cover points of the LM and SE rows have not been through a coverage run
+yet (Results).
 
 Coverage
 --------
@@ -1216,6 +1538,10 @@ Nineteen exclusions remove 63 points, and all 130 cover points are hit.
 Four more branches are hit than in release 1.2, among them the held LLR
 request of rate recovery and the chunk cut at a column
 end in the walk.
+
+These figures are of release 1.2. The coverage of release 1.3, with the
+export runs and the 19 cover points of the soft-output export, is given by
+the clean-clone run in the README.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
@@ -1314,6 +1640,22 @@ Not run or not built
 
 The specification gives the decode and encode phases no watchdog window, so
 phases 8 and 9 never appear in a record, and no run or cover point looks for
-them. The unit tests of the encoder and the soft-buffer manager
+them.
+
+The unit tests of the encoder and the soft-buffer manager
 (``make test-enc``, ``make test-sb``) are not coverage runs, so the
 ``rtl/enc`` and ``rtl/sb`` figures count only what the other runs reach.
+
+For the soft-output export these were not run:
+
+- the layouts (``make pnr``) and the gate-level runs (``make gate-top``) on
+  the release 1.3 RTL, so the layout and gate-level figures of the
+  synthesis notes are still those of release 1.2;
+- ``make mutants`` with rows on the new lines. The table still holds its 51
+  rows and none was drawn on the export, and the rows whose proofs read
+  changed modules (M03, M06, M09, M41, M43, M47 and M51) were proved again
+  one by one (dv/mutants/README.rst);
+- the scheduler task bmc_full of ``make formal`` after the last change of
+  the scheduler;
+- the floating-point loop of ``make ber-bicm`` with two combined bursts, and
+  the loop at other K or rates (Error-rate runs).
