@@ -33,6 +33,11 @@ select -assert-count 1 wk_fec/w:wb.buf_sel
 select -assert-count 1 wk_fec/w:wb.buf_sel %co1 wk_fec/c:u_softbuf %i
 select -assert-none wk_fec/w:wb.buf_sel %co1 wk_fec/w:wb.buf_sel %d wk_fec/c:u_softbuf %d
 
+# wb.record, read by u_softbuf alone
+select -assert-count 1 wk_fec/w:wb.record
+select -assert-count 1 wk_fec/w:wb.record %co1 wk_fec/c:u_softbuf %i
+select -assert-none wk_fec/w:wb.record %co1 wk_fec/w:wb.record %d wk_fec/c:u_softbuf %d
+
 # enc.job, read by u_encoder alone
 select -assert-count 1 wk_fec/w:enc.job
 select -assert-count 1 wk_fec/w:enc.job %co1 wk_fec/c:u_encoder %i
@@ -47,6 +52,11 @@ select -assert-none wk_softbuf$wk_fec.u_softbuf/w:wb.job %co1 wk_softbuf$wk_fec.
 select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel
 select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel %co1 wk_softbuf$wk_fec.u_softbuf/c:u_write %i
 select -assert-none wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel %co1 wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel %d wk_softbuf$wk_fec.u_softbuf/c:u_write %d
+
+# wb.record in the soft-buffer manager, read by u_write alone
+select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.record
+select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.record %co1 wk_softbuf$wk_fec.u_softbuf/c:u_write %i
+select -assert-none wk_softbuf$wk_fec.u_softbuf/w:wb.record %co1 wk_softbuf$wk_fec.u_softbuf/w:wb.record %d wk_softbuf$wk_fec.u_softbuf/c:u_write %d
 
 # Whole product with 2 decoders, its hierarchy kept and every process lowered to cells
 design -reset
@@ -75,6 +85,11 @@ select -assert-count 1 wk_fec/w:wb.buf_sel
 select -assert-count 1 wk_fec/w:wb.buf_sel %co1 wk_fec/c:u_softbuf %i
 select -assert-none wk_fec/w:wb.buf_sel %co1 wk_fec/w:wb.buf_sel %d wk_fec/c:u_softbuf %d
 
+# wb.record, read by u_softbuf alone
+select -assert-count 1 wk_fec/w:wb.record
+select -assert-count 1 wk_fec/w:wb.record %co1 wk_fec/c:u_softbuf %i
+select -assert-none wk_fec/w:wb.record %co1 wk_fec/w:wb.record %d wk_fec/c:u_softbuf %d
+
 # enc.job, read by u_encoder alone
 select -assert-count 1 wk_fec/w:enc.job
 select -assert-count 1 wk_fec/w:enc.job %co1 wk_fec/c:u_encoder %i
@@ -89,3 +104,8 @@ select -assert-none wk_softbuf$wk_fec.u_softbuf/w:wb.job %co1 wk_softbuf$wk_fec.
 select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel
 select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel %co1 wk_softbuf$wk_fec.u_softbuf/c:u_write %i
 select -assert-none wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel %co1 wk_softbuf$wk_fec.u_softbuf/w:wb.buf_sel %d wk_softbuf$wk_fec.u_softbuf/c:u_write %d
+
+# wb.record in the soft-buffer manager, read by u_write alone
+select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.record
+select -assert-count 1 wk_softbuf$wk_fec.u_softbuf/w:wb.record %co1 wk_softbuf$wk_fec.u_softbuf/c:u_write %i
+select -assert-none wk_softbuf$wk_fec.u_softbuf/w:wb.record %co1 wk_softbuf$wk_fec.u_softbuf/w:wb.record %d wk_softbuf$wk_fec.u_softbuf/c:u_write %d
