@@ -26,7 +26,7 @@ COV_SRC_il = --top-module tb_il $(IL_TB_FILES) $(MODEL_SRC)
 COV_SRC_smoke = --top-module tb_model_smoke $(MODEL_SMOKE_SV) $(MODEL_SRC)
 COV_SRC_regs = --top-module tb_regs -Idv/regs $(REGS_TB_SRC)
 COV_SRC_sched = --top-module wk_sched_tb $(SCHED_TB_SRC)
-COV_SRC_rr = --top-module wk_rr_tb -LDFLAGS -lm $(RR_TB_SRC) $(MODEL_SRC)
+COV_SRC_rr = --top-module wk_rr_tb -LDFLAGS -lm -Idv/sched $(RR_TB_SRC) $(MODEL_SRC)
 COV_SRC_siso = --top-module tb_siso_array -LDFLAGS -lm $(SISO_TB_SRC) $(MODEL_SRC)
 COV_SRC_top = --top-module tb_top -f $(RTL_F) $(TOP_SV) $(TOP_C) -I$(TOP_DIR) $(COV_POINTS) \
 	$(COV_DIR)/wk_cov_bind.sv
@@ -39,6 +39,12 @@ cov_verilate = mkdir -p $(@D) && $(VERILATOR) $(COV_FLAGS) --Mdir $(@D) -o Vtb $
 
 $(COV_BUILD)/deccore_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_deccore) -GNumSiso=$*)
+
+# The simulator crashes (a fault in its slice pass) on the two-decoder decoder-core bench with
+# user coverage since the export area's parity-2 arrays were added, so that build counts lines
+# and branches only. No cover point of the test plan is in that bench.
+$(COV_BUILD)/deccore_n2/Vtb: COV_FLAGS = $(subst -j $(NPROC),-j $(COV_JOBS) --build-jobs $(COV_JOBS),$(SIM_FLAGS)) \
+	--coverage-line
 $(COV_BUILD)/il_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_il) -GNumSiso=$*)
 $(COV_BUILD)/rr_n%/Vtb: $(COV_DEPS)

@@ -426,9 +426,10 @@ endtask
 // A failed HARQ decode with EXPORT writes back its record in the read-out that writes its soft
 // output, and the next job of the process combines with that record. The response to the last
 // soft-output burst is held for most of a watchdog window, so that it comes well after the
-// record's. Rate recovery loads the next job only once the read-out has ended, so the interlock
-// alone is not seen at the ports: we check that the next job reads the record after the record's
-// responses and no later than shortly after the read-out's.
+// record's. The record ends with its header, written last, so the response to the first write of
+// the header is the end of the older job's record; the younger job writes its own record only
+// after reading this one. We check that the next job reads the record after that response and
+// no later than shortly after the read-out's end.
 
 task test_se_writeback();
   se_setup();
@@ -455,7 +456,12 @@ task test_se_writeback();
     check(hold.fired, $sformatf("%s: last soft-output burst never held", older.name()));
     check_after(older, younger, "record write-back with export");
     soft_end = soft_last_response(older);
-    record_end = last_write(older.rec_addr, older.rec_addr + addr_t'(older.rec_bytes), cycle);
+    record_end = 0;
+    foreach (b_events[i]) begin
+      if (record_end == 0 && burst_touches(b_events[i].addr, b_events[i].len, older.rec_addr,
+                                           older.rec_addr + addr_t'(SbHeaderBytes)))
+        record_end = b_events[i].cycle;
+    end
     younger_read = first_read(younger.rec_addr, younger.rec_addr + addr_t'(younger.rec_bytes),
                               record_end);
     note($sformatf(
