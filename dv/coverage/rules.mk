@@ -41,10 +41,11 @@ $(COV_BUILD)/deccore_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_deccore) -GNumSiso=$*)
 
 # The simulator crashes (a fault in its slice pass) on the two-decoder decoder-core bench with
-# user coverage since the export area's parity-2 arrays were added, so that build counts lines
-# and branches only. No cover point of the test plan is in that bench.
+# line coverage since the export area's parity-2 arrays were added, so that build counts only
+# the checkers' cover properties. The two-decoder RTL is still counted in the il, SISO and
+# top-level builds of that width.
 $(COV_BUILD)/deccore_n2/Vtb: COV_FLAGS = $(subst -j $(NPROC),-j $(COV_JOBS) --build-jobs $(COV_JOBS),$(SIM_FLAGS)) \
-	--coverage-line
+	--coverage-user
 $(COV_BUILD)/il_n%/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_il) -GNumSiso=$*)
 $(COV_BUILD)/rr_n%/Vtb: $(COV_DEPS)
