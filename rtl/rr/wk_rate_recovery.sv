@@ -584,6 +584,7 @@ module wk_rate_recovery
       .group_log       (group_log),
       .buf_sel         (job_buf),
       .readout         (readout),
+      .refill_early    (readout && job_export),
       .fill_start      (walk_start && readout),
       .chunk_valid     (st_valid),
       .chunk_region    (st_region),

@@ -27,6 +27,7 @@ module wk_rr_store
     input logic [         1:0] group_log,
     input logic                buf_sel,
     input logic                readout,
+    input logic                refill_early,
     input logic                fill_start,
 
     // Chunk with its LLRs
@@ -90,6 +91,7 @@ module wk_rr_store
   logic [1:0][4:0] group_col_base;
 
   logic [1:0] buf_full;
+  logic [1:0] half_freeing;
 
   // Drain state
   logic drain_active;
@@ -253,7 +255,19 @@ module wk_rr_store
     end
   end
 
-  assign half_full = buf_full;
+  // An export read-out refills a half in the cycle its last chunk is read, and hands it
+  // to the walk in the cycle its last word is written, because at small K a parity group
+  // takes about as long to fill as the walk takes to read the other half. Neither races:
+  // the first word lands four cycles after the last read, and the walk's first read of
+  // the half comes a cycle after its last write.
+  always_comb begin
+    for (int f = 0; f < 2; f++) begin
+      half_freeing[f] = refill_early && chunk_valid && chunk_group_last
+          && chunk_buf == 1'(unsigned'(f));
+      half_full[f] = buf_full[f] || (refill_early && wr_fill_last
+          && wr_fill_half == 1'(unsigned'(f)));
+    end
+  end
 
   // Groups of a read-out in walk order: systematic columns, then parity columns
   logic fill_run;
@@ -312,7 +326,8 @@ module wk_rr_store
       drain_word <= '0;
       drain_stream <= 1'b0;
     end else if (!drain_active) begin
-      if (readout ? (fill_run && !buf_full[drain_buf] && !fill_busy[drain_buf])
+      if (readout ? (fill_run && (!buf_full[drain_buf] || half_freeing[drain_buf])
+                     && !fill_busy[drain_buf])
                   : buf_full[drain_buf]) begin
         drain_active <= 1'b1;
         drain_par <= readout ? fill_par : group_par[drain_buf];
