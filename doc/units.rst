@@ -593,6 +593,16 @@ module                 contains
 A chunk of a load reaches the store two clocks after the walk cut it, and a
 chunk of a read-out goes to the store in the clock it was cut.
 
+At small K a segment holds only a few elements of each column, so a chunk
+that stays in one segment is short. An export read-out at K = 256, 512 or
+1024 with eight decoders therefore cuts its chunks over whole segments, eight
+positions of one column per clock. The store then places element q of
+segment s in bank s + 8q/E, where E is the number of the segment's elements
+in the column (2 for a systematic column and 4 for a parity column at
+K = 512), so a word of the buffer and an aligned chunk both fall in eight
+different banks. Loads and read-outs without export keep their chunks in one
+segment and the rotation s + q, and their clock counts are unchanged.
+
 The read-out of an export job walks the circular buffer from position 0 once,
 exactly like a write-back, and one walk feeds the record stream, the soft
 output or both. Each read of the buffer also returns the export word at the

@@ -104,6 +104,7 @@ module wk_rate_recovery
   phase_e fail_phase;
   logic reread;
   logic ro_halt;
+  logic ro_span;
 
   // Byte queues and combining
   logic all_in;
@@ -336,7 +337,11 @@ module wk_rate_recovery
         seg_elems <= RowWidth'(seg_len >> 3);
       end
     end
+    // An export read-out at small K cuts chunks over whole segments, so it needs a segment
+    // to hold a power of two of each column's elements
     if (state == StOffset) begin
+      ro_span <= readout && job_export && (NumSiso == 8) && (group_log == 2'd0)
+          && (seg_elems == RowWidth'(1) || seg_elems == RowWidth'(2) || seg_elems == RowWidth'(4));
       k0 <= (job_rv[0] ? quarter : '0) + (job_rv[1] ? {quarter[PosWidth-2:0], 1'b0} : '0);
     end
     if (state == StPieces) begin
@@ -498,6 +503,7 @@ module wk_rate_recovery
       .k0              (signed'(DistWidth'(k0))),
       .unwrap_end      (unwrap_end),
       .no_tail         (job_db),
+      .span            (ro_span),
       .hold            (walk_hold),
       .active          (walk_active),
       .need_bytes      (walk_need_bytes),
@@ -585,6 +591,7 @@ module wk_rate_recovery
       .buf_sel         (job_buf),
       .readout         (readout),
       .refill_early    (readout && job_export),
+      .span            (ro_span),
       .fill_start      (walk_start && readout),
       .chunk_valid     (st_valid),
       .chunk_region    (st_region),

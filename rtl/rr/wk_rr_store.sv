@@ -5,7 +5,8 @@
 // chunk is written, while the walk fills the other half. For a write-back read-out the
 // store runs the other way: the sequencer reads the buffer's words into a half, and the
 // walk reads its chunks back out in circular-buffer order, the export area's words beside
-// them in banks of their own.
+// them in banks of their own. A spanning read-out at small K turns the rotation around so
+// that a chunk over whole segments also reads eight different banks.
 module wk_rr_store
   import wk_pkg::*;
 #(
@@ -28,6 +29,7 @@ module wk_rr_store
     input logic                buf_sel,
     input logic                readout,
     input logic                refill_early,
+    input logic                span,
     input logic                fill_start,
 
     // Chunk with its LLRs
@@ -130,9 +132,24 @@ module wk_rr_store
   assign base_q = (chunk_region == RegionPar) ? {chunk_first[FirstWidth-2:0], 1'b0} : chunk_first;
   assign chunk_npos = (chunk_region == RegionPar) ? CountWidth'({chunk_rows, 1'b0}) : chunk_rows;
 
+  // Spanning read-out: a segment holds E = 2^span_log elements of the column, and element q
+  // of segment s sits in bank s + q*8/E, so a word and an aligned chunk both take eight banks
+  logic [1:0] elem_log;
+  logic [1:0] span_log;
+  logic [1:0] drain_log;
+  logic [2:0] drain_rot;
+  logic [ChunkWidth-1:0][2:0] out_bank_next;
+
+  assign elem_log = 2'(seg_elems >> 1);
+  assign span_log = elem_log + 2'(chunk_region == RegionPar);
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       logic [2:0] elem;
+      logic [2:0] offset;
+      logic [2:0] seg_step;
+      logic [2:0] span_q;
+      logic [2:0] span_elem;
       logic [FirstWidth-1:0] q;
       elem = 3'(unsigned'(b) - 32'(chunk_seg)) - base_q[2:0];
       q = base_q + FirstWidth'(elem);
@@ -141,6 +158,28 @@ module wk_rr_store
         chunk_buf, chunk_seg, (SliceWidth'(q >> 3) << group_log) | SliceWidth'(chunk_mod)
       };
       bank_data[b] = chunk_llr[elem];
+      offset = 3'(unsigned'(b) - 32'(chunk_seg));
+      seg_step = offset & (3'h7 >> span_log);
+      span_q = offset >> (2'd3 - span_log);
+      span_elem = (seg_step << span_log) | span_q;
+      if (span) begin
+        bank_en[b] = chunk_valid && (chunk_region != RegionTail)
+            && (CountWidth'(span_elem) < chunk_npos);
+        bank_addr[b] = {
+          chunk_buf, SegWidth'(32'(chunk_seg) + 32'(seg_step)), SliceWidth'(chunk_mod)
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ChunkWidth; e++) begin
+      logic [2:0] span_q;
+      span_q = 3'(e) & ~(3'h7 << span_log);
+      out_bank_next[e] = 3'(32'(chunk_seg) + 32'(base_q[2:0]) + e);
+      if (span) begin
+        out_bank_next[e] = 3'(32'(chunk_seg) + (e >> span_log)) + (span_q << (2'd3 - span_log));
+      end
     end
   end
 
@@ -347,6 +386,8 @@ module wk_rr_store
   end
 
   logic [SliceWidth-1:0] drain_slice;
+  assign drain_log = elem_log + 2'(drain_par);
+  assign drain_rot = span ? drain_q[2:0] << (2'd3 - drain_log) : drain_q[2:0];
   assign drain_slice = (SliceWidth'(drain_q >> 3) << group_log) | SliceWidth'(drain_mod);
 
   always_comb begin
@@ -392,7 +433,7 @@ module wk_rr_store
   always_ff @(posedge clk) begin
     fill_last  <= {fill_last[RbLatency-1:0], drain_last};
     fill_half  <= {fill_half[RbLatency-1:0], drain_buf};
-    fill_rot   <= {fill_rot[RbLatency-1:0], drain_q[2:0]};
+    fill_rot   <= {fill_rot[RbLatency-1:0], drain_rot};
     fill_slice <= {fill_slice[RbLatency-1:0], drain_slice};
   end
 
@@ -430,7 +471,7 @@ module wk_rr_store
 
   // Read-out chunks leave one cycle after their bank read, lanes back in position order
   logic out_tail;
-  logic [2:0] out_rot;
+  logic [ChunkWidth-1:0][2:0] out_bank;
   logic [LlrWidth-1:0] out_tail_llr;
 
   always_ff @(posedge clk) begin
@@ -443,7 +484,7 @@ module wk_rr_store
 
   always_ff @(posedge clk) begin
     out_tail <= (chunk_region == RegionTail);
-    out_rot <= 3'(32'(chunk_seg) + 32'(base_q[2:0]));
+    out_bank <= out_bank_next;
     out_tail_llr <= '0;
     for (int m = 0; m < NumTail; m++) begin
       if (chunk_tail_index == 4'(m)) out_tail_llr <= llr_rb.tail[m];
@@ -456,8 +497,8 @@ module wk_rr_store
         out_llr[e] = (e == 0) ? out_tail_llr : '0;
         out_exp[e] = '0;
       end else begin
-        out_llr[e] = rd_data[out_rot+3'(unsigned'(e))];
-        out_exp[e] = exp_rd_data[out_rot+3'(unsigned'(e))];
+        out_llr[e] = rd_data[out_bank[e]];
+        out_exp[e] = exp_rd_data[out_bank[e]];
       end
     end
   end

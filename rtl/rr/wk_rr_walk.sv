@@ -1,7 +1,6 @@
-// Circular-buffer walk of the rate recovery unit. Every cycle it cuts the next chunk of up to
-// eight positions in one column and one segment, so the store can write them to eight banks.
-// Columns come in groups of G whose positions complete a set of whole words, each group fills
-// one half of the double-buffered store, and the 12 tail positions follow unless no_tail.
+// Circular-buffer walk of the rate recovery unit. Every cycle it cuts a chunk of up to eight
+// positions of one column, in one segment unless span lets it take whole segments. A group of
+// G columns fills one half of the double-buffered store, then the 12 tail positions follow.
 module wk_rr_walk
   import wk_pkg::*;
 #(
@@ -27,6 +26,7 @@ module wk_rr_walk
     input logic signed [DistWidth-1:0] k0,
     input logic signed [DistWidth-1:0] unwrap_end,
     input logic                        no_tail,
+    input logic                        span,
 
     // Stall and its inputs
     input  logic hold,
@@ -110,7 +110,7 @@ module wk_rr_walk
       default:   cap = RowWidth'(1);
     endcase
     len = cap;
-    if (seg_left < len) len = seg_left;
+    if (!span && seg_left < len) len = seg_left;
     if (col_left < len) len = col_left;
   end
 
@@ -188,6 +188,10 @@ module wk_rr_walk
             seg_left <= '1;
           end
         end
+      end else if (span && len > seg_left) begin
+        // Spanning chunks start at element 0 of a segment and end on a segment boundary
+        seg <= seg + SegWidth'(len >> seg_elems[2:1]);
+        col_left <= col_left - len;
       end else if (seg_end) begin
         seg <= seg + 1'b1;
         first <= '0;
