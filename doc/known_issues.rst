@@ -72,6 +72,31 @@ Missed or unmeasured targets
        CI, misses the rule at seeds 438 and 443 of eight tried (a
        DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
+   * - export throughput at K=512
+     - With EXPORT on every job, K=512 reaches 0.436 (binary, max-log),
+       0.439 (double-binary, max-log), 0.441 (binary, log-MAP) and 0.438
+       (double-binary, log-MAP) decoded bits per clock against 0.45 (``make
+       perf``, se_perf_512, se_db_perf_512, se_lm_perf_512,
+       se_lm_db_perf_512). K=6144 meets 1.0 in all four. At K=512 a segment
+       holds two positions of a column, so rate recovery's walk moves two to
+       four positions per clock instead of eight, and the load and the
+       read-out together take about 1,190 clocks against a decode period of
+       about 890. The first attempt refills the column store of an export
+       read-out a cycle earlier (from 0.430, 0.428, 0.429 and 0.428). The
+       two remaining ways are a read-out walk that cuts its chunks across
+       segments, and fetching the next load's burst during the read-out,
+       which the interface specification does not allow today.
+   * - BICM-ID accuracy of the export in max-log mode
+     - In the iterative-demapping runs (16-QAM with set-partitioning labels,
+       K=1024, rate 1/2, four passes of four iterations) the fixed-point loop
+       with the max-log decoder crosses BLER 1e-2 0.415 dB (binary) and
+       0.352 dB (double-binary) after the loop with floating-point log-MAP
+       decoding and unquantized extrinsics, against 0.2 dB. The first pass,
+       before anything is fed back, already differs by 0.318 and 0.251 dB,
+       so most of the gap is the max-log decoder at four iterations. With
+       the decoder in log-MAP mode the same loop is 0.151 and 0.155 dB from
+       floating point (``make ber-bicm``, error-rate runs, Iterative
+       demapping with the soft-output export).
 
 Weaknesses
 ----------
@@ -82,11 +107,6 @@ Weaknesses
 
    * - weakness
      - state
-   * - payload write error during a write-back
-     - The write client reports an error only at the end of its request, so
-       the read-out runs to its end before the write-back reports
-       DMA_WRITE_ERROR (at most about 3,400 cycles at K=8192, inside the
-       fault rule).
    * - write-back with an error on its first payload burst
      - When no payload burst lands, the record in memory stays the earlier,
        intact one, and the next job of the process combines with it without
@@ -262,3 +282,44 @@ Weaknesses
    * - mutants equivalent by elaboration
      - Three proved rows (M42, M43, M51) are equivalent because elaboration
        gives the same logic, so they add nothing to the tests.
+   * - export flag of the SISO array
+     - The SISO array takes a job's EXPORT flag at its job start, as it takes
+       the mode. A job start while the previous job's outputs are still in
+       the pipeline would change the last exports of that job. The iteration
+       control starts a job only when the array is idle or after an abort
+       has drained it, but no assertion checks that. Found by reading the
+       units.
+   * - stop input of the DMA write clients
+     - A client takes ``stop`` only while it is busy with a request, not in
+       its idle or accept cycle, so a user must hold it until ``done``. The
+       stop and abort inputs reach the write arbiter through logic, so users
+       drive them from registers (units description, DMA clients).
+   * - export arrays read for every read-out
+     - Every read-back of an input buffer also reads its export arrays,
+       also for a write-back without export, which costs power. An export
+       word that was never written reads as unknown in a gate-level run, and
+       no gate-level run of release 1.3 was made.
+   * - WRITES_PENDING behind held soft-output responses
+     - A job that times out in phase 10 carries WRITES_PENDING, as the
+       interface specification states, also when it waited behind two held
+       responses of the client and never issued a soft-output burst of its
+       own (``make test-top``, se_two_held, which leaves the flag unchecked
+       there).
+   * - soft-output checks of the top-level testbench
+     - A soft-output write issued after its job's completion record is
+       caught only by the end-of-run check of writes outside every buffer,
+       and cp_se_combine_saturated counts any soft byte of plus or minus 31
+       in a combining read-out, not only those whose combined LLR saturated.
+       That the HARQ interlock does not wait for a soft output is checked in
+       the scheduler and soft-buffer benches; at the ports, se_writeback
+       checks only that the next job of the process reads its record within
+       200 cycles of the end of the soft output.
+   * - size of the scheduler's top module
+     - wk_sched.sv holds about 720 lines, past the split at about 600 lines
+       of logic that the team's style sets.
+   * - area of the export
+     - The export trees add about a quarter to the SISO array (``make
+       synth-siso``, 230,628 cells against 184,255), the export area adds
+       16 macros at full size and 36 at two decoders, and rate recovery's
+       store gains eight export banks. No layout of release 1.3 was run, and
+       the whole block at two decoders may need a larger die (syn/README.rst).

@@ -17,10 +17,14 @@ instead an 8-state double-binary tail-biting code for the job, encode or
 decode (RSC 15 with redundancy 13 and 11 over couples, circulation states,
 a couple interleaver with its own table bank, no tail bits).
 
-This is release 1.2 (CAPS reads 0x12801408). It adds log-MAP correction as
-a run-time option of each decode job to release 1.1, which added the
-double-binary code and confined a response that memory holds to the job it
-belongs to. Every unit is built and tested as listed below, and what is
+This is release 1.2 with the soft-output export of release 1.3 added, and
+CAPS already reads the release 1.3 value (0x13803408). A decode job can now
+write the extrinsic LLR of every position of its burst back to memory for an
+iterative demapper. Release 1.2 added log-MAP correction as a run-time option
+of each decode job to release 1.1, which added the double-binary code and
+confined a response that memory holds to the job it belongs to. The sign-off
+runs of release 1.3 (layouts, gate level, mutants on the new lines) have not
+been made yet. Every unit is built and tested as listed below, and what is
 missing, fails or is weak is in `doc/known_issues.rst`.
 
 ```
@@ -167,11 +171,53 @@ outstanding budget, which wait for memory to answer.
   at rate 1/3 (about 0.05 dB), and at four points it is not better (known
   issues, `doc/ber.rst`).
 
+## Soft-output export
+
+- A descriptor bit (EXPORT, word 0 bit 14) makes a decode job of either
+  code, in either mode, write E signed bytes to SOFT_ADDR (words 8 and 9)
+  in burst order: the a-posteriori LLR of each position less the burst's own
+  LLR, saturated to plus or minus 31, with the binary tail at 0. Systematic
+  and parity-1 bytes come from decoder 1's last half-iteration and parity-2
+  bytes from decoder 2's. A job that combines reads its burst again, so its
+  bytes are taken against the burst and not against the combined LLR. CAPS
+  bit 13 advertises the export, and EXPORT on an encode is refused with
+  field code 11 (interface specification, code definition).
+- The SISO array forms the parity LLRs with four more trees beside the
+  information-bit trees, in the same output stages, so no clock count
+  changed. The export areas of the two input buffers sit on platform macros
+  beside the channel LLR banks, and rate recovery's read-out walk feeds the
+  record write-back and a fifth DMA write client (IDs 8 and 9) from one
+  walk. Every write client now stops at its first error response.
+- Bit for bit against the model: the SISO array and decoder core with stops
+  on either decoder and at the limit (`make test-siso`, `make
+  test-deccore`), the export area (`make test-il`), the read-out with
+  wrapped bursts, combining and errors (`make test-sched`, `make test-sb`),
+  the fifth client and the stop at the first error response (`make
+  test-dma`, `make formal`), validation and the read-out's ownership and
+  watchdog (`make test-sched`, `make formal`), CAPS (`make test-regs`), and
+  42 top-level runs: exports of both codes and modes, early stops,
+  saturated bursts, combining with a saturated combined LLR, export with
+  write-back, validation, errors on the soft output, the record write and
+  the burst read at K=8192, held soft-output responses, watchdog expiry in
+  phase 10, queue and global resets in the read-out, a repeated walk in a
+  stream of export jobs and random traffic mixing everything
+  (`make test-top`).
+- The model's iterative-demapping runs (16-QAM, K=1024, rate 1/2, four
+  passes of four iterations) gain 1.024 dB (binary) and 0.784 dB
+  (double-binary) from four passes over one, but the max-log decoder is
+  0.415 and 0.352 dB from the floating-point loop against a 0.2 dB target
+  (log-MAP mode: 0.151 and 0.155 dB). Export jobs miss the K=512
+  throughput target (known issues).
+
 ## Measured results
 
-Every figure below names the make target that measured it, and every one
-was measured on the release 1.2 RTL and reference model, except the rows
-that name release 1.1 and those named below. Since release 1.2 the RTL changed
+Every figure below names the make target that measured it. The rows that
+name the soft-output export, and the synthesis rows, were measured on the
+RTL with the export. The others were measured on the release 1.2 RTL and
+reference model, except the rows that name release 1.1 and those named
+below; the export left every job without EXPORT unchanged in its clocks and
+bits, but the layout, gate-level and error-rate rows were not repeated on
+the new RTL. Since release 1.2 the RTL changed
 only in the hold of a stopped write-back's process (one flag from the
 soft-buffer write-back to the scheduler). After that change `make perf`
 gave the same figures, `make synth` was run again for its two rows (the
