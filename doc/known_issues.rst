@@ -94,8 +94,8 @@ Missed or unmeasured targets
        decoding and unquantized extrinsics, against 0.2 dB. The first pass,
        before anything is fed back, already differs by 0.318 and 0.251 dB,
        so most of the gap is the max-log decoder at four iterations. With
-       the decoder in log-MAP mode the same loop is 0.151 and 0.155 dB from
-       floating point (``make ber-bicm``, error-rate runs, Iterative
+       the decoder in log-MAP mode the same loop crosses 0.151 and 0.155 dB
+       before the floating-point one (``make ber-bicm``, error-rate runs, Iterative
        demapping with the soft-output export).
 
 Weaknesses

@@ -90,9 +90,9 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 167 runs on fixed seeds, 135 of the full build and 32
-  of the two-decoder build, with HARQ and encode jobs, both codes and both
-  decoder modes mixed into the random traffic).
+  (`make test-top`, 209 runs on fixed seeds, 158 of the full build and 51
+  of the two-decoder build, with HARQ, encode and export jobs, both codes
+  and both decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
   moves to the other when a request is aborted, one write burst is kept for
   completion records and one read burst for descriptor fetches, a job's
@@ -206,7 +206,7 @@ outstanding budget, which wait for memory to answer.
   passes of four iterations) gain 1.024 dB (binary) and 0.784 dB
   (double-binary) from four passes over one, but the max-log decoder is
   0.415 and 0.352 dB from the floating-point loop against a 0.2 dB target
-  (log-MAP mode: 0.151 and 0.155 dB). Export jobs miss the K=512
+  (in log-MAP mode the fixed-point loop is 0.151 and 0.155 dB ahead of it). Export jobs miss the K=512
   throughput target (known issues).
 
 ## Measured results
@@ -238,6 +238,13 @@ are in `syn/README.rst`.
 | double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.085 and 0.471 | `make perf` |
 | log-MAP decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.123 and 0.572 | `make perf` |
 | log-MAP double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.087 and 0.473 | `make perf` |
+| soft-output export on every job, decoded bits per clock, K=6144, binary and double-binary, max-log and log-MAP | 1.0 | 1.124, 1.086, 1.123 and 1.085 | `make perf` (se_perf_6144, se_db_perf_6144, se_lm_perf_6144, se_lm_db_perf_6144) |
+| the same at K=512 | 0.45 | 0.436, 0.439, 0.441 and 0.438 (missed, known issues) | `make perf` (se_perf_512, se_db_perf_512, se_lm_perf_512, se_lm_db_perf_512) |
+| export and write-back on every job, K=6144, binary | none | 1.117 | `make perf` (se_wb_perf_6144) |
+| cycles added by a record refused on its CRC-32 in a stream of export jobs, K=6144 | 4,000 | 2,655 | `make test-top` (`se_walk_repeat`) |
+| cycles from a soft-output or record write error at K=8192 to the job's end, both builds | 4,000 | 22 to 37 | `make test-top` (`se_write_errors`) |
+| iterative demapping, fixed point with the exported bytes against floating point at BLER 1e-2, 16-QAM, K=1024, rate 1/2, four passes of four iterations, binary and double-binary | 0.2 dB | 0.415 and 0.352 dB in max-log mode (missed, known issues); in log-MAP mode 0.151 and 0.155 dB ahead of floating point | `make ber-bicm` (doc/ber.rst) |
+| gain of four demapping passes over one, same runs | none | 1.024 and 0.784 dB | `make ber-bicm` |
 | encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
 | the same for double-binary encodes | none | 3.808 and 2.550 | `make perf` |
 | clocks per half-iteration, K=6144, both modes | K/16 + 40 = 424 | 424 | `make test-deccore` |
