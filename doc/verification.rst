@@ -1199,34 +1199,37 @@ stay bit-exact. The DPI smoke test runs 490 checks.
         - with export
         - target
       * - binary, max-log, K=6144
-        - 1.123
+        - 1.124
         - 1.0
       * - binary, log-MAP, K=6144
-        - 1.122
+        - 1.123
         - 1.0
       * - double-binary, max-log, K=6144
-        - 1.085
+        - 1.086
         - 1.0
       * - double-binary, log-MAP, K=6144
         - 1.085
         - 1.0
       * - binary, max-log, K=512
-        - 0.430
+        - 0.436
         - 0.45, missed
       * - binary, log-MAP, K=512
-        - 0.429
+        - 0.441
         - 0.45, missed
       * - double-binary, max-log, K=512
-        - 0.428
+        - 0.439
         - 0.45, missed
       * - double-binary, log-MAP, K=512
-        - 0.428
+        - 0.438
         - 0.45, missed
       * - binary, max-log, K=6144, with write-back
         - 1.117
         - none
 
-   The K=512 target is missed in all four runs. Without export the max-log
+   These are the figures after the export read-out's earlier refill of the
+   column store, which raised K=512 from 0.430, 0.429, 0.428 and 0.428; the
+   write-back figure was measured before it. The K=512 target is missed in
+   all four runs (known issues). Without export the max-log
    runs at K=512 gave 0.575 (binary) and 0.471 (double-binary). With two
    decoders the export runs gave 0.298 to 0.301 at K=6144 and 0.219 to
    0.239 at K=512.
