@@ -72,20 +72,6 @@ Missed or unmeasured targets
        CI, misses the rule at seeds 438 and 443 of eight tried (a
        DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). The full build adds 3,381 cycles for the repeated walk
        (``make test-top``, ``harq_walk``).
-   * - export throughput at K=512
-     - With EXPORT on every job, K=512 reaches 0.436 (binary, max-log),
-       0.439 (double-binary, max-log), 0.441 (binary, log-MAP) and 0.438
-       (double-binary, log-MAP) decoded bits per clock against 0.45 (``make
-       perf``, se_perf_512, se_db_perf_512, se_lm_perf_512,
-       se_lm_db_perf_512). K=6144 meets 1.0 in all four. At K=512 a segment
-       holds two positions of a column, so rate recovery's walk moves two to
-       four positions per clock instead of eight, and the load and the
-       read-out together take about 1,190 clocks against a decode period of
-       about 890. The first attempt refills the column store of an export
-       read-out a cycle earlier (from 0.430, 0.428, 0.429 and 0.428). The
-       two remaining ways are a read-out walk that cuts its chunks across
-       segments, and fetching the next load's burst during the read-out,
-       which the interface specification does not allow today.
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop

@@ -1211,25 +1211,28 @@ stay bit-exact. The DPI smoke test runs 490 checks.
         - 1.085
         - 1.0
       * - binary, max-log, K=512
-        - 0.436
-        - 0.45, missed
+        - 0.518
+        - 0.45
       * - binary, log-MAP, K=512
-        - 0.441
-        - 0.45, missed
+        - 0.521
+        - 0.45
       * - double-binary, max-log, K=512
-        - 0.439
-        - 0.45, missed
+        - 0.472
+        - 0.45
       * - double-binary, log-MAP, K=512
-        - 0.438
-        - 0.45, missed
+        - 0.472
+        - 0.45
       * - binary, max-log, K=6144, with write-back
         - 1.117
         - none
 
-   These are the figures after the export read-out's earlier refill of the
-   column store, which raised K=512 from 0.430, 0.429, 0.428 and 0.428; the
-   write-back figure was measured before it. The K=512 target is missed in
-   all four runs (known issues). Without export the max-log
+   The K=512 figures are those of the read-out walk that cuts its chunks
+   across segments at small K. Before it, with the column store of an export
+   read-out refilled a cycle earlier, they were 0.436, 0.441, 0.439 and
+   0.438, and before that 0.430, 0.429, 0.428 and 0.428, short of the
+   target. The K=6144 runs (binary, max-log and double-binary, max-log) were
+   run again on the final walk with the same figures, the two log-MAP ones
+   at K=6144 and the write-back figure before it. Without export the max-log
    runs at K=512 gave 0.575 (binary) and 0.471 (double-binary). With two
    decoders the export runs gave 0.298 to 0.301 at K=6144 and 0.219 to
    0.239 at K=512.

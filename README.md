@@ -202,12 +202,15 @@ outstanding budget, which wait for memory to answer.
   phase 10, queue and global resets in the read-out, a repeated walk in a
   stream of export jobs and random traffic mixing everything
   (`make test-top`).
+- With EXPORT on every job the block keeps its throughput targets at
+  K=6144 and K=512 in both codes and modes (`make perf`). At small K the
+  read-out's walk carries eight positions per clock across segments.
 - The model's iterative-demapping runs (16-QAM, K=1024, rate 1/2, four
   passes of four iterations) gain 1.024 dB (binary) and 0.784 dB
-  (double-binary) from four passes over one, but the max-log decoder is
-  0.415 and 0.352 dB from the floating-point loop against a 0.2 dB target
-  (in log-MAP mode the fixed-point loop is 0.151 and 0.155 dB ahead of it). Export jobs miss the K=512
-  throughput target (known issues).
+  (double-binary) from four passes over one. With the max-log decoder the
+  loop is 0.415 and 0.352 dB behind the floating-point loop, against a
+  0.2 dB target (known issues). In log-MAP mode it is 0.151 and 0.155 dB
+  ahead of it.
 
 ## Measured results
 
@@ -239,7 +242,7 @@ are in `syn/README.rst`.
 | log-MAP decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.123 and 0.572 | `make perf` |
 | log-MAP double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.087 and 0.473 | `make perf` |
 | soft-output export on every job, decoded bits per clock, K=6144, binary and double-binary, max-log and log-MAP | 1.0 | 1.124, 1.086, 1.123 and 1.085 | `make perf` (se_perf_6144, se_db_perf_6144, se_lm_perf_6144, se_lm_db_perf_6144) |
-| the same at K=512 | 0.45 | 0.436, 0.439, 0.441 and 0.438 (missed, known issues) | `make perf` (se_perf_512, se_db_perf_512, se_lm_perf_512, se_lm_db_perf_512) |
+| the same at K=512 | 0.45 | 0.518, 0.472, 0.521 and 0.472 | `make perf` (se_perf_512, se_db_perf_512, se_lm_perf_512, se_lm_db_perf_512) |
 | export and write-back on every job, K=6144, binary | none | 1.117 | `make perf` (se_wb_perf_6144) |
 | cycles added by a record refused on its CRC-32 in a stream of export jobs, K=6144 | 4,000 | 2,655 | `make test-top` (`se_walk_repeat`) |
 | cycles from a soft-output or record write error at K=8192 to the job's end, both builds | 4,000 | 22 to 37 | `make test-top` (`se_write_errors`) |
