@@ -107,7 +107,7 @@ module wk_sched_select
   // COMBINE or HARQ stays staged while an older one of its process is in flight, and a
   // stopped job keeps its process held, and its context taken, until its last record write
   // has a response. A job whose decode has ended and whose read-out writes the soft output
-  // alone, or has ended its record part, no longer holds its process.
+  // alone no longer holds its process.
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
       ctx_pid[i] = ctx_job[i].pid;
