@@ -258,10 +258,9 @@ start and says whether the read-out writes the HARQ record, and
 ``job.export_soft`` whether it writes the soft output, so an export job whose
 decode passed its CRC, or that has no HARQ, starts a read-out with ``record``
 low. Such an export-only read-out writes no record payload and no header, and
-``issued`` stays low. ``record_done`` pulses once the record part is over
-(Scheduler below). ``done`` waits for the soft output's last response as
-well as the record's, and ``done_phase`` gives the phase of a failed
-read-out with ``done_status``. ``pending`` is high while the soft output has a request
+``issued`` stays low. ``done`` now waits for the soft output's last response as
+well as the record's, and ``done_phase`` gives the phase of a failed read-out
+with ``done_status``. ``pending`` is high while the soft output has a request
 open or bursts without a response, and ``waiting_phase`` names the stream that
 the read-out waits on while ``waiting`` is high:
 
@@ -428,14 +427,8 @@ the age matrix that orders every pick, so a retransmission never loads
 before the packet it retransmits. A job whose decode has ended and whose
 read-out writes the soft output alone (record bit clear) no longer holds its
 process, so the next packet of a process never waits for a soft output. A
-job that exports and writes back holds it only until the record part of its
-read-out is over: the soft-buffer manager pulses ``wb.record_done`` once
-every record write it issued has its response, the header included (at the
-start for a read-out without a record), and the scheduler clears the
-context's record bit there. Held soft-output responses therefore never hold
-the next job of the process, while the completion still waits for
-``wb.done``. A stopped read-out takes its hold on retired record IDs at the
-same point.
+job that exports and writes back holds it until its read-out is over, as a
+plain write-back does.
 
 Validation in ``wk_sched_fetch`` takes EXPORT (word 0 bit 14) and SOFT_ADDR
 (words 8 and 9) into the checks of the field codes 1 to 11. Words 8 and 9 are
