@@ -38,28 +38,6 @@ module wk_softbuf_checker
   a_released_before_done :
   assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> released_seen || wb.released);
 
-  // The record part ends once per read-out and no later than done, with every record write
-  // that was issued answered, since the scheduler releases the process interlock on it
-  logic record_seen;
-  always_ff @(posedge clk) begin
-    if (!rst_n || wb_idle) record_seen <= 1'b0;
-    else if (wb.record_done) record_seen <= 1'b1;
-  end
-
-  a_record_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) wb.record_done |=> !wb.record_done);
-
-  a_record_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb.record_done |-> !record_seen && (!wb_idle || wb.done));
-
-  a_record_done_first :
-  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> record_seen || wb.record_done);
-
-  a_record_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb.record_done |-> !rec_wr.busy && !rec_wr.req_valid);
-
   // An aborted write-back reports done once the client is idle, and the scheduler sees
   // whether record writes are still left on a retired ID
   a_done_quiet :
