@@ -296,10 +296,9 @@ Weaknesses
        caught only by the end-of-run check of writes outside every buffer,
        and cp_se_combine_saturated counts any soft byte of plus or minus 31
        in a combining read-out, not only those whose combined LLR saturated.
-       That the HARQ interlock does not wait for a soft output is checked in
-       the scheduler and soft-buffer benches; at the ports, se_writeback
-       checks only that the next job of the process reads its record within
-       200 cycles of the end of the soft output.
+       At the ports, se_writeback checks only that the next job of the
+       process reads its record within 200 cycles of the end of the soft
+       output.
    * - size of the scheduler's top module
      - wk_sched.sv holds about 720 lines, past the split at about 600 lines
        of logic that the team's style sets.
@@ -309,3 +308,14 @@ Weaknesses
        16 macros at full size and 36 at two decoders, and rate recovery's
        store gains eight export banks. No layout of release 1.3 was run, and
        the whole block at two decoders may need a larger die (syn/README.rst).
+   * - HARQ interlock held by a soft output
+     - The interface specification says that the interlock does not wait for
+       a soft output. A job that exports and also writes its record back
+       releases its process only when its whole read-out is over, soft
+       output included, so a slow or held soft-output response holds the
+       next job of the process, for at most the read-out's watchdog window.
+       An export without a write-back holds nothing. A release at the end of
+       the record part, reported by the soft-buffer write-back, was built and
+       taken back, because the scheduler checker's interlock assertion failed
+       with it in harq_torn, db_harq_torn, db_errors and lm_db_errors (make
+       test-top), which was not understood in time.

@@ -426,9 +426,10 @@ record writes. The check uses
 the age matrix that orders every pick, so a retransmission never loads
 before the packet it retransmits. A job whose decode has ended and whose
 read-out writes the soft output alone (record bit clear) no longer holds its
-process, so the next packet of a process never waits for a soft output. A
-job that exports and writes back holds it until its read-out is over, as a
-plain write-back does.
+process. A job that exports and writes back holds it until its whole
+read-out is over, soft output included, as a plain write-back does, so there
+the next packet of the process does wait for the soft output, against the
+interface specification (known issues).
 
 Validation in ``wk_sched_fetch`` takes EXPORT (word 0 bit 14) and SOFT_ADDR
 (words 8 and 9) into the checks of the field codes 1 to 11. Words 8 and 9 are

@@ -1343,10 +1343,12 @@ stay bit-exact. The DPI smoke test runs 490 checks.
    They were added after the coverage run of the Results below, so no run
    of the whole suite has measured them yet.
 
-Some things are not seen at the ports. The process interlock against a soft
-output cannot be observed there, because rate recovery loads the next job
-only after the read-out has ended, so se_writeback bounds the next job's
-record read instead, and the scheduler bench checks the interlock itself.
+Some things are not seen at the ports. se_writeback checks that the next
+job of a process reads its record after the older job's header has its
+response and within 200 cycles of the end of the older job's soft output,
+which the block meets because it holds the process until the whole read-out
+is over (known issues); it does not check the release at the record's end
+that the interface specification asks for.
 Soft-output writes that arrive after their job's completion are caught only
 by the bounds check at the end of a run. The burst-read counts leave out the
 lines at the ends of a burst and at the split between its pieces, which both
