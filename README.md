@@ -215,8 +215,8 @@ outstanding budget, which wait for memory to answer.
 ## Measured results
 
 Every figure below names the make target that measured it. The rows that
-name the soft-output export, and the synthesis rows, were measured on the
-RTL with the export. The others were measured on the release 1.2 RTL and
+name the soft-output export, and the first synthesis row, were measured on
+the RTL with the export; the add-compare-select row is of release 1.2. The others were measured on the release 1.2 RTL and
 reference model, except the rows that name release 1.1 and those named
 below; the export left every job without EXPORT unchanged in its clocks and
 bits, but the layout, gate-level and error-rate rows were not repeated on
@@ -253,7 +253,7 @@ are in `syn/README.rst`.
 | clocks per half-iteration, K=6144, both modes | K/16 + 40 = 424 | 424 | `make test-deccore` |
 | clocks per double-binary half-iteration, K=6144, both modes | K/16 + 56 = 440 | 440 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +300 ps | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock, RTL with the export | 0 or more | +279.6 ps | `make synth` (syn/README.rst gives the RTL it ran on) |
 | the same for the add-compare-select loop with the log-MAP correction, full size | 0 or more | +655 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +860 / +1,466 ps, +61 / +12 ps | `make pnr PNR_UNIT=siso2` |
 | DMA, placed and routed, release 1.1 (its RTL did not change): setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
