@@ -223,17 +223,15 @@ bits, but the layout, gate-level and error-rate rows were not repeated on
 the new RTL. The coverage, mutant and `make ci` rows come from a clean-clone
 `make ci` of the RTL with the export, whose only failure, two coverage
 exclusions that pointed at moved lines, was fixed and its report rerun on
-the same runs. Since release 1.2 the RTL changed
-only in the hold of a stopped write-back's process (one flag from the
-soft-buffer write-back to the scheduler). After that change `make perf`
-gave the same figures, `make synth` was run again for its two rows (the
-add-compare-select loop kept its +655 ps), the whole block at two decoders
-was laid out and proved equal again (`make pnr PNR_UNIT=fec2`), `make
-gate-top` gave the same gate_smoke figures, and the coverage, mutant and
-`make ci` rows come from a clean-clone `make ci` on main. The SISO array
-and DMA layouts, the log-MAP gate-level run and the error-rate runs were
-not repeated. The layouts ran beside other jobs, and their times
-are in `syn/README.rst`.
+the same runs. Between release 1.2 and the export the RTL changed only in
+the hold of a stopped write-back's process (one flag from the soft-buffer
+write-back to the scheduler). After that change `make perf` gave the same
+figures, `make synth` was run again (the add-compare-select loop kept its
++655 ps), the whole block at two decoders was laid out and proved equal
+again (`make pnr PNR_UNIT=fec2`) and `make gate-top` gave the same
+gate_smoke figures. The SISO array and DMA layouts, the log-MAP gate-level
+run and the error-rate runs were not repeated then. The layouts ran beside
+other jobs, and their times are in `syn/README.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
