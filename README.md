@@ -221,9 +221,8 @@ reference model, except the rows that name release 1.1 and those named
 below; the export left every job without EXPORT unchanged in its clocks and
 bits, but the layout, gate-level and error-rate rows were not repeated on
 the new RTL. The coverage, mutant and `make ci` rows come from a clean-clone
-`make ci` of the RTL with the export, whose only failure, two coverage
-exclusions that pointed at moved lines, was fixed and its report rerun on
-the same runs. Between release 1.2 and the export the RTL changed only in
+`make ci` (through `.ci/run`, empty HOME) of main with the export, which
+passed. Between release 1.2 and the export the RTL changed only in
 the hold of a stopped write-back's process (one flag from the soft-buffer
 write-back to the scheduler). After that change `make perf` gave the same
 figures, `make synth` was run again (the add-compare-select loop kept its
@@ -268,7 +267,7 @@ other jobs, and their times are in `syn/README.rst`.
 | the same for the double-binary code | 0.2 dB | 0.146, 0.101, 0.123 and 0.147 dB (1.124, 3.008, 1.079 and 2.768 dB against 1.129, 3.011, 1.078 and 2.753 dB) | `make ber CODE=db MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | line and branch coverage of rtl/, RTL with the export | 90% | 99.3% and 98.4%, 149 of 149 cover points (223 runs, db_loopback_rv12 known) | `make coverage` |
 | mutants killed, RTL with the export | every row, at most 2 waived | 42 of 51 killed, the other 9 proved equivalent by tools (M03, M06, M09, M41, M42, M43, M44, M47, M51), none waived; no row is drawn on the lines of releases 1.1 to 1.3 yet | `make mutants`, `make mutants-equiv` |
-| `make ci` on a clean clone with an empty HOME, eight cores, RTL with the export | half an hour | 946 s | `make ci` (through `.ci/run`) |
+| `make ci` on a clean clone with an empty HOME, eight cores, RTL with the export | half an hour | 971 s | `make ci` (through `.ci/run`) |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
