@@ -1,10 +1,13 @@
-# Register block unit test: register map, rings, arbitration, completion order, interrupts and queue reset
+# Register block unit test: register map and software header, rings, arbitration, completion order,
+# interrupts and queue reset
 REGS_IF := rtl/if/wk_axil_if.sv rtl/if/wk_fetch_if.sv rtl/if/wk_cpl_if.sv rtl/if/wk_qctl_if.sv \
 	rtl/if/wk_tbl_if.sv rtl/if/wk_dma_wr_if.sv
 REGS_RTL := rtl/pkg/wk_pkg.sv $(REGS_IF) rtl/common/wk_fifo.sv -f rtl/regs/regs.f
-REGS_TB_SRC := $(REGS_RTL) -f dv/regs/checkers.f dv/regs/tb_regs.sv
+REGS_TB_SRC := $(REGS_RTL) -f dv/regs/checkers.f dv/regs/tb_regs.sv dv/regs/wk_regs_header.c \
+	-CFLAGS -I$(CURDIR)/sw/include
 REGS_TB_DEPS := rtl/pkg/wk_pkg.sv $(REGS_IF) rtl/common/wk_fifo.sv rtl/regs/regs.f \
-	$(wildcard rtl/regs/*.sv) dv/regs/checkers.f $(wildcard dv/regs/*.sv dv/regs/*.svh)
+	$(wildcard rtl/regs/*.sv) dv/regs/checkers.f $(wildcard dv/regs/*.sv dv/regs/*.svh) \
+	dv/regs/wk_regs_header.c sw/include/wk_fec_regs.h
 REGS_JOBS ?= 2
 REGS_SIM_FLAGS := $(subst -j $(NPROC),-j $(REGS_JOBS) --build-jobs $(REGS_JOBS),$(SIM_FLAGS))
 

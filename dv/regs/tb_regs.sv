@@ -504,6 +504,7 @@ module tb_regs;
   endtask
 
   `include "tb_regs_tests.svh"
+  `include "tb_regs_header.svh"
 
   initial begin
     wr_abandoned = '0;

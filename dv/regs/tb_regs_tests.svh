@@ -984,6 +984,7 @@ endtask
 task automatic run_tests();
   t_reset_handshake();
   t_register_map();
+  t_header();
   t_config_rules();
   t_fetch_complete();
   t_ring_full();
