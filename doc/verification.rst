@@ -44,9 +44,13 @@ reported as KNOWN and does not fail the run.
      - runs
    * - ``make test-regs``
      - ``tb_regs``
-     - 18 directed tests of the register block with models of the
+     - 19 directed tests of the register block with models of the
        scheduler, the completion DMA and the table, at both builds:
-       register map (with CAPS of release 1.3, LOG_MAP and SOFT_OUT), ring
+       register map (with CAPS of release 1.3, LOG_MAP and SOFT_OUT), the
+       software header ``sw/include/wk_fec_regs.h`` against the bench's own
+       register map (every constant, the word of every descriptor and
+       completion field, the queue page and Ncb macros) with ID, CAPS and
+       queue registers accessed at the header's offsets, ring
        rules, fetch and in-order
        completion, ring full, weighted and strict arbitration, coalescing,
        completion write error, held completion writes, queue reset (also
