@@ -218,6 +218,15 @@ module wk_siso_array_chk
     $error("hi_start during a half-iteration");
   end
 
+  // The mode and export flag load at job_start, so a job must not start while the last
+  // one's reads and writes, exports among them, are still in the pipeline
+  a_job_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || abort) job_start |-> !active && !busy)
+  else begin
+    failures++;
+    $error("job_start while the array is busy");
+  end
+
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n || abort) (rd_valid || wr_valid) |-> busy)
   else begin
