@@ -15,7 +15,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS = $(subst -j $(NPROC),-j $(COV_JOBS) --build-jobs $(COV_JOBS),$(SIM_FLAGS)) \
 	--coverage-line --coverage-user
 COV_DEPS := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv dv/*.f dv/*/*.f dv/*/*.sv dv/*/*.svh dv/*/*.c \
-	dv/*/*.h dv/*/*.inc)
+	dv/*/*.h dv/*/*.inc sw/include/*.h)
 
 # Sources of each build, from the test rules
 COV_SRC_deccore = --top-module tb_deccore $(DECCORE_SRC) $(addprefix -f ,$(DECCORE_F)) \
@@ -32,7 +32,7 @@ COV_SRC_top = --top-module tb_top -f $(RTL_F) $(TOP_SV) $(TOP_C) -I$(TOP_DIR) $(
 	$(COV_DIR)/wk_cov_bind.sv
 
 COV_BINS := $(addprefix $(COV_BUILD)/,$(addsuffix /Vtb,deccore_n8 deccore_n2 dma sva il_n8 il_n2 \
-	smoke regs sched rr_n8 rr_n2 siso_n8 siso_n2 top_n8 top_n2))
+	smoke regs regs_n2 sched rr_n8 rr_n2 siso_n8 siso_n2 top_n8 top_n2))
 
 cov_verilate = mkdir -p $(@D) && $(VERILATOR) $(COV_FLAGS) --Mdir $(@D) -o Vtb $(1) \
 	> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
@@ -76,6 +76,8 @@ $(COV_BUILD)/smoke/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_smoke))
 $(COV_BUILD)/regs/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_regs))
+$(COV_BUILD)/regs_n2/Vtb: $(COV_DEPS)
+	$(call cov_verilate,$(COV_SRC_regs) -GNumSiso=2)
 $(COV_BUILD)/sched/Vtb: $(COV_DEPS)
 	$(call cov_verilate,$(COV_SRC_sched))
 
@@ -84,9 +86,10 @@ $(COV_BUILD)/sched/Vtb: $(COV_DEPS)
 COV_ARGS_deccore_n8 = +verilator+seed+1 +known=$(WK_KNOWN)
 COV_ARGS_deccore_n2 = +verilator+seed+1 +known=$(WK_KNOWN)
 COV_ARGS_regs = +verilator+error+limit+1
+COV_ARGS_regs_n2 = +verilator+error+limit+1
 COV_ARGS_siso_n8 = +verilator+error+limit+10000
 COV_ARGS_siso_n2 = +verilator+error+limit+10000
-COV_UNIT_RUNS := deccore_n8 deccore_n2 sva il_n8 il_n2 smoke regs sched rr_n8 rr_n2 siso_n8 siso_n2
+COV_UNIT_RUNS := deccore_n8 deccore_n2 sva il_n8 il_n2 smoke regs regs_n2 sched rr_n8 rr_n2 siso_n8 siso_n2
 COV_TOP_RUNS = $(addprefix top_,$(subst :,_,$(TOP_CI_RUNS)))
 COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS) $(addprefix dma_,$(DMA_SEEDS))
 
