@@ -273,8 +273,9 @@ Weaknesses
        the mode. A job start while the previous job's outputs are still in
        the pipeline would change the last exports of that job. The iteration
        control starts a job only when the array is idle or after an abort
-       has drained it, but no assertion checks that. Found by reading the
-       units.
+       has drained it. The SISO array checker asserts it
+       (``a_job_start_idle``, bound in ``make test-siso``, ``make
+       test-deccore`` and ``make test-top``), but no proof covers it.
    * - stop input of the DMA write clients
      - A client takes ``stop`` only while it is busy with a request, not in
        its idle or accept cycle, so a user must hold it until ``done``. The
