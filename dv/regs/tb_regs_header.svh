@@ -444,6 +444,46 @@ task automatic t_header();
   $display("  header: %0d constants, %0d field words and %0d macros compared, %0d not compared",
            compared, words, evaluated_macros.size(), skipped);
 
+  // The other tests address registers through the package's offsets, so those are held
+  // against the register map here
+  check_eq(RegId, map_value["WK_REG_ID"], "package RegId");
+  check_eq(RegCaps, map_value["WK_REG_CAPS"], "package RegCaps");
+  check_eq(RegCtrl, map_value["WK_REG_CTRL"], "package RegCtrl");
+  check_eq(RegStatus, map_value["WK_REG_STATUS"], "package RegStatus");
+  check_eq(RegWdogLimit, map_value["WK_REG_WDOG_LIMIT"], "package RegWdogLimit");
+  check_eq(RegSbBaseLo, map_value["WK_REG_SB_BASE_LO"], "package RegSbBaseLo");
+  check_eq(RegSbBaseHi, map_value["WK_REG_SB_BASE_HI"], "package RegSbBaseHi");
+  check_eq(RegSbStride, map_value["WK_REG_SB_STRIDE"], "package RegSbStride");
+  check_eq(RegTblIndex, map_value["WK_REG_TBL_INDEX"], "package RegTblIndex");
+  check_eq(RegTblP, map_value["WK_REG_TBL_P"], "package RegTblP");
+  check_eq(RegTblQ01, map_value["WK_REG_TBL_Q01"], "package RegTblQ01");
+  check_eq(RegTblQ23, map_value["WK_REG_TBL_Q23"], "package RegTblQ23");
+  check_eq(RegTblCommit, map_value["WK_REG_TBL_COMMIT"], "package RegTblCommit");
+  check_eq(RegTblRdP, map_value["WK_REG_TBL_RD_P"], "package RegTblRdP");
+  check_eq(RegTblRdQ01, map_value["WK_REG_TBL_RD_Q01"], "package RegTblRdQ01");
+  check_eq(RegTblRdQ23, map_value["WK_REG_TBL_RD_Q23"], "package RegTblRdQ23");
+  check_eq(RegWrDrain, map_value["WK_REG_WR_DRAIN"], "package RegWrDrain");
+  check_eq(QueuePageBase, 'h100, "package QueuePageBase");
+  check_eq(QueuePageStride, 'h100, "package QueuePageStride");
+  check_eq(QrDqBaseLo, map_value["WK_QR_DQ_BASE_LO"], "package QrDqBaseLo");
+  check_eq(QrDqBaseHi, map_value["WK_QR_DQ_BASE_HI"], "package QrDqBaseHi");
+  check_eq(QrDqSize, map_value["WK_QR_DQ_SIZE"], "package QrDqSize");
+  check_eq(QrDqHead, map_value["WK_QR_DQ_HEAD"], "package QrDqHead");
+  check_eq(QrDqTail, map_value["WK_QR_DQ_TAIL"], "package QrDqTail");
+  check_eq(QrCqBaseLo, map_value["WK_QR_CQ_BASE_LO"], "package QrCqBaseLo");
+  check_eq(QrCqBaseHi, map_value["WK_QR_CQ_BASE_HI"], "package QrCqBaseHi");
+  check_eq(QrCqSize, map_value["WK_QR_CQ_SIZE"], "package QrCqSize");
+  check_eq(QrCqProd, map_value["WK_QR_CQ_PROD"], "package QrCqProd");
+  check_eq(QrCqCons, map_value["WK_QR_CQ_CONS"], "package QrCqCons");
+  check_eq(QrPrio, map_value["WK_QR_PRIO"], "package QrPrio");
+  check_eq(QrCoalCount, map_value["WK_QR_COAL_COUNT"], "package QrCoalCount");
+  check_eq(QrCoalTimer, map_value["WK_QR_COAL_TIMER"], "package QrCoalTimer");
+  check_eq(QrCtrl, map_value["WK_QR_CTRL"], "package QrCtrl");
+  check_eq(QrStatus, map_value["WK_QR_STATUS"], "package QrStatus");
+  check_eq(QrIntCause, map_value["WK_QR_INT_CAUSE"], "package QrIntCause");
+  check_eq(QrIntMask, map_value["WK_QR_INT_MASK"], "package QrIntMask");
+  check_eq(BlockId, map_value["WK_ID_VALUE"], "package BlockId");
+
   // The bench's own CAPS of this build
   check_eq(CapsExpected, map_caps(NumSiso), "CAPS of the bench against the register map");
 
