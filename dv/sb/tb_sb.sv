@@ -324,9 +324,8 @@ module tb_sb;
     end
   end
 
-  task automatic run_wb(input job_s job, input bit buf_sel, input int abort_after,
-                        output status_e status, output int cycles, output int released_at);
-    int start_cycle;
+  // Start handshake of a read-out
+  task automatic start_wb(input job_s job, input bit buf_sel);
     wb.job <= '0;
     wb.record <= job.record;
     wb.job.export_soft <= job.export_soft;
@@ -345,6 +344,12 @@ module tb_sb;
     @(posedge clk);
     while (!wb.start_ready) @(posedge clk);
     wb.start_valid <= 1'b0;
+  endtask
+
+  task automatic run_wb(input job_s job, input bit buf_sel, input int abort_after,
+                        output status_e status, output int cycles, output int released_at);
+    int start_cycle;
+    start_wb(job, buf_sel);
     start_cycle = cycle;
     max_waiting_run <= 0;
     released_at = -1;

@@ -382,4 +382,65 @@ task automatic export_tests();
     while (soft_wr.abandoned) @(posedge clk);
     export_and_check(job, 1'b1, "export after held responses", cycles);
   end
+
+  export_abort_after_walk();
+endtask
+
+// An abort once the walk is over, while the record write and the soft output both wait on
+// held responses. The abort must reach the soft output's request as well as the record's,
+// so the read-out ends with both IDs retired instead of waiting for memory.
+task automatic export_abort_after_walk();
+  load_result_s result;
+  job_s job;
+  int cycles;
+  int start_cycle;
+  int released_at = -1;
+  int done_after = -1;
+  bit pending;
+  bit record_busy;
+  bit retired;
+
+  job = make_job(256, 600, 0, 134, 1'b0);
+  load_and_check(job, 1'b0, "abort after the walk", result);
+  make_export(job, 1'b0);
+  job.export_soft = 1'b1;
+  prepare_soft(job);
+  u_soft_dma.hold_responses = 1'b1;
+  u_wr_dma.hold_responses = 1'b1;
+
+  // Abort some cycles after the buffer is released
+  start_wb(job, 1'b0);
+  start_cycle = cycle;
+  while (released_at < 0 && !wb.done && cycle - start_cycle < 5000) begin
+    @(posedge clk);
+    if (wb.released) released_at = cycle - start_cycle;
+  end
+  repeat (20) @(posedge clk);
+  pending = wb.pending && !wb.done;
+  record_busy = rec_wr.busy;
+  wb.abort <= 1'b1;
+  @(posedge clk);
+  wb.abort <= 1'b0;
+  for (int n = 1; n <= 200 && done_after < 0; n++) begin
+    @(posedge clk);
+    if (wb.done) done_after = n;
+  end
+  retired = soft_wr.abandoned && rec_wr.abandoned && !soft_wr.busy && !rec_wr.busy;
+
+  // Let the responses go, so that a read-out still waiting for them ends
+  u_soft_dma.hold_responses = 1'b0;
+  u_wr_dma.hold_responses = 1'b0;
+  for (int n = 0; n < 5000 && done_after < 0 && !wb.done; n++) @(posedge clk);
+  repeat (4) @(posedge clk);
+  $display("abort after the walk: released at %0d, done %0d cycles after the abort",
+           released_at, done_after);
+
+  check(released_at >= 0 && pending && record_busy, $sformatf(
+        "abort after the walk: released at %0d, soft output pending %0d, record busy %0d",
+        released_at, pending, record_busy));
+  check(done_after >= 0 && retired, $sformatf(
+        "abort after the walk: done %0d cycles after the abort with the responses held, %s",
+        done_after, retired ? "both IDs retired" : "not both IDs retired"));
+  while (soft_wr.abandoned || rec_wr.abandoned) @(posedge clk);
+  export_and_check(job, 1'b0, "export after an abort behind held responses", cycles);
 endtask
