@@ -1273,14 +1273,17 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      with a write-back holds it), errors and the phase 5 precedence, the
      watchdog in each read-out phase with and without the soft output
      requested, and queue and global resets in a read-out.
-   - ``make test-sb`` (548 checks with eight decoders and 553 with two):
+   - ``make test-sb`` (553 checks with eight decoders and 558 with two):
      export alone and with write-back, combining exports, the saturating
      combined LLR of the interface specification, a refused record, faults
      at K=8192 (a soft-output error on the first and on a late burst, a
      record error in a shared read-out, both at once, and a burst read
      error) with the status, the phase, no byte handed to a client after its
      stop and the time from the error response to ``done``, which was 9 to
-     110 cycles, aborts in mid-walk and held soft-output responses.
+     110 cycles, aborts in mid-walk and held soft-output responses. A shared
+     read-out at K=256 whose record and soft-output responses are both held
+     is aborted after its walk, and must end within 200 cycles with both IDs
+     retired (it ended after 5).
    - ``make test-dma`` (seeds 1 to 3, 12,191, 12,214 and 12,203 checks): the
      soft-output client in the random traffic, random stops and the stop at
      the first error on every write client, directed errors on the first and
