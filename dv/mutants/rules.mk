@@ -1,5 +1,5 @@
 # Equivalence proofs of mutant rows that survive their tests (dv/mutants/README.rst)
-MUTANT_PROOFS := M03 M06 M09 M41 M42 M43 M44 M47 M51 M60
+MUTANT_PROOFS := M03 M06 M09 M41 M42 M43 M44 M47 M51 M60 M63
 MUTANT_PROOF_TIMEOUT ?= 5400
 
 .PHONY: mutants-equiv
