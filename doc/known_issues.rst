@@ -254,11 +254,11 @@ Weaknesses
        could allow a larger clip, and the max-log clip of 58 is not
        available to log-MAP jobs until then.
    * - mutant proofs
-     - The miters of M03, M06, M41 and M47 list the registers they compare
-       by hand, so a change of those units needs the list updated (a missing
-       register makes the induction fail, never pass). M03, M06 and M41 close
-       only with bitwuzla, and yices and the pdr engine gave no verdict
-       within minutes. The parts of M41 for the iteration control and the
+     - The miters of M03, M06, M41, M47 and M60 list the registers they
+       compare by hand, so a change of those units needs the list updated (a
+       missing register makes the induction fail, never pass). M03, M06 and
+       M41 close only with bitwuzla, and yices and the pdr engine gave no
+       verdict within minutes. The parts of M41 for the iteration control and the
        encoder compare every register bit and port bit but no other wire,
        and the encoder's RAMs and the SISO decoders in the M09 array part
        are stubs (dv/mutants/README.rst gives why each is sound). The
@@ -284,8 +284,8 @@ Weaknesses
        with a record write model that refuses every request, not with two
        retired IDs.
    * - mutants equivalent by elaboration
-     - Three proved rows (M42, M43, M51) are equivalent because elaboration
-       gives the same logic, so they add nothing to the tests.
+     - Four proved rows (M42, M43, M51, M63) are equivalent because
+       elaboration gives the same logic, so they add nothing to the tests.
    * - export flag of the SISO array
      - The SISO array takes a job's EXPORT flag at its job start, as it takes
        the mode. A job start while the previous job's outputs are still in
