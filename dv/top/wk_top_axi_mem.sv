@@ -55,6 +55,8 @@ module wk_top_axi_mem
     int rule;
     int gate;
     int log;
+    longint unsigned issued;
+    longint unsigned accepted;
   } write_t;
 
   typedef struct {
@@ -77,6 +79,9 @@ module wk_top_axi_mem
   int r_beats[NumIds];
   logic b_busy;
   logic [AxiIdWidth-1:0] b_id;
+
+  // First cycle of AWVALID for the address on the channel, 0 when none waits
+  longint unsigned aw_valid_since;
 
   function automatic int latency(int mean);
     if (mean <= 1) return 1;
@@ -241,6 +246,10 @@ module wk_top_axi_mem
       mem_written[line_addr] = written | beat.strb;
     end
     if (aw_queue[0].log >= 0) log_strobes(aw_queue[0].log, line_addr, beat.strb);
+    if (aw_queue[0].id <= CplIdLast && beat.strb[0]) begin
+      soft_record_issued(line_addr, aw_queue[0].issued, aw_queue[0].accepted, beat.data[7:0],
+                         beat.data[31:24]);
+    end
     if (beat.last != (aw_queue[0].beats == aw_queue[0].len)) begin
       $display("[%0d] ERROR WLAST %0b on beat %0d of a %0d-beat burst at 0x%012h", cycle,
                beat.last, aw_queue[0].beats, aw_queue[0].len + 1, aw_queue[0].addr);
@@ -249,6 +258,7 @@ module wk_top_axi_mem
     aw_queue[0].beats++;
     if (aw_queue[0].beats > aw_queue[0].len) begin
       automatic burst_t b;
+      if (aw_queue[0].log >= 0) soft_burst_done(aw_queue[0].log);
       b.addr  = aw_queue[0].addr;
       b.len   = aw_queue[0].len;
       b.resp  = aw_queue[0].resp;
@@ -286,6 +296,7 @@ module wk_top_axi_mem
       rid <= '0;
       bid <= '0;
       rdata <= '0;
+      aw_valid_since = 0;
     end else begin
       // Read requests
       if (arvalid && arready) begin
@@ -361,8 +372,12 @@ module wk_top_axi_mem
       end
 
       // Write requests and data, data possibly ahead of its address
+      if (awvalid && aw_valid_since == 0) aw_valid_since = cycle;
       if (awvalid && awready) begin
         automatic write_t w;
+        w.issued = aw_valid_since;
+        w.accepted = cycle;
+        aw_valid_since = 0;
         w.id = awid;
         w.addr = awaddr;
         w.len = int'(awlen);

@@ -339,6 +339,9 @@ package wk_top_env_pkg;
       end
       job.index = dq_tail[q];
       job.posted_cycle = cycle;
+      job.cpl_addr = record_addr(q, job.index);
+      job.cpl_known = 1'b1;
+      cpl_waiting.push_back(job);
       for (int w = 0; w < DescBytes / 4; w++) begin
         mem_write_word(dq_base[q] + addr_t'(job.index * DescBytes + 4 * w), job.word(w));
       end
@@ -460,6 +463,12 @@ package wk_top_env_pkg;
 
     // Firmware state of a queue after its reset
     function void queue_cleared(int q);
+      for (int i = cpl_waiting.size() - 1; i >= 0; i--) begin
+        if (cpl_waiting[i].queue == q) begin
+          cpl_waiting[i].dropped = cycle;
+          cpl_waiting.delete(i);
+        end
+      end
       pending[q].delete();
       dq_tail[q] = 0;
       cq_cons[q] = 0;
@@ -783,6 +792,10 @@ package wk_top_env_pkg;
       job.soft_check = 1'b1;
       allow(job.soft_addr, job.e);
       soft_region(job.soft_addr, job.e);
+
+      // Watched at the port from here on
+      job.soft_watched = 1'b1;
+      soft_jobs.push_back(job);
       table_entry(job.code, index, p, q);
       rc = wk_top_se_expect(
           int'(job.code),
@@ -899,6 +912,14 @@ package wk_top_env_pkg;
       int list[$];
       string where = job.name();
       soft_bursts(job, list);
+
+      // The port checks took this record for this job
+      check(job.record_aw != 0 && job.record_accepted == completion, $sformatf(
+            "%s: record address taken at %0d, the port checks matched the job to one at %0d",
+            where,
+            completion,
+            job.record_accepted
+            ));
 
       foreach (list[n]) begin
         wr_burst_t burst = wr_log[list[n]];

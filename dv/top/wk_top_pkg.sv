@@ -390,6 +390,15 @@ package wk_top_pkg;
     bit soft_check;
     logic [7:0] expect_soft[];
 
+    // Completion slot, and the cycles of the record's write address and of a queue or global
+    // reset that dropped the job, 0 until seen
+    bit soft_watched;
+    addr_t cpl_addr;
+    bit cpl_known;
+    longint unsigned record_aw;
+    longint unsigned record_accepted;
+    longint unsigned dropped;
+
     // Seen
     longint unsigned posted_cycle;
     bit done;
@@ -505,6 +514,8 @@ package wk_top_pkg;
     logic [1:0] resp;
     longint first;
     longint last;
+    int bytes;
+    bit data_done;
   } wr_burst_t;
 
   wr_burst_t wr_log[$];
@@ -548,6 +559,8 @@ package wk_top_pkg;
     entry.resp = resp;
     entry.first = -1;
     entry.last = -1;
+    entry.bytes = 0;
+    entry.data_done = 1'b0;
     wr_log.push_back(entry);
     return wr_log.size() - 1;
   endfunction
@@ -558,7 +571,209 @@ package wk_top_pkg;
         longint addr = longint'({line_addr, 5'd0}) + longint'(b);
         if (wr_log[index].first < 0 || addr < wr_log[index].first) wr_log[index].first = addr;
         if (addr > wr_log[index].last) wr_log[index].last = addr;
+        wr_log[index].bytes++;
       end
+    end
+  endfunction
+
+  // Export jobs in the order they were built. From the write address of its completion record
+  // on, a job takes no further soft-output burst.
+  wk_top_job soft_jobs[$];
+  int soft_port_errors;
+
+  // Posted jobs whose completion record has not been issued, in posting order. A descriptor
+  // slot may be posted again before the record of its last job is written, so a record line
+  // belongs to the oldest job waiting on it.
+  wk_top_job cpl_waiting[$];
+
+  localparam int CplIdLast = 1;
+
+  function automatic void soft_fail(string what);
+    if (soft_port_errors < 8) $display("[%0d] ERROR %s", cycle, what);
+    soft_port_errors++;
+    check_errors++;
+  endfunction
+
+  // A burst of len+1 beats at addr against a byte range whose end may be 2^48
+  function automatic bit burst_reaches(addr_t addr, int len, longint lo, longint hi);
+    longint first = longint'({addr[AddrWidth-1:5], 5'd0});
+    longint last = first + longint'((len + 1) * BeatBytes - 1);
+    return last >= lo && first < hi;
+  endfunction
+
+  // A logged burst of a job's soft output: issued after the job was posted, with strobes in
+  // its buffer, or beats over it while its data is still to come
+  function automatic bit soft_burst_of(wk_top_job job, int index);
+    longint lo = longint'(job.soft_addr);
+    longint hi = lo + longint'(job.e);
+    if (!job.cpl_known || wr_log[index].aw_cycle < job.posted_cycle) return 1'b0;
+    if (wr_log[index].data_done) begin
+      return wr_log[index].first >= 0 && wr_log[index].last >= lo && wr_log[index].first < hi;
+    end
+    return burst_reaches(wr_log[index].addr, wr_log[index].len, lo, hi);
+  endfunction
+
+  function automatic bit soft_open_at(wk_top_job job, longint unsigned at);
+    if (job.record_aw != 0 && at >= job.record_aw) return 1'b0;
+    if (job.dropped != 0 && at > job.dropped) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Called with every beat of a completion write. When the line is the slot of a posted export
+  // job, the soft-output bursts that the job issued must all have their responses before the
+  // record's address is valid, except for a TIMEOUT record, which does not wait for them. A
+  // job that decoded must by then have had its E bytes written, and one that never decoded
+  // writes none.
+  function automatic void soft_record_issued(addr_t line_addr, longint unsigned aw_cycle,
+                                             longint unsigned accepted, logic [7:0] status,
+                                             logic [7:0] half_iters);
+    wk_top_job job = null;
+    bit decoded = status == StatusOk || status == StatusCrcFail;
+    bit written[];
+    int bursts = 0;
+    int missing = 0;
+    int first_missing = -1;
+    int found = -1;
+    foreach (cpl_waiting[i]) begin
+      if (found < 0 && (cpl_waiting[i].cpl_addr >> 5) == line_addr) found = i;
+    end
+    if (found < 0) return;
+    job = cpl_waiting[found];
+    cpl_waiting.delete(found);
+    job.record_aw = aw_cycle;
+    job.record_accepted = accepted;
+    if (!job.soft_watched) return;
+    if (decoded) written = new[job.e];
+
+    foreach (wr_log[i]) begin
+      if (!soft_id(wr_log[i].id) || wr_log[i].aw_cycle >= aw_cycle || !soft_burst_of(job, i))
+        continue;
+      bursts++;
+      if (status != StatusTimeout && (wr_log[i].b_cycle == 0 || wr_log[i].b_cycle >= aw_cycle))
+      begin
+        soft_fail($sformatf(
+                  "%s: record (status %0d) issued at %0d before the response of its soft-output burst at 0x%012h",
+                  job.name(),
+                  status,
+                  aw_cycle,
+                  wr_log[i].addr
+                  ));
+      end else if (decoded && wr_log[i].first >= 0) begin
+        for (longint a = wr_log[i].first; a <= wr_log[i].last; a++) begin
+          longint j = a - longint'(job.soft_addr);
+          if (j >= 0 && j < longint'(job.e)) written[j] = 1'b1;
+        end
+      end
+    end
+
+    if (decoded) begin
+      foreach (written[j]) begin
+        if (!written[j]) begin
+          if (first_missing < 0) first_missing = j;
+          missing++;
+        end
+      end
+      if (missing != 0) begin
+        soft_fail($sformatf(
+                  "%s: record (status %0d) issued at %0d with %0d of %0d soft-output bytes not written and answered, the first at SOFT_ADDR+%0d (0x%012h)",
+                  job.name(),
+                  status,
+                  aw_cycle,
+                  missing,
+                  job.e,
+                  first_missing,
+                  job.soft_addr + addr_t'(first_missing)
+                  ));
+      end
+    end else if (half_iters == 0 && bursts != 0) begin
+      soft_fail($sformatf(
+                "%s: %0d soft-output bursts of a job that did not decode (status %0d)",
+                job.name(),
+                bursts,
+                status
+                ));
+    end
+  endfunction
+
+  // Called once a logged burst has all its data. A burst on the soft-output IDs writes one run
+  // of bytes inside the buffer of an export job whose record was not issued yet and that no
+  // reset dropped before it. No other ID writes into a soft-output buffer.
+  function automatic void soft_burst_done(int index);
+    wr_burst_t burst;
+    wk_top_job owner = null;
+    wk_top_job closed = null;
+    wk_top_job reached = null;
+    wr_log[index].data_done = 1'b1;
+    burst = wr_log[index];
+    if (burst.first < 0) return;
+    foreach (soft_jobs[i]) begin
+      longint lo = longint'(soft_jobs[i].soft_addr);
+      longint hi = lo + longint'(soft_jobs[i].e);
+      if (burst.last < lo || burst.first >= hi) continue;
+      reached = soft_jobs[i];
+      if (burst.first < lo || burst.last >= hi) continue;
+      if (soft_open_at(soft_jobs[i], burst.aw_cycle)) owner = soft_jobs[i];
+      else closed = soft_jobs[i];
+    end
+    if (!soft_id(burst.id)) begin
+      if (reached != null) begin
+        soft_fail($sformatf(
+                  "write on ID %0d at 0x%012h (bytes 0x%012h to 0x%012h) reaches into the soft output of %s",
+                  burst.id,
+                  burst.addr,
+                  burst.first,
+                  burst.last,
+                  reached.name()
+                  ));
+      end
+      return;
+    end
+    if (burst.bytes != int'(burst.last - burst.first + 1)) begin
+      soft_fail($sformatf(
+                "soft-output burst on ID %0d at 0x%012h strobes %0d bytes between 0x%012h and 0x%012h",
+                burst.id,
+                burst.addr,
+                burst.bytes,
+                burst.first,
+                burst.last
+                ));
+    end
+    if (owner != null) return;
+    if (closed != null && closed.record_aw != 0 && burst.aw_cycle >= closed.record_aw) begin
+      soft_fail($sformatf(
+                "%s: soft-output burst on ID %0d at 0x%012h issued at %0d, after its record at %0d",
+                closed.name(),
+                burst.id,
+                burst.addr,
+                burst.aw_cycle,
+                closed.record_aw
+                ));
+    end else if (closed != null) begin
+      soft_fail($sformatf(
+                "%s: soft-output burst on ID %0d at 0x%012h issued at %0d, after the reset that dropped the job at %0d",
+                closed.name(),
+                burst.id,
+                burst.addr,
+                burst.aw_cycle,
+                closed.dropped
+                ));
+    end else if (reached != null) begin
+      soft_fail($sformatf(
+                "soft-output burst on ID %0d at 0x%012h writes bytes 0x%012h to 0x%012h, past the soft output of %s",
+                burst.id,
+                burst.addr,
+                burst.first,
+                burst.last,
+                reached.name()
+                ));
+    end else begin
+      soft_fail($sformatf(
+                "soft-output burst on ID %0d at 0x%012h (bytes 0x%012h to 0x%012h) outside every export job's soft output",
+                burst.id,
+                burst.addr,
+                burst.first,
+                burst.last
+                ));
     end
   endfunction
 
