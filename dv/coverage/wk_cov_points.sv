@@ -145,11 +145,6 @@ module wk_cov_points
     input logic                    awvalid,
     input logic                    awready,
     input logic [  AxiIdWidth-1:0] awid,
-    input logic                    wvalid,
-    input logic                    wready,
-    input logic [AxiDataWidth-1:0] wdata,
-    input logic [AxiStrbWidth-1:0] wstrb,
-    input logic                    wlast,
     input logic                    bready,
     input logic [  AxiIdWidth-1:0] bid,
     input logic                    rready,
@@ -794,12 +789,10 @@ module wk_cov_points
   localparam int LlrReadClient = 2;
   localparam int RecordWriteClient = 2;
   localparam int SoftWriteClient = 4;
-  localparam int AwTrackDepth = 32;
   localparam int SoftLateBursts = 8;
 
   logic ro_fire;
   logic aw_fire;
-  logic w_fire;
   logic b_fire;
   logic r_fire;
   logic soft_b;
@@ -808,7 +801,6 @@ module wk_cov_points
 
   assign ro_fire = wb_start_valid && wb_start_ready;
   assign aw_fire = awvalid && awready;
-  assign w_fire = wvalid && wready;
   assign b_fire = bvalid && bready;
   assign r_fire = rvalid && rready;
   assign soft_b = b_fire && (bid >> 1) == AxiIdWidth'(SoftWriteClient);
@@ -849,41 +841,16 @@ module wk_cov_points
     ro_export_q <= rst_n && ro_export;
   end
 
-  // AXI IDs of the write bursts in address order, since W beats follow their addresses in
-  // that order. A W burst ahead of its address is not classed.
-  logic [AxiIdWidth-1:0] aw_ids[AwTrackDepth];
-  logic [31:0] aw_count;
-  logic [31:0] w_count;
-  logic w_known;
-  logic soft_w;
+  // A soft-output byte at a position whose stored and burst LLRs saturated when combined,
+  // matched against the model. Only the testbench knows the stored LLRs, so its scoreboard
+  // counts these bytes. The scoreboard may raise its count in the same time step as the
+  // clock edge, so the count is taken through two flops and the point compares those.
+  int saturated_count;
+  int saturated_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_count <= '0;
-      w_count  <= '0;
-    end else begin
-      if (aw_fire) begin
-        aw_ids[aw_count[$clog2(AwTrackDepth)-1:0]] <= awid;
-        aw_count <= aw_count + 1;
-      end
-      if (w_fire && wlast) w_count <= w_count + 1;
-    end
-  end
-
-  assign w_known = w_count < aw_count;
-  assign soft_w = w_fire && w_known
-      && (aw_ids[w_count[$clog2(AwTrackDepth)-1:0]] >> 1) == AxiIdWidth'(SoftWriteClient);
-
-  // A soft-output byte at the end of the range, +31 or -31
-  logic soft_saturated;
-
-  always_comb begin
-    soft_saturated = 1'b0;
-    for (int b = 0; b < AxiStrbWidth; b++) begin
-      if (wstrb[b] && (wdata[8*b+:8] == 8'h1F || wdata[8*b+:8] == 8'hE1)) begin
-        soft_saturated = 1'b1;
-      end
-    end
+    saturated_count <= wk_top_pkg::se_saturated_checked;
+    saturated_seen  <= saturated_count;
   end
 
   // Soft-output bursts still open on each of the client's two IDs
@@ -930,7 +897,7 @@ module wk_cov_points
   cover property (@(posedge clk) disable iff (!rst_n)
       ro_fire && ro_job.export_soft && ro_job.combine);
   cp_se_combine_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) ro_combine && soft_w && soft_saturated);
+  cover property (@(posedge clk) disable iff (!rst_n) saturated_count != saturated_seen);
   cp_se_with_writeback :
   cover property (@(posedge clk) disable iff (!rst_n)
       ro_fire && ro_job.export_soft && ro_record);

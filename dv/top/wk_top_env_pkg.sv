@@ -743,6 +743,16 @@ package wk_top_env_pkg;
     bit se_armed;
     int se_armed_misalign;
 
+    // Stored LLRs of the record that the next combining export job reads, in circular-buffer
+    // order, when the job builder has kept them
+    byte se_stored[NcbMax];
+    bit se_stored_kept;
+
+    function void se_keep_stored(int k, bit code);
+      for (int i = 0; i < ncb(k, code); i++) se_stored[i] = byte'(hq_record[SbHeaderBytes+i]);
+      se_stored_kept = 1'b1;
+    endfunction
+
     // Makes the next decode job built by decode_job or harq_job an export job, with its soft
     // output misaligned by the given bytes (drawn when negative)
     function void se_arm(int misalign = -1);
@@ -754,6 +764,8 @@ package wk_top_env_pkg;
     // hq_llr for a HARQ job, the generator's own for the others
     function void se_attach(wk_top_job job, bit from_harq);
       int misalign = -1;
+      bit kept = se_stored_kept && from_harq;
+      se_stored_kept = 1'b0;
       if (job.opcode != OpDecode) return;
       if (se_armed) begin
         se_armed = 1'b0;
@@ -764,8 +776,36 @@ package wk_top_env_pkg;
       if (!from_harq) begin
         wk_top_cb_copy(hq_cb);
         for (int i = 0; i < job.e; i++) hq_llr[i] = byte'(wk_top_llr(i));
+      end else if (kept || !job.rec_written) begin
+        // Without a write-back hq_record still holds the record that the job reads
+        if (!kept) se_keep_stored(job.k, job.code);
+        se_stored_kept = 1'b1;
       end
       make_export(job, misalign);
+      se_stored_kept = 1'b0;
+    endfunction
+
+    function int sat31(int value);
+      return value > 31 ? 31 : value < -31 ? -31 : value;
+    endfunction
+
+    // Bytes of a combining job whose stored LLR and burst LLR (saturated on entry) sum past the
+    // combined limit. The sum saturated must be the LLR that the decoder reads.
+    function void se_mark_saturated(wk_top_job job);
+      int bad = 0;
+      job.soft_saturated.delete();
+      if (!job.combine || job.flags[FlagSbDiscarded] || !se_stored_kept) return;
+      for (int j = 0; j < job.e; j++) begin
+        int p = soft_position(job, j);
+        int sum = int'(se_stored[p]) + sat31(int'(hq_llr[j]));
+        if (sat31(sum) != int'(hq_cb[p])) bad++;
+        if (sum > 31 || sum < -31) job.soft_saturated.push_back(j);
+      end
+      check(bad == 0, $sformatf(
+            "%s: %0d combined LLRs of the model differ from the stored LLR plus the burst LLR",
+            job.name(),
+            bad
+            ));
     endfunction
 
     // Circular-buffer position of soft-output byte j
@@ -796,6 +836,7 @@ package wk_top_env_pkg;
       // Watched at the port from here on
       job.soft_watched = 1'b1;
       soft_jobs.push_back(job);
+      se_mark_saturated(job);
       table_entry(job.code, index, p, q);
       rc = wk_top_se_expect(
           int'(job.code),
@@ -1020,6 +1061,23 @@ package wk_top_env_pkg;
         end
         check(bad == 0, $sformatf(
               "%s: %0d of %0d soft-output bytes differ from the model", where, bad, job.e));
+
+        // Bytes whose combined LLR saturated, for the cover point
+        if (job.soft_saturated.size() != 0) begin
+          int matched = 0;
+          foreach (job.soft_saturated[n]) begin
+            int j = job.soft_saturated[n];
+            bit same = soft_read(job, j) == job.expect_soft[j];
+            if (same && mem_byte_written(job.soft_addr + addr_t'(j))) matched++;
+          end
+          se_saturated_checked += matched;
+          note($sformatf(
+               "%s: %0d of %0d bytes at saturated combined LLRs match the model",
+               where,
+               matched,
+               job.soft_saturated.size()
+               ));
+        end
       end
     endfunction
 
@@ -1064,6 +1122,10 @@ package wk_top_env_pkg;
                                     int misalign = 0, int mode = -1, real scale = 0.0,
                                     int soft_misalign = -1);
       se_arm(soft_misalign);
+      if (combine) begin
+        record_in(pkt);
+        se_keep_stored(pkt.k, pkt.code);
+      end
       return harq_job(q, pkt, rv, e, max_iter, early_term, combine, harq, snr, channel, seed,
                       misalign, mode, scale);
     endfunction

@@ -386,9 +386,11 @@ package wk_top_pkg;
     bit rec_written;
     logic [7:0] expect_rec[];
 
-    // Soft output: E bytes compared at completion when soft_check is set and the job decoded
+    // Soft output: E bytes compared at completion when soft_check is set and the job decoded.
+    // soft_saturated lists the bytes whose stored and burst LLRs saturated when combined.
     bit soft_check;
     logic [7:0] expect_soft[];
+    int soft_saturated[$];
 
     // Completion slot, and the cycles of the record's write address and of a queue or global
     // reset that dropped the job, 0 until seen
@@ -585,6 +587,10 @@ package wk_top_pkg;
   // slot may be posted again before the record of its last job is written, so a record line
   // belongs to the oldest job waiting on it.
   wk_top_job cpl_waiting[$];
+
+  // Soft-output bytes at positions whose combined LLR saturated, matched against the model by
+  // the scoreboard (cp_se_combine_saturated)
+  int se_saturated_checked;
 
   localparam int CplIdLast = 1;
 

@@ -283,6 +283,7 @@ function wk_top_job se_crafted_job(int q, wk_top_packet pkt, int rv, int e, int 
     mem_write_byte(job.in_addr + addr_t'(i), 8'(hq_llr[i]));
   end
   record_in(pkt);
+  se_keep_stored(pkt.k, pkt.code);
   discarded = wk_top_hq_record_load(
       int'(pkt.code),
       pkt.k,
