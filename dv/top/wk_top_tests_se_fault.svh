@@ -380,7 +380,9 @@ endtask
 
 // Two held soft-output responses, one on each ID. A is held and times out, B waits without
 // counting, goes out on the other ID and is held as well, and C finds both IDs retired, so
-// it ends with TIMEOUT in phase 10 a window after B ended. Encodes go on meanwhile.
+// it ends with TIMEOUT in phase 10 a window after B ended. C never issues a soft-output burst,
+// and its record still carries WRITES_PENDING, as every TIMEOUT in phase 10 does. Encodes go
+// on meanwhile.
 
 task test_se_two_held();
   int wdog = WdogLimitReset;
@@ -405,7 +407,6 @@ task test_se_two_held();
   rule_b = hold_range(1'b1, se_lo(held_b), se_hi(held_b), 1, 0);
   refused = se_decode(2, 256, 2 * 256, 1, 4, 1'b0, 1, 11);
   se_expect_stop(refused, StatusTimeout, PhaseSoftOutput, 1'b1);
-  refused.flag_mask[FlagWritesPending] = 1'b0;
   post(held_a);
   post(held_b);
   post(refused);
