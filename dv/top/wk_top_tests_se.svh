@@ -150,9 +150,27 @@ task test_se_decode();
     post(job);
     jobs.push_back(job);
   end
+  // Soft outputs around a 4 KB boundary: starting in its last byte, ending in its first byte,
+  // and starting mid-line before it
+  begin
+    addr_t area = alloc(4 * 8192, 0);
+    int offsets[3] = '{4095, 4096 - 1228, 4096 - 45};
+    area = ((area >> 12) + 1) << 12;
+    foreach (offsets[n]) begin
+      wk_top_job job = export_decode(
+          n, 1024, 1229, n + 1, 6, 1'b1, ChanAwgn, snr_for(1024, 1229, 2.0), 3 * n, 1'b0, n % 2
+      );
+      soft_move(job, area + addr_t'(n * 8192 + offsets[n]));
+      if (job.status == StatusOk) passes++;
+      else fails++;
+      if (se_wraps(job)) wrapped++;
+      post(job);
+      jobs.push_back(job);
+    end
+  end
   note($sformatf(
        "%0d export jobs, %0d passing and %0d failing in the model, %0d wrapped",
-       cases.size(),
+       jobs.size(),
        passes,
        fails,
        wrapped
