@@ -308,16 +308,24 @@ Weaknesses
      - A job that times out in phase 10 carries WRITES_PENDING, as the
        interface specification states, also when it waited behind two held
        responses of the client and never issued a soft-output burst of its
-       own (``make test-top``, se_two_held, which leaves the flag unchecked
-       there).
+       own. se_two_held checks the flag (``make test-top``). Firmware that
+       sees it waits for WR_DRAIN although none of that job's writes is
+       outstanding.
    * - soft-output checks of the top-level testbench
-     - A soft-output write issued after its job's completion record is
-       caught only by the end-of-run check of writes outside every buffer,
-       and cp_se_combine_saturated counts any soft byte of plus or minus 31
-       in a combining read-out, not only those whose combined LLR saturated.
-       At the ports, se_writeback checks only that the next job of the
-       process reads its record within 200 cycles of the end of the soft
-       output.
+     - The port checks find a job's completion record by its ring slot in
+       posting order, one record per 32-byte line, so they hold only for jobs
+       posted through the testbench's own post task. A job dropped by a queue
+       or global reset is closed to further soft-output bursts from the cycle
+       in which the test takes note of the reset, and the window between the
+       reset and that cycle is checked only by the reset tests' own count of
+       bursts issued after the reset. cp_se_combine_saturated counts the bytes
+       of combining exports whose builder kept the stored record: the crafted
+       jobs of se_combine, every combining job built through export_harq, and
+       random combining jobs without a write-back. Random combining jobs that
+       write back have their saturated bytes checked against the model like
+       every other byte, but they are not counted. At the ports, se_writeback
+       checks only that the next job of the process reads its record within
+       200 cycles of the end of the soft output.
    * - size of the scheduler's top module
      - wk_sched.sv holds about 720 lines, past the split at about 600 lines
        of logic that the team's style sets.

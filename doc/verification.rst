@@ -1065,19 +1065,38 @@ An export job is checked at the top level against the model's export of the
 same job. ``wk_top_se_expect`` runs the model's export functions on the input
 buffer that the job actually decoded and on its raw burst, so a combining
 job is expected from the record it really read, refused or not. The memory
-model logs every soft-output burst, and at the completion of each export job
-(OK or CRC_FAIL) the scoreboard checks that:
+model logs every burst on the soft-output IDs and every other burst that
+touches a soft-output buffer, with the bytes its strobes cover, and checks
+each one at the port as it happens:
+
+- once its data is in, a burst on ID 8 or 9 must strobe one unbroken run of
+  bytes that lies wholly inside the buffer of an export job whose completion
+  record has not been issued yet and that no reset has dropped. A burst
+  issued after its job's record is an error at once, with the job, the
+  address and both cycles. So is one past the end of a buffer, one outside
+  every buffer (which is where the bursts of a job without EXPORT would
+  land), and a write on any other ID that reaches into a soft-output buffer;
+- with the first beat of each completion record, the record is matched to
+  the oldest posted job of its ring slot. For an export job every
+  soft-output burst issued so far must have had its B response before the
+  record's AWVALID rose, unless the record is a TIMEOUT, which does not
+  wait. A job that completes OK or CRC_FAIL must by then have had all E
+  bytes written and answered, and a job that never decoded must have
+  written none.
+
+At the completion of each export job (OK or CRC_FAIL) the scoreboard then
+checks that:
 
 - the E bytes at SOFT_ADDR match the model byte for byte;
-- the job's bursts cover exactly E bytes with no overlap, and no other ID
-  writes into the soft-output buffer;
+- the job's bursts cover exactly E bytes with no overlap;
 - the wrapped piece is issued before the unwrapped one, and each piece in
   address order;
-- the completion comes after the last soft-output B response.
+- the completion comes after the last soft-output B response, and the port
+  checks matched the record that carried it to this job.
 
-A job that never decoded writes no soft output. The share of export jobs in
-the random runs is set with the ``se_pct`` knob. The export runs place their
-soft-output buffers at the top of the address space.
+The share of export jobs in the random runs is set with the ``se_pct`` knob.
+The export runs place their soft-output buffers at any byte alignment, also
+across 4 KB boundaries and at the top of the address space.
 
 Below the top level every bench on the export's path has export jobs of its
 own. ``make test-model`` (765 checks passed, and the 10 known failures of
@@ -1100,9 +1119,11 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      of the binary code at K=256, 1024, 6144 and 8192 and of the
      double-binary code at K=1024, 2048, 6144 and 8192, with E at Ncb and at
      higher rates, all redundancy versions, early termination on and off.
-     It includes the interface specification's K=256, rv 3, E=308 job. The
-     model must pass some of the jobs and fail others, and without COMBINE
-     every line of a burst must be read exactly once.
+     It includes the interface specification's K=256, rv 3, E=308 job. Three
+     more jobs at K=1024 place their soft output around a 4 KB boundary: from
+     its last byte, up to the first byte past it, and from 45 bytes before
+     it. The model must pass some of the jobs and fail others, and without
+     COMBINE every line of a burst must be read exactly once.
    - se_stop, also with two decoders: for each code and mode, bursts are
      drawn at K=1088 (binary) or 1024 (double-binary), rate 1/2 and six
      iterations until the model stops on decoder 1, on decoder 2 and at the
@@ -1162,7 +1183,8 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      both soft-output IDs. A times out, B waits without counting, goes out
      on the other ID and is held too, and C finds both IDs retired and ends
      with TIMEOUT in phase 10 a window after B ended (2,037 cycles after the
-     end of B's window), while encodes go on.
+     end of B's window), while encodes go on. C never issues a soft-output
+     burst, and its record must carry WRITES_PENDING.
    - se_watchdog, also with two decoders: TIMEOUT in phase 10 with
      WRITES_PENDING and WR_DRAIN counting the held bursts, in phase 6 in a
      shared read-out whose record write is held, and in phase 3 on a held
@@ -1328,9 +1350,14 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      code and mode starts.
    - ``cp_se_combine``, ``cp_se_with_writeback``: a read-out of a combining
      export, and one that writes the record as well.
-   - ``cp_se_combine_saturated``: a soft-output byte of +31 or -31 in a
-     combining read-out. Any full-scale byte counts, so the point shows the
-     case of se_combine only roughly.
+   - ``cp_se_combine_saturated``: a soft-output byte at a position whose
+     stored LLR and burst LLR sum past 31 in magnitude, so that the combined
+     LLR saturated, found equal to the model's byte by the scoreboard. Only
+     the testbench knows the stored LLRs, so the scoreboard counts these
+     bytes and the point samples its count (known issues). A build of the
+     eight-decoder top level with the cover points alone, outside ``make
+     cov``, counted it 12 times in se_combine (seed 507), once for each job
+     with saturated bytes, and once in se_mixed (seed 515).
    - ``cp_se_soft_error_first``, ``cp_se_soft_error_late``: an error
      response on the first soft-output burst of a read-out, and on one after
      at least 8 OKAY responses.
@@ -1356,12 +1383,11 @@ response and within 200 cycles of the end of the older job's soft output,
 which the block meets because it holds the process until the whole read-out
 is over (known issues); it does not check the release at the record's end
 that the interface specification asks for.
-Soft-output writes that arrive after their job's completion are caught only
-by the bounds check at the end of a run. The burst-read counts leave out the
-lines at the ends of a burst and at the split between its pieces, which both
-pieces may read. A TIMEOUT behind two held soft-output responses that never
-issued a soft-output burst still carries WRITES_PENDING, as the rule of the
-interface specification reads literally.
+The burst-read counts leave out the lines at the ends of a burst and at the
+split between its pieces, which both pieces may read. A TIMEOUT behind two
+held soft-output responses that never issued a soft-output burst still
+carries WRITES_PENDING, as the rule of the interface specification reads
+literally, and se_two_held checks it.
 
 Design review
 -------------
