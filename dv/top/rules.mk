@@ -72,8 +72,8 @@ TOP_PERF_RUNS := perf_6144:1:8 perf_512:2:8 perf_encode_6144:3:8 perf_encode_512
 
 TOP_TESTS += test-top
 
-# The gate-level smoke test on the RTL at two decoders
-TOP_CI_RUNS += gate_smoke:1:2
+# The gate-level tests on the RTL, the export test at both sizes
+TOP_CI_RUNS += gate_smoke:1:2 gate_export:701:8 gate_export:702:2
 
 $(TOP_BUILD)/obj8/Vtb_top $(TOP_BUILD)/obj2/Vtb_top: $(TOP_BUILD)/obj%/Vtb_top: $(TOP_DEPS)
 	mkdir -p $(TOP_BUILD)/obj$*
