@@ -19,6 +19,27 @@ module wk_macro_ram #(
   assign write_possible = (ce_in !== 1'b0) && (we_in !== 1'b0);
   assign controls_known = !$isunknown({ce_in, we_in, addr_in});
 
+  // Reads of words holding unknown bits, counted with +gate_unknown_reads
+  bit count_unknown_reads;
+  longint unsigned unknown_reads;
+
+  initial begin
+    count_unknown_reads = $test$plusargs("gate_unknown_reads");
+    unknown_reads = 0;
+  end
+
+  always @(posedge clk) begin
+    if (count_unknown_reads && read_possible && controls_known && $isunknown(store[addr_in])) begin
+      unknown_reads <= unknown_reads + 1;
+    end
+  end
+
+  final begin
+    if (unknown_reads != 0) begin
+      $display("gate unknown reads: %m: %0d", unknown_reads);
+    end
+  end
+
   // Read data holds between reads and after a write, which the RAM wrappers
   // rely on. Unknown controls spoil it, so a control fault shows as x.
   always @(posedge clk) begin

@@ -15,6 +15,30 @@ module wk_macro_regfile #(
 );
   logic [Width-1:0] store[Depth];
 
+  // Reads of words holding unknown bits, counted with +gate_unknown_reads
+  bit count_unknown_reads;
+  longint unsigned unknown_reads;
+  logic read_known;
+
+  assign read_known = (ren_in === 1'b1) && !$isunknown(raddr_in);
+
+  initial begin
+    count_unknown_reads = $test$plusargs("gate_unknown_reads");
+    unknown_reads = 0;
+  end
+
+  always @(posedge rclk) begin
+    if (count_unknown_reads && read_known && $isunknown(store[raddr_in])) begin
+      unknown_reads <= unknown_reads + 1;
+    end
+  end
+
+  final begin
+    if (unknown_reads != 0) begin
+      $display("gate unknown reads: %m: %0d", unknown_reads);
+    end
+  end
+
   // Read data holds between reads. A read of the word being written in the
   // same cycle returns the old word, which the one-read one-write wrapper
   // relies on.
