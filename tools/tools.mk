@@ -193,14 +193,16 @@ TOP_TESTS += test-poppy-top
 
 # Gate level, outside CI: the two-decoder netlist of synth-fec2 with the
 # macro models of dv/gate in the top-level testbench. The simulator starts
-# every register and memory word unknown, runs the gate_smoke test and fails on
-# any control output that is unknown after reset.
+# every register and memory word unknown. Each run of GATE_RUN (NAME:SEED)
+# must pass its test and keep every control output known after reset.
 GATE_BUILD = $(BUILD)/gate
 GATE_NETLIST = $(SYN_BUILD)/fec2/wk_fec.v
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_SV := rtl/pkg/wk_pkg.sv $(filter-out dv/gate/wk_fec.sv,$(wildcard dv/gate/*.sv)) dv/gate/wk_fec.sv
-GATE_RUN ?= gate_smoke:1
+GATE_RUN ?= gate_smoke:1 gate_export:702
 GATE_THREADS ?= 2
+# Extra plusargs of every run, such as +gate_unknown_reads for the macro models
+GATE_PLUSARGS ?=
 
 $(GATE_NETLIST):
 	$(MAKE) synth-fec2
@@ -211,15 +213,25 @@ gate-netlist: $(GATE_NETLIST)
 	sed 's/^module wk_fec(/module wk_fec_netlist(/' $(GATE_NETLIST) > $(GATE_BUILD)/wk_fec_netlist.v
 	grep -q '^module wk_fec_netlist(' $(GATE_BUILD)/wk_fec_netlist.v
 
+# Runs one after another, each on GATE_THREADS threads. A failing run does not
+# stop the others, and the target fails at the end.
 gate-top: gate-netlist
-	name=$(firstword $(subst :, ,$(GATE_RUN))); seed=$(lastword $(subst :, ,$(GATE_RUN))); \
-	log=$(GATE_BUILD)/top-$$name-$$seed.log; \
-	$(POPPY) sim $(GATE_SV) $(GATE_BUILD)/wk_fec_netlist.v $(GATE_CELLS) $(POPPY_TOP_SV) \
-		$(TOP_C) -Idv/top -Idv/model --top tb_top -G NumSiso=2 \
-		--timescale 1ns/10ps -nospecify --threads $(GATE_THREADS) --seed $$seed \
-		+test=$$name +seed=$$seed > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
-	grep -E "^$$name: [0-9]+ passed, 0 failed$$" $$log; \
-	grep -E "^gate outputs: [1-9][0-9]* of [0-9]+ controls unknown at power-up$$" $$log; \
-	grep -E "^gate outputs: [1-9][0-9]* cycles known after reset, 0 unknown$$" $$log
+	failed=""; \
+	for run in $(GATE_RUN); do \
+	  name=$${run%%:*}; seed=$${run##*:}; \
+	  log=$(GATE_BUILD)/top-$$name-$$seed.log; \
+	  start=$$(date +%s); ok=1; \
+	  $(POPPY) sim $(GATE_SV) $(GATE_BUILD)/wk_fec_netlist.v $(GATE_CELLS) $(POPPY_TOP_SV) \
+	    $(TOP_C) -Idv/top -Idv/model --top tb_top -G NumSiso=2 \
+	    --timescale 1ns/10ps -nospecify --threads $(GATE_THREADS) --seed $$seed \
+	    +test=$$name +seed=$$seed $(GATE_PLUSARGS) > $$log 2>&1 || { tail -20 $$log; ok=0; }; \
+	  echo "$$name seed $$seed: $$(( $$(date +%s) - start )) s"; \
+	  grep -E "^$$name: [0-9]+ passed, 0 failed$$" $$log || ok=0; \
+	  grep -E "^gate outputs: [1-9][0-9]* of [0-9]+ controls unknown at power-up$$" $$log || ok=0; \
+	  grep -E "^gate outputs: [0-9]+ cycles in reset with unknown controls$$" $$log || ok=0; \
+	  grep -E "^gate outputs: [1-9][0-9]* cycles known after reset, 0 unknown$$" $$log || ok=0; \
+	  [[ $$ok -eq 1 ]] || { failed="$$failed $$name:$$seed"; grep -m 5 -E "ERROR|[Ee]rror" $$log || true; }; \
+	done; \
+	test -z "$$failed" || { echo "gate-level runs failed:$$failed"; exit 1; }
 
 .PHONY: gate-netlist gate-top
