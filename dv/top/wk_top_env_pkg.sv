@@ -381,20 +381,20 @@ package wk_top_env_pkg;
       want[2] = {8'd0, job.crc_rem};
       mask0 = {8'hFF, 8'hFF, job.flag_mask, 8'hFF};
       where = job.name();
-      check((seen[0] & mask0) == (want[0] & mask0), $sformatf(
+      check((seen[0] & mask0) === (want[0] & mask0), $sformatf(
             "%s: word 0 %08h, expected %08h (status, flags, detail, half-iterations)",
             where,
             seen[0],
             want[0]
             ));
       for (int w = 1; w < RecordWords; w++) begin
-        check(seen[w] == want[w], $sformatf(
+        check(seen[w] === want[w], $sformatf(
               "%s: word %0d %08h, expected %08h", where, w, seen[w], want[w]));
       end
       if (job.check_output) begin
         for (int i = 0; i < job.out_bytes; i++) begin
           addr_t addr = job.out_addr + addr_t'(i);
-          if (!mem_byte_written(addr) || mem_read_byte(addr) != job.expect_out[i]) begin
+          if (!mem_byte_written(addr) || mem_read_byte(addr) !== job.expect_out[i]) begin
             if (bad_bytes < 4) begin
               note($sformatf(
                    "%s: output byte %0d is %02h (written %0b), expected %02h",
@@ -1035,7 +1035,7 @@ package wk_top_env_pkg;
               "%s: soft-output bursts write %0d bytes for E=%0d", where, covered, job.e));
         for (int j = 0; j < job.e; j++) begin
           addr_t addr = job.soft_addr + addr_t'(j);
-          if (!mem_byte_written(addr) || mem_read_byte(addr) != job.expect_soft[j]) begin
+          if (!mem_byte_written(addr) || mem_read_byte(addr) !== job.expect_soft[j]) begin
             if (bad < 4) begin
               note($sformatf(
                    "%s: soft byte %0d (position %0d) at SOFT_ADDR+%0d: model %0d, block %0d%s",
