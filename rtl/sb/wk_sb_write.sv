@@ -67,6 +67,7 @@ module wk_sb_write
   logic words_done;
   logic abort_seen;
   logic drain_wait;
+  logic done_now;
   logic abort_now;
   logic stopping;
   status_e status;
@@ -256,8 +257,10 @@ module wk_sb_write
     end
   end
 
-  // Sequencing
-  assign abort_now = wb.abort && state != WbIdle && state != WbDone && !abort_seen;
+  // Sequencing. WbDone takes an abort too, since the soft output may still wait there on held
+  // responses after the walk and the record part. Only the cycle that gives done ignores it.
+  assign done_now  = state == WbDone && released_sent && !sb.so_pending;
+  assign abort_now = wb.abort && state != WbIdle && !done_now && !abort_seen;
   assign stopping  = abort_seen || abort_now;
 
   // A record error in the payload, or an error of the soft output or the burst read, stops
@@ -436,7 +439,7 @@ module wk_sb_write
         end
         WbDone: begin
           // Record error first, then the soft output, then the burst read
-          if (released_sent && !sb.so_pending) begin
+          if (done_now) begin
             wb.done <= 1'b1;
             if (status != StatusOk) begin
               wb.done_status <= status;
