@@ -128,6 +128,11 @@ module wk_softbuf_checker
   a_pending_view :
   assert property (@(posedge clk) disable iff (!rst_n) wb.pending == sb.so_pending);
 
+  // The first abort of a read-out reaches a soft output that is still pending, in every state
+  a_abort_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.abort && !wb_idle && wb.pending && !wb_aborted |=> sb.so_abort);
+
   a_waiting_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       wb.waiting |-> wb.waiting_phase inside {PhaseRecordWrite, PhaseSoftOutput, PhaseLlrRead});
