@@ -532,6 +532,7 @@ module tb_sb;
   endtask
 
   `include "tb_sb_export.svh"
+  `include "tb_sb_abort.svh"
 
   initial begin
     load_result_s result;
@@ -812,6 +813,7 @@ module tb_sb;
 
     db_records();
     export_tests();
+    abort_after_walk_tests();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
