@@ -137,3 +137,6 @@ TOP_PERF_RUNS += se_perf_6144:31:8 se_perf_512:32:8 se_db_perf_6144:33:8 se_db_p
 	se_wb_perf_6144:39:8 se_perf_measure_6144:40:2 se_perf_measure_512:41:2 \
 	se_db_perf_measure_6144:42:2 se_db_perf_measure_512:43:2 se_lm_perf_measure_6144:44:2 \
 	se_lm_perf_measure_512:45:2 se_lm_db_perf_measure_6144:46:2 se_lm_db_perf_measure_512:47:2
+
+# A read-out stopped by its watchdog after its walk, with its last soft-output response held
+TOP_CI_RUNS += se_abort_after_walk:641:8 se_abort_after_walk:642:2

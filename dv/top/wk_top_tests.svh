@@ -39,6 +39,7 @@ task run_test(input string name);
       if (!found) run_test_lm2(name, found);
       if (!found) run_test_se(name, found);
       if (!found) run_test_se_fault(name, found);
+      if (!found) run_test_se_abort(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -58,6 +59,7 @@ endtask
 `include "wk_top_tests_lm2.svh"
 `include "wk_top_tests_se.svh"
 `include "wk_top_tests_se_fault.svh"
+`include "wk_top_tests_se_abort.svh"
 
 // Common tasks
 
