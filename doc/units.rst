@@ -278,6 +278,16 @@ interface specification (Soft-output export, Errors and stops in the
 read-out), and the record's header is written only if the record payload was
 issued whole when the read-out stopped.
 
+An ``abort`` is taken in every state of a read-out, also once the walk and
+the record part are over and only the soft output still waits for its
+responses. The unit then pulses ``so_abort``, the soft output aborts its
+request and its client retires the ID, so ``done`` follows as soon as the
+client is idle, 5 cycles after the abort in the soft-buffer testbench
+(``make test-sb``), while the late responses are dropped on the retired ID.
+A record part that was over stays as written, header included, and its
+writes leave no retired ID. Only an abort in the cycle that gives ``done`` is
+ignored, because nothing is outstanding by then.
+
 ``wk_sb_if``: rate recovery starts the record read of a combining load with
 ``rd_start`` and the job's PID, K, NDI, SEQ and code (``rd_code``). The
 soft-buffer manager pulses ``hdr_valid`` once the header is in, with ``hdr_ok``
