@@ -109,7 +109,7 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 158 runs with eight decoders and 51 with two (smoke, random,
+     - 160 runs with eight decoders and 53 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
@@ -1112,7 +1112,7 @@ specification: K=256, rv 3, E=308 with the wrap and the tail bytes 183 to
 20. A hash of all outputs of jobs without export is unchanged, so those
 stay bit-exact. The DPI smoke test runs 490 checks.
 
-:Tests: ``make test-top``, 42 export runs, 23 with eight decoders and 19
+:Tests: ``make test-top``, 44 export runs, 24 with eight decoders and 20
    with two:
 
    - se_decode, also with two decoders: 26 export decodes, 13 in each mode,
@@ -1208,6 +1208,22 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      traffic with export on half of the decodes, both codes and modes and
      reordered responses, and in se_random_errors faults also on the soft
      output and on the re-read.
+   - se_abort_after_walk (seed 641, and 642 with two decoders): the last
+     soft-output burst of an export job at K=1088 is held until the test
+     releases it, so the walk is over and only that response is outstanding
+     when the window runs out. The job must end with TIMEOUT in phase 10 and
+     WRITES_PENDING no earlier than a window after the read-out's last
+     response, with its soft output in memory whole but for the held burst
+     when memory answers that with SLVERR. The export and
+     write-back job of another process behind it must then complete
+     bit-exact on the spare ID, and WR_DRAIN must read 1, while the response
+     is still held. The first round holds an export-only read-out with an
+     OKAY response. The second holds a read-out that also writes its record
+     back, with SLVERR, and the next job of its process must combine with
+     that record whole, as the model expects, before the release. After the
+     release WR_DRAIN must return to 0, and no CQ_PROD, ERROR bit or
+     INT_CAUSE.ERROR may change, so the late response was dropped. Export
+     jobs on both soft-output IDs follow.
 
    ``make perf`` runs every job with EXPORT in se_perf_6144, se_perf_512,
    se_db_perf_6144, se_db_perf_512 and the se_lm\_ and se_lm_db\_ runs of the
@@ -1295,7 +1311,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      with a write-back holds it), errors and the phase 5 precedence, the
      watchdog in each read-out phase with and without the soft output
      requested, and queue and global resets in a read-out.
-   - ``make test-sb`` (553 checks with eight decoders and 558 with two):
+   - ``make test-sb`` (588 checks with eight decoders and 593 with two):
      export alone and with write-back, combining exports, the saturating
      combined LLR of the interface specification, a refused record, faults
      at K=8192 (a soft-output error on the first and on a late burst, a
@@ -1306,6 +1322,14 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      read-out at K=256 whose record and soft-output responses are both held
      is aborted after its walk, and must end within 200 cycles with both IDs
      retired (it ended after 5).
+     An export-only read-out at K=256, E=600 whose soft-output responses are
+     held is aborted 0, 1, 20 and 150 cycles after its walk, and a shared
+     one once its header has its response. Each must give ``done`` within 8
+     cycles of the abort, with the soft-output ID retired and nothing
+     pending, and each ended after 5. We take 8 cycles for the few cycles in
+     which the interface specification (AXI IDs and held responses) lets a
+     stopped read-out end. The shared read-out's record must stay whole, its
+     ID free, and the next job of the process must accept it.
    - ``make test-dma`` (seeds 1 to 3, 12,191, 12,214 and 12,203 checks): the
      soft-output client in the random traffic, random stops and the stop at
      the first error on every write client, directed errors on the first and
@@ -1336,8 +1360,10 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      ``a_readout_buffer_owned`` and ``a_export_not_in_loading_buffer`` of
      ``wk_llr_mem_chk``.
    - ``a_export_only_quiet``, ``a_done_phase``, ``a_done_soft_over``,
-     ``a_pending_view``, ``a_waiting_phase``, ``a_wr_no_beat_at_stop`` and
-     ``a_wr_stop_in_request`` of ``wk_softbuf_checker``.
+     ``a_pending_view``, ``a_abort_soft``, ``a_waiting_phase``,
+     ``a_wr_no_beat_at_stop`` and ``a_wr_stop_in_request`` of
+     ``wk_softbuf_checker``. ``a_abort_soft`` requires ``so_abort`` in the
+     cycle after the first abort of a read-out whose soft output is pending.
    - ``a_readout_due``, ``a_readout_owner``, ``a_readout_ends_free``,
      ``a_soft_no_hold``, ``a_readout_kept`` and ``a_readout_record_flag`` in
      the scheduler checker and ``wk_sched_own_sva``, also proved in the

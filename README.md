@@ -90,7 +90,7 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 209 runs on fixed seeds, 158 of the full build and 51
+  (`make test-top`, 213 runs on fixed seeds, 160 of the full build and 53
   of the two-decoder build, with HARQ, encode and export jobs, both codes
   and both decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
