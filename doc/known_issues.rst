@@ -176,24 +176,6 @@ Weaknesses
        the read-out's stop (units description, Rate recovery). A read-out no
        longer starts while the record write client refuses its request.
        Found by reading the units, not by a test.
-   * - an abort after the walk and the record part
-     - The soft-buffer write-back takes an abort only until both its walk and
-       its record part have ended. An abort that comes later, while the
-       read-out waits only for soft-output responses, is ignored, so the soft
-       output's request is not aborted, its ID is not retired, and ``done``
-       comes only when memory answers. A read-out without a record gets there
-       at the end of its walk when its client has taken the whole soft output
-       behind the held response, which a short output of a few bursts (K=256)
-       can. By reading the scheduler, the job still gets its TIMEOUT record
-       from the read-out's window, but the one read-out that runs at a time
-       stays busy. Later read-outs and the buffers they hold then wait for the
-       held response, and so does the next job of the process when the
-       read-out writes a record, beyond the window that the entry on the HARQ
-       interlock gives. A probe outside
-       the suite (the soft-buffer bench's abort after the walk on an export
-       without a record at K=256, E=600) saw no ``done`` within 200 cycles of
-       the abort while the responses were held. With the record write still
-       waiting, the abort ends the read-out at once (``make test-sb``).
    * - jobs behind held bursts that fill the shared budget
      - Bursts of retired IDs count against the outstanding budget until
        memory answers them. One held response leaves room for every other
