@@ -106,8 +106,9 @@ ber-window: $(MODEL_BUILD)/wk_ber
 # Outside CI: iterative demapping over 16-QAM with the soft-output export fed back, K=1024 at
 # rate 1/2. DECODER is fixed (bit-exact export) or float, COMBINE none, own or combined (two
 # bursts, the export against the burst's own LLR or against the combined one), LABEL sp or
-# gray. MODE=logmap and APRIORI (a scale of the demapper's a-priori input) are for loss
-# analyses only. The blocks of a point are spread over WORKERS processes.
+# gray. MODE=logmap, APRIORI (a scale of the demapper's a-priori input) and SCALE (the burst's
+# units per nat, 4 by default, which the demapper also divides the export by) are receiver
+# choices outside the target's set-up. The blocks of a point are spread over WORKERS processes.
 MODEL_BICM_CODE = $(or $(CODE),binary)
 MODEL_BICM_DECODER = $(or $(DECODER),fixed)
 MODEL_BICM_COMBINE = $(or $(COMBINE),none)
@@ -117,14 +118,14 @@ MODEL_BICM_START = $(or $(START),3)
 MODEL_BICM_STEP = $(or $(STEP),0.1)
 MODEL_BICM_POINTS = $(or $(POINTS),30)
 MODEL_BICM_WORKERS = $(or $(WORKERS),3)
-MODEL_BICM_LOG = $(MODEL_BUILD)/bicm_$(MODEL_BICM_CODE)_$(MODEL_BICM_DECODER)_$(MODEL_BICM_COMBINE)_$(MODEL_BICM_LABEL)$(if $(filter logmap,$(MODE)),_logmap)$(if $(APRIORI),_a$(APRIORI)).log
+MODEL_BICM_LOG = $(MODEL_BUILD)/bicm_$(MODEL_BICM_CODE)_$(MODEL_BICM_DECODER)_$(MODEL_BICM_COMBINE)_$(MODEL_BICM_LABEL)$(if $(filter logmap,$(MODE)),_logmap)$(if $(APRIORI),_a$(APRIORI))$(if $(SCALE),_s$(SCALE)).log
 
 ber-bicm: $(MODEL_BUILD)/wk_bicm
 	$(MODEL_BUILD)/wk_bicm -x $(MODEL_BICM_CODE) -d $(MODEL_BICM_DECODER) \
 		-c $(MODEL_BICM_COMBINE) -l $(MODEL_BICM_LABEL) -p $(MODEL_BICM_PASSES) \
 		-b $(MODEL_BICM_START) -t $(MODEL_BICM_STEP) -n $(MODEL_BICM_POINTS) \
 		-j $(MODEL_BICM_WORKERS) $(if $(filter logmap,$(MODE)),-L) $(if $(APRIORI),-a $(APRIORI)) \
-		| tee $(MODEL_BICM_LOG)
+		$(if $(SCALE),-s $(SCALE)) | tee $(MODEL_BICM_LOG)
 
 # Regenerates the default table in the RTL and in the model
 model-table: $(MODEL_BUILD)/wk_tablegen

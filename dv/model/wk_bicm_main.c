@@ -17,7 +17,6 @@
 #define MAX_WORKERS 16
 #define ROUND_BLOCKS 240
 #define TARGET_BLER 1e-2
-#define UNITS_PER_NAT 4.0
 #define BURST_MAX WK_NCB(WK_K_MAX)
 
 enum { EXPORT_NONE = 0, EXPORT_OWN = 1, EXPORT_COMBINED = 2 };
@@ -34,6 +33,7 @@ typedef struct {
   int labelling;
   int log_map;
   double apriori_scale;
+  double units_per_nat;
   double start_db;
   double step_db;
   int points;
@@ -166,7 +166,7 @@ static int run_block(const bicm_setup *setup, double es_n0_db, uint64_t seed) {
     if (setup->fixed) {
       for (int b = 0; b < bursts; b++)
         for (int n = 0; n < e; n++)
-          burst[b][n] = (int8_t)sat((int)lround(UNITS_PER_NAT * llr[b][n]), 127);
+          burst[b][n] = (int8_t)sat((int)lround(setup->units_per_nat * llr[b][n]), 127);
       wk_derate_code(code, k, 0, e, burst[0], NULL, cb);
       if (bursts == 2) {
         memcpy(soft, cb, (size_t)ncb);
@@ -200,7 +200,8 @@ static int run_block(const bicm_setup *setup, double es_n0_db, uint64_t seed) {
           apriori[b][n] = 0.0;
         else if (setup->fixed)
           apriori[b][n] = setup->apriori_scale *
-                          (setup->combine == EXPORT_COMBINED ? xcb[p] : soft[n]) / UNITS_PER_NAT;
+                          (setup->combine == EXPORT_COMBINED ? xcb[p] : soft[n]) /
+                          setup->units_per_nat;
         else
           apriori[b][n] = setup->apriori_scale * (setup->combine == EXPORT_COMBINED
                                                       ? x_float[p]
@@ -282,7 +283,7 @@ static void usage(void) {
           "usage: wk_bicm [-x binary|db] [-k K] [-d fixed|float] [-c none|own|combined]\n"
           "               [-l sp|gray] [-p passes] [-i iterations] [-b start dB] [-t step dB]\n"
           "               [-n points] [-j workers] [-m errors] [-M blocks] [-L]\n"
-          "               [-a a-priori scale]\n");
+          "               [-a a-priori scale] [-s units per nat]\n");
   exit(2);
 }
 
@@ -300,9 +301,10 @@ int main(int argc, char **argv) {
   setup.min_errors = 100;
   setup.max_blocks = 60000;
   setup.apriori_scale = 1.0;
+  setup.units_per_nat = 4.0;
 
   int opt;
-  while ((opt = getopt(argc, argv, "x:k:d:c:l:p:i:b:t:n:j:m:M:La:")) != -1) {
+  while ((opt = getopt(argc, argv, "x:k:d:c:l:p:i:b:t:n:j:m:M:La:s:")) != -1) {
     switch (opt) {
       case 'x': setup.code = strcmp(optarg, "db") == 0 ? WK_CODE_DB : WK_CODE_BINARY; break;
       case 'k': setup.k = atoi(optarg); break;
@@ -323,11 +325,13 @@ int main(int argc, char **argv) {
       case 'M': setup.max_blocks = atoi(optarg); break;
       case 'L': setup.log_map = 1; break;
       case 'a': setup.apriori_scale = atof(optarg); break;
+      case 's': setup.units_per_nat = atof(optarg); break;
       default: usage();
     }
   }
   if (setup.passes < 1 || setup.passes > MAX_PASSES || setup.workers < 1 ||
-      setup.workers > MAX_WORKERS || setup.points < 1 || setup.points > MAX_POINTS)
+      setup.workers > MAX_WORKERS || setup.points < 1 || setup.points > MAX_POINTS ||
+      !(setup.units_per_nat > 0.0))
     usage();
   setup.e = 2 * setup.k;
   int index = setup.k / 64 - 1;
@@ -341,14 +345,18 @@ int main(int argc, char **argv) {
 
   static const char *const export_names[3] = {"one burst", "two bursts, export against the burst",
                                               "two bursts, export against the combined LLR"};
+  char mode[48];
+  if (setup.fixed)
+    snprintf(mode, sizeof mode, "%s, %.3g units per nat", setup.log_map ? "log-MAP" : "max-log",
+             setup.units_per_nat);
+  else
+    snprintf(mode, sizeof mode, "log-MAP");
   printf("bicm: %s code K=%d E=%d, 16-QAM %s labelling, %s decoder (%s), %d passes of %d "
          "iterations, %s, %d workers\n",
          setup.code ? "double-binary" : "binary", setup.k, setup.e,
          setup.labelling == LABEL_GRAY ? "Gray" : "set-partitioning",
-         setup.fixed ? "fixed-point" : "floating-point",
-         setup.fixed ? (setup.log_map ? "log-MAP, 4 units per nat" : "max-log, 4 units per nat")
-                     : "log-MAP",
-         setup.passes, setup.iterations, export_names[setup.combine], setup.workers);
+         setup.fixed ? "fixed-point" : "floating-point", mode, setup.passes, setup.iterations,
+         export_names[setup.combine], setup.workers);
   if (setup.apriori_scale != 1.0)
     printf("bicm: the demapper scales its a-priori input by %.3g\n", setup.apriori_scale);
   fflush(stdout);
