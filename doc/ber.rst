@@ -474,8 +474,9 @@ Counting
 Results
 ~~~~~~~
 
-Each run took between 104 s and 537 s on three workers of the shared
-eight-core machine.
+Each sweep took between 62 s and 537 s on three workers of the shared
+eight-core machine, and each single point of the combining runs a few
+seconds.
 
 ======  ==============  ==============  ========  ==============  ==============  ==========================================
 code    fixed, 4        float, 4        gap (dB)  fixed, 1        float, 1        commands
@@ -504,7 +505,6 @@ Loss analyses outside the target's set-up show where:
 code    loop                                                   4 passes (dB)  1 pass (dB)  command
 ======  =====================================================  =============  ===========  ===================================================
 binary  fixed point, max-log mode, as above                    6.294          7.318        ``make ber-bicm START=5.5``
-binary  fixed point, max-log, demapper a-priori scaled by 3/4  6.110          7.318        ``make ber-bicm APRIORI=0.75 START=5.5``
 binary  fixed point, log-MAP mode                              5.728          7.298        ``make ber-bicm MODE=logmap START=5.5``
 binary  floating point, log-MAP                                5.879          7.000        ``make ber-bicm DECODER=float START=5.5``
 db      fixed point, max-log mode, as above                    6.386          7.170        ``make ber-bicm CODE=db START=5.5``
@@ -518,10 +518,79 @@ four passes before the floating-point loop, by 0.151 dB (binary) and
 0.233 dB behind. So the export itself, with its saturation at 31 and its
 bytes at 4 units per nat, loses nothing measurable in either code.
 We think the gap of the target's set-up comes from the optimism of the
-max-log extrinsics, which the demapper takes at face value. Scaling the a-priori input by 3/4 in the
-demapper, as the decoder does between its own halves, recovers 0.184 dB of
-it. Both are choices outside the target's set-up (max-log decoding, the
-bytes taken back unscaled), so the target's figures stand as measured.
+max-log extrinsics, which the demapper takes at face value. The receiver
+choices below test that.
+
+Receiver choices
+~~~~~~~~~~~~~~~~
+
+Two choices of the receiver leave the decoder and the exported bytes exactly
+as the code definition gives them. The first is the scale at which the
+demapper quantizes its LLRs to burst bytes. The interface specification
+ties log-MAP jobs to 4 units per nat, while a max-log job takes the
+demapper's own scale. The max-log decoder is invariant to that scale except
+for its rounding and for the saturation at 31, which is 7.75 nats at 4 units
+per nat. ``SCALE`` sets the units per nat, and the demapper divides the soft
+output by the same number. The second is a weight on the soft-output bytes
+as the demapper takes them back (``APRIORI``), which tempers the optimism of
+max-log extrinsics much as the decoder's own scale of 3/4 does between its
+half-iterations. Every configuration that was run is in the table, with
+its gap to the floating-point loop after four passes (5.879 dB binary,
+6.034 dB double-binary):
+
+======  =============  ======  =============  ========  =====================================================
+code    units per nat  weight  4 passes (dB)  gap (dB)  command
+======  =============  ======  =============  ========  =====================================================
+binary  4              1       6.294          0.415     ``make ber-bicm START=5.5``
+binary  2              1       6.323          0.444     ``make ber-bicm SCALE=2 START=5.5``
+binary  4              3/4     6.110          0.231     ``make ber-bicm APRIORI=0.75 START=5.5``
+binary  4              5/8     6.036          0.157     ``make ber-bicm APRIORI=0.625 START=5.6 POINTS=11``
+binary  4              1/2     5.949          0.070     ``make ber-bicm APRIORI=0.5 START=5.6 POINTS=11``
+binary  4              3/8     5.898          0.019     ``make ber-bicm APRIORI=0.375 START=5.6 POINTS=11``
+binary  4              1/4     5.946          0.067     ``make ber-bicm APRIORI=0.25 START=5.6 POINTS=11``
+binary  2              3/8     5.948          0.069     ``make ber-bicm SCALE=2 APRIORI=0.375 START=5.6
+                                                        POINTS=11``
+binary  6              3/8     5.935          0.056     ``make ber-bicm SCALE=6 APRIORI=0.375 START=5.6
+                                                        POINTS=11``
+db      4              1       6.386          0.352     ``make ber-bicm CODE=db START=5.5``
+db      4              1/2     6.118          0.084     ``make ber-bicm CODE=db APRIORI=0.5 START=5.6 POINTS=11``
+db      4              3/8     6.060          0.026     ``make ber-bicm CODE=db APRIORI=0.375 START=5.6
+                                                        POINTS=11``
+db      4              1/4     6.052          0.018     ``make ber-bicm CODE=db APRIORI=0.25 START=5.6 POINTS=11``
+db      4              1/8     6.188          0.154     ``make ber-bicm CODE=db APRIORI=0.125 START=5.6
+                                                        POINTS=11``
+db      2              3/8     6.092          0.058     ``make ber-bicm CODE=db SCALE=2 APRIORI=0.375 START=5.6
+                                                        POINTS=11``
+db      6              3/8     6.061          0.027     ``make ber-bicm CODE=db SCALE=6 APRIORI=0.375 START=5.6
+                                                        POINTS=11``
+======  =============  ======  =============  ========  =====================================================
+
+The runs with ``POINTS=11`` stop at 6.6 dB, before the first pass reaches
+1e-2. The weight cannot change the first pass, whose a-priori input is zero,
+so its crossing is that of the unweighted run at the same scale (7.318 dB
+binary and 7.170 dB double-binary at 4 units per nat, 7.325 dB binary at 2).
+A shorter sweep gives the same counts as a longer one at the points they
+share below the four-pass crossing, because every block's seed depends only
+on its point and its number.
+
+The scale gains nothing. At 2 units per nat both codes lose 0.03 to
+0.05 dB against 4, and at 6 the binary code loses 0.037 dB while the
+double-binary code is unchanged, so 4 units per nat, the scale of log-MAP
+jobs, is also the right one for max-log jobs here. The weight is what closes
+the gap. Its best value is 3/8 for the binary code and 1/4 for the
+double-binary code, which bring the fixed-point loop within 0.019 dB and
+0.018 dB of the floating-point loop. A weight of 3/8 serves both codes
+(0.026 dB for the double-binary code) and costs the demapper two shifts and
+an add. With it, four passes gain 1.420 dB (binary) and 1.110 dB
+(double-binary) over one, so the first pass's loss of about 0.3 dB does not
+carry through once the feedback is tempered. Note that the weights were
+picked on the same blocks that measure them, so the best figures are a
+little optimistic. Their neighbours are within about 0.05 dB in the binary
+code.
+
+These figures belong to a receiver that weights the soft output, which the
+target's set-up does not. The target's own figures above stand as measured,
+and the miss stays listed (known issues).
 
 Combining
 ~~~~~~~~~
@@ -532,27 +601,79 @@ as a job that combines with a stored record would. Each burst is demapped on
 its own, and its a-priori input for the next pass is the soft output against
 its own LLR, as the interface specification defines it (the job of one burst
 combined with the other's record gives the same decoder input, so one decode
-serves both). ``COMBINE=combined`` is the same loop with the export taken
-against the combined LLR, that is X[p] alone, as a model-only comparison.
-Eb counts the energy of both bursts, so Es/N0 = Eb/N0 + 10 log10(4 (K-24) /
-(2E)). One point was run for each code with the fixed-point decoder in
-max-log mode, stopped at 100 errors after four passes as above:
+serves both). In the floating-point loop the two bursts' LLRs are added
+without saturation, and each burst's a-priori input is the a-posteriori LLR
+less that burst's own LLR. ``COMBINE=combined`` is the same loop with the
+export taken against the combined LLR, that is X[p] alone, as a model-only
+comparison. Eb counts the energy of both bursts, so Es/N0 = Eb/N0 + 10
+log10(4 (K-24) / (2E)).
 
-======  ======  =====================================  =========================================  ==================================================
-code    Eb/N0   export against the burst's own LLR     export against the combined LLR            commands
-======  ======  =====================================  =========================================  ==================================================
-binary  4.6 dB  103 in 3,840 blocks, BLER 2.7e-2       136 in 480 blocks, BLER 0.28               ``make ber-bicm COMBINE=own START=4.6 POINTS=1``,
-                                                                                                  ``make ber-bicm COMBINE=combined START=4.6
-                                                                                                  POINTS=1``
-db      4.6 dB  100 in 17,040 blocks, BLER 5.9e-3      115 in 720 blocks, BLER 0.16               the same with ``CODE=db``
-======  ======  =====================================  =========================================  ==================================================
+With two bursts the fixed-point loop is much further behind than with one.
+The weight of 3/8 is again the best one, but the gap stays above 0.2 dB
+with every weight and scale that was run:
 
-Without feedback both bursts are lost at this point (3,836 of 3,840 and
-17,016 of 17,040 blocks fail the first pass). Taken against the combined
-LLR, the a-priori value of each burst lacks what the other transmission
-says about the same bit, and after four passes the block error rate is 10
-times (binary) and 27 times (double-binary) higher than with the export as
-specified. No floating-point loop was run with two bursts.
+======  =====================================  =============  ========  =========================================================
+code    loop                                   4 passes (dB)  gap (dB)  command
+======  =====================================  =============  ========  =========================================================
+binary  floating point, log-MAP                3.740                    ``make ber-bicm COMBINE=own DECODER=float START=3.3
+                                                                        POINTS=8``
+binary  fixed point, max-log mode              4.690          0.950     ``make ber-bicm COMBINE=own START=4.3 POINTS=10``
+binary  fixed point, max-log, weight 1/2       4.161          0.421     ``make ber-bicm COMBINE=own APRIORI=0.5 START=4.0
+                                                                        POINTS=10``
+binary  fixed point, max-log, weight 3/8       4.116          0.376     ``make ber-bicm COMBINE=own APRIORI=0.375 START=4.0
+                                                                        POINTS=10``
+binary  fixed point, max-log, weight 1/4       4.183          0.443     ``make ber-bicm COMBINE=own APRIORI=0.25 START=3.9
+                                                                        POINTS=8``
+binary  fixed point, max-log, weight 3/8,      4.203          0.463     ``make ber-bicm COMBINE=own SCALE=2 APRIORI=0.375
+        2 units per nat                                                 START=4.0 POINTS=10``
+binary  fixed point, max-log, weight 3/8,      4.122          0.382     ``make ber-bicm COMBINE=own SCALE=6 APRIORI=0.375
+        6 units per nat                                                 START=4.0 POINTS=10``
+binary  fixed point, log-MAP mode              3.715          -0.025    ``make ber-bicm COMBINE=own MODE=logmap START=3.6
+                                                                        POINTS=10``
+db      floating point, log-MAP                3.586                    ``make ber-bicm CODE=db COMBINE=own DECODER=float
+                                                                        START=3.1 POINTS=8``
+db      fixed point, max-log mode              4.533          0.947     ``make ber-bicm CODE=db COMBINE=own START=4.0 POINTS=10``
+db      fixed point, max-log, weight 1/2       4.048          0.462     ``make ber-bicm CODE=db COMBINE=own APRIORI=0.5
+                                                                        START=3.8 POINTS=10``
+db      fixed point, max-log, weight 3/8       4.002          0.416     ``make ber-bicm CODE=db COMBINE=own APRIORI=0.375
+                                                                        START=3.8 POINTS=10``
+db      fixed point, max-log, weight 1/4       4.074          0.488     ``make ber-bicm CODE=db COMBINE=own APRIORI=0.25
+                                                                        START=3.7 POINTS=8``
+======  =====================================  =============  ========  =========================================================
+
+No sweep reached the first-pass crossing, which with two bursts lies above
+the points run. In log-MAP mode the fixed-point loop is 0.025 dB ahead of
+the floating-point one (binary), so the export, with its saturation at 31
+and the saturated combined LLR, again costs nothing measurable, and the loss
+is that of the max-log decoder. We think it grows with two bursts because
+they are decoded at an Es/N0 about 4.5 dB lower than one burst, where
+max-log decoding falls further behind log-MAP decoding, and the weight
+recovers only part of it.
+
+The definition of the export against the burst's own LLR is compared at
+one point per code and loop, where the export as specified is near 1e-2.
+The counts against the burst's own LLR are the points of the sweeps above:
+
+======  ======  =======  =================================  =================================  ========================================================
+code    loop    Eb/N0    export against the burst's own     export against the combined LLR    commands
+                         LLR
+======  ======  =======  =================================  =================================  ========================================================
+binary  fixed   4.6 dB   103 in 3,840 blocks, BLER 2.7e-2   136 in 480 blocks, BLER 0.28       ``make ber-bicm COMBINE=combined START=4.6 POINTS=1``
+binary  float   3.7 dB   101 in 7,920 blocks, BLER 1.3e-2   142 in 480 blocks, BLER 0.30       ``make ber-bicm COMBINE=combined DECODER=float START=3.7
+                                                                                               POINTS=1``
+db      fixed   4.6 dB   100 in 17,040 blocks, BLER 5.9e-3  115 in 720 blocks, BLER 0.16       ``make ber-bicm CODE=db COMBINE=combined START=4.6
+                                                                                               POINTS=1``
+db      float   3.5 dB   100 in 4,800 blocks, BLER 2.1e-2   152 in 480 blocks, BLER 0.32       ``make ber-bicm CODE=db COMBINE=combined DECODER=float
+                                                                                               START=3.5 POINTS=1``
+======  ======  =======  =================================  =================================  ========================================================
+
+Without feedback both bursts are lost at these points (every block or all
+but a few fail the first pass). Taken against the combined LLR, the
+a-priori value of each burst lacks what the other transmission says about
+the same bit, and after four passes the block error rate is 10 times
+(binary) and 27 times (double-binary) higher than with the export as
+specified in the fixed-point loop, and 23 and 15 times higher in the
+floating-point loop.
 
 Gray labelling
 ~~~~~~~~~~~~~~

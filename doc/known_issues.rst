@@ -77,11 +77,18 @@ Missed or unmeasured targets
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop
        with the max-log decoder crosses BLER 1e-2 0.415 dB (binary) and
        0.352 dB (double-binary) after the loop with floating-point log-MAP
-       decoding and unquantized extrinsics, against 0.2 dB. The first pass,
-       before anything is fed back, already differs by 0.318 and 0.251 dB,
-       so most of the gap is the max-log decoder at four iterations. With
-       the decoder in log-MAP mode the same loop crosses 0.151 and 0.155 dB
-       before the floating-point one (``make ber-bicm``, error-rate runs, Iterative
+       decoding and unquantized extrinsics, against 0.2 dB. At the combining
+       point (two bursts, redundancy versions 0 and 2, the export against
+       the burst's own LLR) it is 0.950 and 0.947 dB behind. A receiver that
+       weights the soft-output bytes by 3/8 in its demapper comes within
+       0.019 and 0.026 dB with one burst (0.018 dB for the double-binary
+       code at 1/4), but stays 0.376 and 0.416 dB behind at the combining
+       point, the best of the weights and burst scales that were run. Burst
+       scales of 2 and 6 units per nat gained nothing. With the decoder in
+       log-MAP mode the loop crosses 0.151 and 0.155 dB before the
+       floating-point one with one burst, and 0.025 dB before it at the
+       binary combining point, so the loss is the max-log decoder's and not
+       the export's (``make ber-bicm``, error-rate runs, Iterative
        demapping with the soft-output export).
 
 Weaknesses
