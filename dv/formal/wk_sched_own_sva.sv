@@ -34,6 +34,7 @@ module wk_sched_own_sva
     input logic wb_buf_sel,
     input logic wb_record,
     input logic wb_released,
+    input logic wb_record_done,
     input logic wb_done,
 
     input logic                              enc_start_valid,
@@ -263,10 +264,20 @@ module wk_sched_own_sva
     logic past_staging;
     logic uses_record;
     logic soft_only;
+    logic record_closed;
 
     assign held = (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
         (wb_run && int'(wb_run_ctx) == i);
     assign soft_only = (ctx_wb_need[i] || ctx_wb_busy[i]) && !ctx_wb_record[i];
+
+    // End of the record part of the context's read-out, kept until the context is free
+    always_ff @(posedge clk) begin
+      if (!rst_n || ctx_state[i] == CtxFree) begin
+        record_closed <= 1'b0;
+      end else if (wb_record_done && wb_run && int'(wb_run_ctx) == i) begin
+        record_closed <= 1'b1;
+      end
+    end
 
     // One owner through the read-out, which ends holding no buffer
     a_readout_owner :
@@ -284,8 +295,22 @@ module wk_sched_own_sva
     a_soft_no_hold :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         ctx_rec_hold[i]
-    ) |-> ctx_wb_record[i])
+    ) |-> $past(
+        ctx_wb_record[i]
+    ))
     else $error("context %0d: a soft output holds the process", i);
+
+    // The record part is open from the read-out's start to its reported end
+    a_record_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_wb_busy[i] && ctx_wb_record[i] && !(wb_record_done && wb_run && int'(wb_run_ctx) == i)
+        |=> ctx_wb_record[i])
+    else $error("context %0d: record part closed before its end", i);
+
+    a_record_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_record_done && wb_run && int'(wb_run_ctx) == i |=> !ctx_wb_record[i])
+    else $error("context %0d: record part still open after its end", i);
 
     a_ctx_held :
     assert property (@(posedge clk) disable iff (!rst_n) held |-> job_state(ctx_state[i]))
@@ -296,12 +321,13 @@ module wk_sched_own_sva
     else $error("context %0d: held by the encoder in state %0d", i, ctx_state[i]);
 
     // Process interlock among the jobs that read or write their record. A job whose decode
-    // result is in and whose read-out writes the soft output alone no longer takes part.
+    // result is in and whose read-out writes the soft output alone, or has ended its record
+    // part, no longer takes part.
     assign uses_record = ctx_job[i].opcode == OpDecode && (ctx_job[i].combine || ctx_job[i].harq);
     assign past_staging = (unit_state(
         ctx_state[i]
-    ) && !(ctx_state[i] == CtxWriteback && ctx_job[i].export_soft && !ctx_wb_record[i])) ||
-        (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
+    ) && !(ctx_state[i] == CtxWriteback && (ctx_job[i].export_soft || record_closed) &&
+           !ctx_wb_record[i])) || (load_run && int'(load_run_ctx) == i) || dec_holds[i] ||
         (wb_run && int'(wb_run_ctx) == i && !soft_only) || ctx_abort_load[i] || ctx_abort_dec[i] ||
         ((ctx_wb_need[i] || ctx_wb_busy[i]) && !soft_only) || ctx_rec_hold[i];
 

@@ -383,6 +383,53 @@ task automatic export_tests();
     export_and_check(job, 1'b1, "export after held responses", cycles);
   end
 
+  // Soft-output responses held long after the record's: the record part ends with its
+  // header answered while the soft output is still pending, and done waits for the soft
+  // output. Four soft bursts never fill the writer, so the walk is not held back.
+  begin
+    status_e status;
+    int released_at;
+    int start_at;
+    int record_at = -1;
+    int done_at;
+    bit pending_at_record = 1'b0;
+    bit rec_idle_at_record = 1'b0;
+    int rec_errors = 0;
+    int len;
+    job = make_job(256, 400, 0, 134, 1'b0);
+    load_and_check(job, 1'b0, "record ahead of the soft output", result);
+    make_export(job, 1'b0);
+    job.export_soft = 1'b1;
+    job.record = 1'b1;
+    prepare_soft(job);
+    len = SbHeaderBytes + ncb_of(job.k, job.code);
+    wk_dpi_record_build_code(int'(job.code), job.pid, job.ndi, job.k, job.seq, cb, record);
+    u_soft_dma.hold_responses = 1'b1;
+    start_at = cycle;
+    fork
+      run_wb(job, 1'b0, -1, status, cycles, released_at);
+      begin
+        while (!wb.record_done && cycle - start_at < 20000) @(posedge clk);
+        record_at = cycle;
+        pending_at_record = wb.pending && !wb.done;
+        rec_idle_at_record = !rec_wr.busy && !rec_wr.axi_pending;
+        get_record(job.pid, len);
+        for (int n = 0; n < len; n++) if (seen[n] != record[n]) rec_errors++;
+        repeat (2000) @(posedge clk);
+        u_soft_dma.hold_responses = 1'b0;
+      end
+    join
+    done_at = start_at + cycles;
+    $display("record ahead of the soft output: record part ends %0d, done %0d cycles later",
+             record_at - start_at, done_at - record_at);
+    check(status == StatusOk && wb_phase == PhaseNone && pending_at_record && rec_idle_at_record
+            && rec_errors == 0 && soft_errors(job) == 0 && done_at - record_at >= 2000
+            && !wb.pending, $sformatf(
+          {"record ahead of the soft output: status %0d, soft output pending %0d and record ",
+           "writes idle %0d at the record's end, %0d record errors, done %0d cycles after it"},
+          status, pending_at_record, rec_idle_at_record, rec_errors, done_at - record_at));
+  end
+
   export_abort_after_walk();
 endtask
 

@@ -38,6 +38,56 @@ module wk_softbuf_checker
   a_released_before_done :
   assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> released_seen || wb.released);
 
+  // The record part ends once per read-out and no later than done, with every record write
+  // that was issued answered, since the scheduler releases the process interlock on it
+  logic record_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n || wb_idle) record_seen <= 1'b0;
+    else if (wb.record_done) record_seen <= 1'b1;
+  end
+
+  a_record_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.record_done |=> !wb.record_done);
+
+  a_record_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.record_done |-> !record_seen && (!wb_idle || wb.done));
+
+  a_record_done_first :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> record_seen || wb.record_done);
+
+  a_record_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.record_done |-> !rec_wr.busy && !rec_wr.req_valid);
+
+  // No record write is left to issue at the end of the record part. The header goes out
+  // last, so a read-out that was not cut short ends its record part only once the header
+  // write has its response. An abort, an error of either write or a burst read error stops
+  // the record part early, and then the quiet client above is all we can ask for.
+  logic record_job;
+  logic hdr_taken;
+  logic hdr_answered;
+  logic record_cut;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || wb_idle) begin
+      hdr_taken <= 1'b0;
+      hdr_answered <= 1'b0;
+      record_cut <= 1'b0;
+    end else begin
+      if (rec_wr.req_valid && rec_wr.req_ready && rec_wr.req_len == XferLenWidth'(SbHeaderBytes))
+        hdr_taken <= 1'b1;
+      if (hdr_taken && rec_wr.done) hdr_answered <= 1'b1;
+      if (wb.abort || rec_wr.error || (rec_wr.done && rec_wr.done_error) || sb.so_error ||
+          sb.rb_error)
+        record_cut <= 1'b1;
+    end
+  end
+
+  a_record_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.record_done && record_job |-> hdr_answered || record_cut);
+
   // An aborted write-back reports done once the client is idle, and the scheduler sees
   // whether record writes are still left on a retired ID
   a_done_quiet :
@@ -107,7 +157,6 @@ module wk_softbuf_checker
 
   // A read-out without record issues no record write, so the process interlock never
   // holds for it
-  logic record_job;
   always_ff @(posedge clk) begin
     if (!rst_n) record_job <= 1'b0;
     else if (wb.start_valid && wb.start_ready) record_job <= wb.record;

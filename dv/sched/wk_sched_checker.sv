@@ -25,6 +25,7 @@ module wk_sched_checker
     input logic                      wb_buf_sel,
     input logic                      wb_record,
     input logic                      wb_released,
+    input logic                      wb_record_done,
     input logic                      wb_done,
     input logic                      wb_issued,
     input logic                      enc_start_valid,
@@ -72,7 +73,6 @@ module wk_sched_checker
   localparam logic [3:0] CtxFree = 4'd0;
   localparam logic [3:0] CtxStaged = 4'd2;
   localparam logic [3:0] CtxOutput = 4'd6;
-  localparam logic [3:0] CtxWriteback = 4'd7;
   localparam logic [3:0] CtxEncode = 4'd8;
   localparam logic [2:0] BufFree = 3'd0;
   localparam logic [2:0] BufLoading = 3'd1;
@@ -287,25 +287,58 @@ module wk_sched_checker
         (ctx_wb_need[i] || ctx_wb_busy[i]) && ctx_has_buf[i] |->
         buf_state[ctx_buf[i]] == BufWriteback);
 
-    // Only a read-out that writes the record can hold the process after a stop
+    // Only a read-out that writes the record can hold the process after a stop. The hold
+    // is taken in the cycle that closes the record part.
     a_soft_no_hold :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         ctx_rec_hold[i]
-    ) |-> ctx_wb_record[i]);
+    ) |-> $past(
+        ctx_wb_record[i]
+    ));
+
+    // The record part stays open through the read-out until its end is reported
+    a_record_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_wb_busy[i] && ctx_wb_record[i] && !(wb_record_done && wb_ctx == CtxWidth'(i)) |=>
+        ctx_wb_record[i]);
   end
 
+  // Interlock release at the end of the record part, not at wb.done: the soft output's
+  // responses may still be out. The record part ends once per read-out, no later than done.
+  logic record_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (wb_active && wb_done)) begin
+      record_seen <= 1'b0;
+    end else if (wb_record_done) begin
+      record_seen <= 1'b1;
+    end
+  end
+
+  a_record_done_active :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_record_done |-> wb_active && !record_seen);
+
+  a_record_done_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_active && wb_done |-> wb_record_done || record_seen);
+
+  a_record_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_active && wb_record_done |=> !ctx_wb_record[$past(
+      wb_ctx
+  )]);
+
   // Process interlock: a job that uses its record loads only when no older job of its
-  // process is in flight or still has record writes out. A job whose decode has ended and
-  // whose read-out writes the soft output alone does not hold its process.
+  // process is in flight or still has record writes out. Once its decode result is in, a job
+  // holds its process only while the record part of its read-out is open, so neither a soft
+  // output nor the cycle between the end of the read-out and the record holds it.
   logic [NumCtx-1:0] live;
   logic load_held;
 
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
-      live[i] = ((ctx_state[i] inside {[CtxStaged : CtxWriteback]}) &&
-                 !(ctx_state[i] == CtxWriteback && (ctx_wb_need[i] || ctx_wb_busy[i]) &&
-                   !ctx_wb_record[i])) || ctx_abort_load[i] || ctx_abort_dec[i] ||
-          ((ctx_wb_need[i] || ctx_wb_busy[i]) && ctx_wb_record[i]);
+      live[i] = (ctx_state[i] inside {[CtxStaged : CtxOutput]}) || ctx_abort_load[i] ||
+          ctx_abort_dec[i] || ((ctx_wb_need[i] || ctx_wb_busy[i]) && ctx_wb_record[i]);
     end
     load_held = 1'b0;
     for (int j = 0; j < NumCtx; j++) begin

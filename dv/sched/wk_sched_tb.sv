@@ -78,6 +78,7 @@ module wk_sched_tb;
     phase_e wb_phase;
     bit wb_pending;
     int wb_blips;
+    int soft_tail;
     int enc_cycles;
     bit enc_stall;
     phase_e enc_phase;
@@ -595,6 +596,7 @@ module wk_sched_tb;
     p.wb_phase = PhaseRecordWrite;
     p.wb_pending = 1'b0;
     p.wb_blips = 0;
+    p.soft_tail = 0;
     p.enc_cycles = 400;
     p.enc_stall = 1'b0;
     p.enc_phase = PhaseEncode;
@@ -639,6 +641,8 @@ module wk_sched_tb;
   bit wb_record_of[int];
   int wb_blips_left;
   int wb_blip_gap;
+  bit wb_record_sent;
+  int wb_record_done_cycle[int];
 
   assign wb.start_ready = rst_n && !wb_active;
   assign wb.busy = wb_active;
@@ -667,11 +671,13 @@ module wk_sched_tb;
 
   always @(posedge clk) begin
     wb.released <= 1'b0;
+    wb.record_done <= 1'b0;
     wb.done <= 1'b0;
     wb.waiting <= 1'b0;
     if (!rst_n) begin
       wb_active <= 1'b0;
       wb_issued <= 1'b0;
+      wb_record_sent <= 1'b0;
     end else if (wb.start_valid && wb.start_ready) begin
       int tag;
       tag = int'(wb.job.tag);
@@ -688,6 +694,10 @@ module wk_sched_tb;
       wb_aborting <= 1'b0;
       wb_blips_left <= plan[tag].wb_blips;
       wb_blip_gap <= 0;
+      // A read-out without a record ends its record part at the start
+      wb.record_done <= !wb.record;
+      wb_record_sent <= !wb.record;
+      if (!wb.record) wb_record_done_cycle[tag] = cycle;
       // Only a record write taken by the client can leave a retired record ID
       wb_issued <= !plan[tag].wb_refused && wb.record;
       wb_job <= wb.job;
@@ -729,11 +739,21 @@ module wk_sched_tb;
         buffer_tag[wb_buf] = -1;
         wb_read_out <= 1'b0;
         wb_left <= 40;
+      end else if (p.soft_tail > 0 && !wb_record_sent && !wb_aborting) begin
+        // Record writes answered, done soft_tail cycles later
+        wb.record_done <= 1'b1;
+        wb_record_sent <= 1'b1;
+        wb_record_done_cycle[int'(wb_job.tag)] = cycle;
+        wb_left <= p.soft_tail - 1;
       end else if (p.wb_stall && !wb_aborting) begin
         wb.waiting <= 1'b1;
         if (!stall_start.exists(key(int'(wb_job.qid), int'(wb_job.index))))
           stall_start[key(int'(wb_job.qid), int'(wb_job.index))] = cycle + 1;
       end else begin
+        if (!wb_record_sent) begin
+          wb.record_done <= 1'b1;
+          wb_record_done_cycle[int'(wb_job.tag)] = cycle;
+        end
         wb.done <= 1'b1;
         wb.done_status <= !(p.wb_error && !wb_aborting) ? StatusOk :
             (p.wb_phase == PhaseLlrRead) ? StatusDmaReadError : StatusDmaWriteError;
@@ -1412,9 +1432,72 @@ module wk_sched_tb;
     check(loads_started.exists(4113) && wb_done_cycle.exists(4112
           ) && loads_started[4113] > wb_done_cycle[4112],
           "a job of the process waits for a read-out that writes the record");
+
+    // Soft-output responses held long after the record's: the next job of the process
+    // loads at the end of the record part, and the record still waits for the soft output
+    p = crc_failed(300);
+    p.wb_cycles = 600;
+    p.soft_tail = 3000;
+    d = make_export(4114, 1024, 3000, 0);
+    d.pid = 8'd162;
+    d.harq = 1'b1;
+    post(0, d, p);
+    d = make_decode(4115, 1024, 3000, 1);
+    d.pid = 8'd162;
+    d.combine = 1'b1;
+    post(1, d, good(300));
+    wait_all();
+    check_all_done("interlock at the end of the record part");
+    $display("record part of 4114 ends %0d, read-out done %0d, load of 4115 %0d",
+             wb_record_done_cycle[4114], wb_done_cycle[4114], loads_started[4115]);
+    check(wb_record_of[4114] && wb_record_done_cycle.exists(4114) && wb_done_cycle.exists(4114
+          ) && wb_done_cycle[4114] > wb_record_done_cycle[4114] + 2900,
+          "soft output of 4114 answered long after its record writes");
+    check(loads_started.exists(4115
+          ) && loads_started[4115] - wb_record_done_cycle[4114] inside {[1 : 19]},
+          "a job of the process loads once the record part of the read-out has ended");
+    check(record_cycle.exists(4114) && record_cycle[4114] > wb_done_cycle[4114],
+          "record of 4114 after the end of its soft output");
   endtask
 
   // Soft-output export: errors, watchdog phases and their pause rules, and aborts
+  // End of the record part a few cycles before the end of a read-out, as the soft-buffer
+  // manager reports it after the header's response. The next job of the process was picked
+  // on the record part's end, so its load start must not meet a process that is held again
+  // when the read-out ends and its context waits one cycle for its record.
+  task automatic record_part_end();
+    desc_t d;
+    plan_t p;
+    for (int tail = 1; tail <= 4; tail++) begin
+      int first = 4118 + 2 * tail;
+      int next = first + 1;
+      int record_end;
+      p = crc_failed(300);
+      p.wb_cycles = 200;
+      p.soft_tail = tail;
+      d = make_decode(first, 1024, 3000, 0);
+      d.pid = 8'(180 + tail);
+      d.harq = 1'b1;
+      post(0, d, p);
+      d = make_decode(next, 1024, 3000, 1);
+      d.pid = 8'(180 + tail);
+      d.combine = 1'b1;
+      post(1, d, good(300));
+      wait_all();
+      check_all_done($sformatf("record part ending %0d cycles before the read-out", tail));
+      check(wb_record_of[first] && wb_record_done_cycle.exists(first) && wb_done_cycle.exists(first
+            ) && loads_started.exists(next) && record_cycle.exists(first), $sformatf(
+            "record part, read-out, load and record of the pair %0d, %0d", first, next));
+      record_end = wb_record_done_cycle[first];
+      check(wb_done_cycle[first] == record_end + tail, $sformatf(
+            "read-out of %0d ends %0d cycles after its record part", first, tail));
+      check(loads_started[next] - record_end inside {[1 : 19]}, $sformatf(
+            "%0d loads once the record part of %0d has ended", next, first));
+      check(record_cycle[first] > wb_done_cycle[first], $sformatf(
+            "record of %0d after the end of its read-out", first));
+    end
+  endtask
+
   task automatic export_faults();
     desc_t d;
     plan_t p;
@@ -2096,6 +2179,7 @@ module wk_sched_tb;
     // Soft-output export
     export_validation();
     export_flow();
+    record_part_end();
     export_faults();
 
     $display("longest stall-to-record latency %0d cycles with a 100-cycle window",

@@ -12,6 +12,7 @@ interface wk_wb_if;
 
   logic released;
 
+  logic record_done;
   logic done;
   status_e done_status;
   phase_e done_phase;
@@ -31,6 +32,7 @@ interface wk_wb_if;
       output buf_sel,
       output record,
       input released,
+      input record_done,
       input done,
       input done_status,
       input done_phase,
@@ -50,6 +52,7 @@ interface wk_wb_if;
       input buf_sel,
       input record,
       output released,
+      output record_done,
       output done,
       output done_status,
       output done_phase,

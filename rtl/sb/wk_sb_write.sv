@@ -64,6 +64,7 @@ module wk_sb_write
   logic ro_accepted;
   logic ro_ended;
   logic released_sent;
+  logic record_sent;
   logic words_done;
   logic abort_seen;
   logic drain_wait;
@@ -280,6 +281,7 @@ module wk_sb_write
       sb.so_abort <= 1'b0;
       rec_wr.stop <= 1'b0;
       wb.released <= 1'b0;
+      wb.record_done <= 1'b0;
       wb.done <= 1'b0;
       wb.done_status <= StatusOk;
       wb.done_phase <= PhaseNone;
@@ -289,6 +291,7 @@ module wk_sb_write
       ro_accepted <= 1'b0;
       ro_ended <= 1'b0;
       released_sent <= 1'b0;
+      record_sent <= 1'b0;
       words_done <= 1'b0;
       abort_seen <= 1'b0;
       drain_wait <= 1'b0;
@@ -298,6 +301,7 @@ module wk_sb_write
       sb.ro_abort <= 1'b0;
       sb.so_abort <= 1'b0;
       wb.released <= 1'b0;
+      wb.record_done <= 1'b0;
       wb.done <= 1'b0;
 
       // Errors of the read-out, kept until the job ends
@@ -330,6 +334,14 @@ module wk_sb_write
         words_done <= 1'b1;
       end
 
+      // End of the record part. Every path out of the record writes passes WbDone once
+      // their responses are in, while the soft output may still wait there. A read-out
+      // without a record ends its record part at the start.
+      if (!record_sent && (state == WbDone || (state == WbAddr && addr_valid && !job_record))) begin
+        wb.record_done <= 1'b1;
+        record_sent <= 1'b1;
+      end
+
       // Request handshake. A stopped write-back aborts a request that was taken and
       // withdraws one that was not, which the client refuses while both IDs are retired.
       if (rec_wr.req_valid && rec_wr.req_ready) begin
@@ -354,6 +366,7 @@ module wk_sb_write
           ro_accepted <= 1'b0;
           ro_ended <= 1'b0;
           released_sent <= 1'b0;
+          record_sent <= 1'b0;
           words_done <= 1'b0;
           abort_seen <= 1'b0;
           drain_wait <= 1'b0;

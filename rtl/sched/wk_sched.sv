@@ -520,8 +520,15 @@ module wk_sched
         buf_state[ctx_buf[wb_ctx]] <= BufFree;
       end
 
-      // Read-out over. A stopped one may leave retired record writes, which hold the
-      // process interlock through ctx_rec_hold.
+      // Record part of the read-out over. The interlock is released here rather than at
+      // wb.done, because the soft output's responses must not hold the next job of the
+      // process. A stopped one may leave retired record writes, which hold it through
+      // ctx_rec_hold.
+      if (wb_active && wb.record_done) begin
+        ctx_wb_record[wb_ctx] <= 1'b0;
+      end
+
+      // Read-out over
       if (wb_active && wb.done) begin
         ctx_wb_busy[wb_ctx] <= 1'b0;
         if (ctx_has_buf[wb_ctx]) begin

@@ -54,7 +54,6 @@ module wk_sched_select
   logic [NumCtx-1:0] ctx_uses_record;
   logic [NumCtx-1:0] ctx_live;
   logic [NumCtx-1:0] ctx_readout;
-  logic [NumCtx-1:0] ctx_soft_only;
   logic [NumCtx-1:0] ctx_held;
   logic [NumCtx-1:0] load_eligible;
   logic [NumCtx-1:0] ready_eligible;
@@ -106,18 +105,22 @@ module wk_sched_select
   // Process interlock. Only jobs that read or write their record take part: a job with
   // COMBINE or HARQ stays staged while an older one of its process is in flight, and a
   // stopped job keeps its process held, and its context taken, until its last record write
-  // has a response. A job whose decode has ended and whose read-out writes the soft output
-  // alone no longer holds its process.
+  // has a response. Once its decode has ended, a job holds its process only through the
+  // record part of its read-out, so a soft output alone, or one whose record part has ended,
+  // holds nothing.
+  //
+  // A context stays in CtxWriteback for one cycle after its read-out is done. Counting that
+  // cycle as in flight would take a released process back for a cycle, after a load of the
+  // next job was already picked, so we leave CtxWriteback out of the in-flight states here.
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
       ctx_pid[i] = ctx_job[i].pid;
       ctx_uses_record[i] = (ctx_job[i].opcode == OpDecode) &&
           (ctx_job[i].combine || ctx_job[i].harq);
       ctx_readout[i] = ctx_wb_need[i] || ctx_wb_busy[i];
-      ctx_soft_only[i] = ctx_readout[i] && !ctx_wb_record[i];
-      ctx_live[i] = (in_flight(ctx_state[i]) &&
-                     !(ctx_state[i] == CtxWriteback && ctx_soft_only[i])) || ctx_abort_load[i] ||
-          ctx_abort_dec[i] || (ctx_readout[i] && ctx_wb_record[i]) || ctx_rec_hold[i];
+      ctx_live[i] = ctx_abort_load[i] || ctx_abort_dec[i] || ctx_rec_hold[i] ||
+          (in_flight(ctx_state[i]) && ctx_state[i] != CtxWriteback) ||
+          (ctx_readout[i] && ctx_wb_record[i]);
       ctx_units[i] = ctx_abort_load[i] || ctx_abort_dec[i] || ctx_abort_enc[i] ||
           ctx_wb_need[i] || ctx_wb_busy[i] || ctx_rec_hold[i];
     end

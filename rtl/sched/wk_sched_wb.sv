@@ -1,9 +1,9 @@
 // Read-out dispatch of the scheduler. We start the oldest pending read-out (record
 // write-back, soft output or both), one at a time, stop it with its job or on its own
-// watchdog, and keep the process interlock of a stopped read-out held while its record
-// writes still wait on a retired AXI ID. A read-out that had no record write taken by the
-// client sets no hold, and neither does a soft output. The record write client only shows
-// whether any of its IDs is retired, so every hold clears together once none is.
+// watchdog, and keep the process interlock of a stopped read-out held past its record part
+// while its record writes wait on a retired AXI ID. A read-out that had no record write taken
+// by the client sets no hold, nor does a soft output. The client only shows whether any of
+// its IDs is retired, so every hold clears together once none is.
 module wk_sched_wb
   import wk_pkg::*;
 (
@@ -99,7 +99,7 @@ module wk_sched_wb
   always_ff @(posedge clk) begin
     if (!rst_n || !wb.retired) begin
       ctx_rec_hold <= '0;
-    end else if (active && wb.done && abort_sent && wb.issued && ctx_wb_record[ctx]) begin
+    end else if (active && wb.record_done && abort_sent && wb.issued && ctx_wb_record[ctx]) begin
       ctx_rec_hold[ctx] <= 1'b1;
     end
   end

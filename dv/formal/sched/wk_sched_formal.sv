@@ -51,6 +51,7 @@ module wk_sched_formal
     // Soft-buffer manager
     input logic       wb_ready,
     input logic       wb_release,
+    input logic       wb_record_end,
     input logic       wb_end,
     input logic [7:0] wb_status,
     input logic       wb_soft_phase,
@@ -298,25 +299,31 @@ module wk_sched_formal
     end
   end
 
-  // Soft-buffer manager: one read-out at a time, which ends at most once, then done
+  // Soft-buffer manager: one read-out at a time, which ends at most once, then done. Its
+  // record part ends once, at any time up to done.
   logic wb_busy;
   logic wb_released_sent;
+  logic wb_record_sent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb_busy <= 1'b0;
       wb_released_sent <= 1'b0;
+      wb_record_sent <= 1'b0;
     end else if (wb.start_valid && wb.start_ready) begin
       wb_busy <= 1'b1;
       wb_released_sent <= 1'b0;
+      wb_record_sent <= 1'b0;
     end else begin
       if (wb.released) wb_released_sent <= 1'b1;
+      if (wb.record_done) wb_record_sent <= 1'b1;
       if (wb.done) wb_busy <= 1'b0;
     end
   end
 
   assign wb.start_ready = wb_ready && !wb_busy;
   assign wb.released = wb_release && wb_busy && !wb_released_sent;
+  assign wb.record_done = (wb_record_end || wb_end) && wb_busy && !wb_record_sent;
   assign wb.done = wb_end && wb_busy;
   assign wb.done_status = status_e'(wb_status);
   assign wb.done_phase = wb_soft_phase ? PhaseSoftOutput : PhaseRecordWrite;
@@ -402,11 +409,14 @@ module wk_sched_formal
   assign ctx_state = u_dut.ctx_state;
   assign ctx_has_buf = u_dut.ctx_has_buf;
   assign ctx_buf = u_dut.ctx_buf;
-  // A read-out that writes the soft output alone holds no process, nor does its job once
-  // the decode result is in
+  // A read-out that writes the soft output alone, or whose record part has ended, holds no
+  // process, nor does its job once the decode result is in
+  logic [NumCtx-1:0] record_closed;
+
   assign soft_only = (u_dut.ctx_wb_need | u_dut.ctx_wb_busy) & ~u_dut.ctx_wb_record;
   for (genvar i = 0; i < NumCtx; i++) begin : g_soft
-    assign soft_job[i] = u_dut.ctx_job[i].export_soft && !u_dut.ctx_wb_record[i];
+    assign soft_job[i] = (u_dut.ctx_job[i].export_soft || record_closed[i]) &&
+        !u_dut.ctx_wb_record[i];
   end
   assign ctx_stuck = u_dut.ctx_abort_load | u_dut.ctx_abort_dec |
       ((u_dut.ctx_wb_need | u_dut.ctx_wb_busy) & u_dut.ctx_wb_record) | u_dut.ctx_rec_hold;
@@ -484,6 +494,17 @@ module wk_sched_formal
       .own_ctx         (own_ctx),
       .enc_holds       (enc_holds)
   );
+
+  // End of the record part of each context's read-out, kept until the context is free
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumCtx; i++) begin
+      if (!rst_n || ctx_state[i] == CtxFree) begin
+        record_closed[i] <= 1'b0;
+      end else if (wb.record_done && wb_run && int'(wb_run_ctx) == i) begin
+        record_closed[i] <= 1'b1;
+      end
+    end
+  end
 
   function automatic logic job_state(input logic [3:0] state);
     return state != CtxFree && state != CtxFetch && state != CtxStaged;
@@ -569,10 +590,18 @@ module wk_sched_formal
   // process after a stop
   logic [NumCtx-1:0] wb_busy_q;
   logic [NumCtx-1:0] rec_hold_q;
+  logic [NumCtx-1:0] wb_record_q;
+  logic record_done_q;
+  logic [CtxWidth-1:0] record_ctx_q;
+  logic run_q;
 
   always_ff @(posedge clk) begin
-    wb_busy_q  <= u_dut.ctx_wb_busy;
+    wb_busy_q <= u_dut.ctx_wb_busy;
     rec_hold_q <= u_dut.ctx_rec_hold;
+    wb_record_q <= u_dut.ctx_wb_record;
+    record_done_q <= wb.record_done && wb_run;
+    record_ctx_q <= wb_run_ctx;
+    run_q <= rst_n;
   end
 
   always_comb begin
@@ -586,7 +615,12 @@ module wk_sched_formal
           assert (buf_state[ctx_buf[i]] == BufWriteback);
         end
         if (!init && wb_busy_q[i] && !u_dut.ctx_wb_busy[i]) assert (!ctx_has_buf[i]);
-        if (!init && !rec_hold_q[i] && u_dut.ctx_rec_hold[i]) assert (u_dut.ctx_wb_record[i]);
+        if (!init && !rec_hold_q[i] && u_dut.ctx_rec_hold[i]) assert (wb_record_q[i]);
+
+        // The record part is open from the read-out's start to its reported end
+        if (run_q && wb_busy_q[i] && wb_record_q[i] && !(record_done_q && int'(record_ctx_q) == i))
+          assert (u_dut.ctx_wb_record[i]);
+        if (run_q && record_done_q && int'(record_ctx_q) == i) assert (!u_dut.ctx_wb_record[i]);
       end
     end
   end
