@@ -65,6 +65,7 @@ module wk_sched_miter
     // Write-back
     input logic    wb_start_ready,
     input logic    wb_released,
+    input logic    wb_record_done,
     input logic    wb_done,
     input status_e wb_done_status,
     input phase_e  wb_done_phase,
@@ -227,6 +228,7 @@ module wk_sched_miter
 
   assign wb_gold.start_ready = wb_start_ready;
   assign wb_gold.released = wb_released;
+  assign wb_gold.record_done = wb_record_done;
   assign wb_gold.done = wb_done;
   assign wb_gold.done_status = wb_done_status;
   assign wb_gold.done_phase = wb_done_phase;
@@ -301,6 +303,7 @@ module wk_sched_miter
 
   assign wb_mutant.start_ready = wb_start_ready;
   assign wb_mutant.released = wb_released;
+  assign wb_mutant.record_done = wb_record_done;
   assign wb_mutant.done = wb_done;
   assign wb_mutant.done_status = wb_done_status;
   assign wb_mutant.done_phase = wb_done_phase;

@@ -50,6 +50,7 @@ module wk_sb_write_miter
   typedef struct packed {
     logic start_ready;
     logic released;
+    logic record_done;
     logic done;
     status_e done_status;
     phase_e done_phase;
@@ -169,6 +170,7 @@ module wk_sb_write_miter
   assign plain = '{
       start_ready: wb_plain.start_ready,
       released: wb_plain.released,
+      record_done: wb_plain.record_done,
       done: wb_plain.done,
       done_status: wb_plain.done_status,
       done_phase: wb_plain.done_phase,
@@ -207,6 +209,7 @@ module wk_sb_write_miter
   assign replaced = '{
       start_ready: wb_replaced.start_ready,
       released: wb_replaced.released,
+      record_done: wb_replaced.record_done,
       done: wb_replaced.done,
       done_status: wb_replaced.done_status,
       done_phase: wb_replaced.done_phase,
@@ -259,6 +262,7 @@ module wk_sb_write_miter
       (u_plain.ro_accepted == u_replaced.ro_accepted) &&
       (u_plain.ro_ended == u_replaced.ro_ended) &&
       (u_plain.released_sent == u_replaced.released_sent) &&
+      (u_plain.record_sent == u_replaced.record_sent) &&
       (u_plain.words_done == u_replaced.words_done) &&
       (u_plain.abort_seen == u_replaced.abort_seen) &&
       (u_plain.drain_wait == u_replaced.drain_wait) && (u_plain.status == u_replaced.status) &&
@@ -279,6 +283,7 @@ module wk_sb_write_miter
       (u_plain.u_addr.sum_lo == u_replaced.u_addr.sum_lo) &&
       (u_plain.u_addr.addr == u_replaced.u_addr.addr) &&
       (wb_plain.released == wb_replaced.released) && (wb_plain.done == wb_replaced.done) &&
+      (wb_plain.record_done == wb_replaced.record_done) &&
       (wb_plain.done_status == wb_replaced.done_status) &&
       (wb_plain.done_phase == wb_replaced.done_phase) &&
       (sb_plain.ro_stop == sb_replaced.ro_stop) && (sb_plain.so_abort == sb_replaced.so_abort) &&
