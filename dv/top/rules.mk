@@ -132,6 +132,11 @@ TOP_CI_RUNS += se_write_errors:601:8 se_write_errors:602:2 se_read_error:603:8 s
 	se_global_reset:613:2 se_walk_repeat:614:8 se_readout_long:622:8 se_readout_long:623:2 \
 	se_random:615:8 se_random:616:8 se_random:617:2 \
 	se_random_errors:618:8 se_random_errors:619:8 se_random_errors:620:2
+
+# Process interlock of a job that exports and writes its record back, with its soft output
+# held past the record, and with its record held
+TOP_CI_RUNS += se_interlock:631:8 se_interlock:632:2
+
 TOP_PERF_RUNS += se_perf_6144:31:8 se_perf_512:32:8 se_db_perf_6144:33:8 se_db_perf_512:34:8 \
 	se_lm_perf_6144:35:8 se_lm_perf_512:36:8 se_lm_db_perf_6144:37:8 se_lm_db_perf_512:38:8 \
 	se_wb_perf_6144:39:8 se_perf_measure_6144:40:2 se_perf_measure_512:41:2 \

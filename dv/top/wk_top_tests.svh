@@ -40,6 +40,7 @@ task run_test(input string name);
       if (!found) run_test_se(name, found);
       if (!found) run_test_se_fault(name, found);
       if (!found) run_test_se_abort(name, found);
+      if (!found) run_test_se_interlock(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -60,6 +61,7 @@ endtask
 `include "wk_top_tests_se.svh"
 `include "wk_top_tests_se_fault.svh"
 `include "wk_top_tests_se_abort.svh"
+`include "wk_top_tests_se_interlock.svh"
 
 // Common tasks
 
