@@ -454,9 +454,13 @@ below, and the proof wrapper holds the same ones as immediate assertions.
        decode, a due or running read-out that writes the record, held record
        writes of a stopped read-out, or a unit in the track still holds its
        job. An export job whose decode result is in and whose read-out writes
-       the soft output alone is not past staging, because the interlock does
-       not wait for a soft output.
-     - ``a_interlock_pair``
+       the soft output alone, or whose read-out has ended its record part, is
+       not past staging, because the interlock does not wait for a soft
+       output. The scheduler keeps a read-out's record part open from its
+       start to the end that the soft-buffer manager reports, and closed
+       after it (the harness reports that end once, at any time up to the
+       read-out's end).
+     - ``a_interlock_pair``, ``a_record_open``, ``a_record_closed``
 
 The descriptor fetch takes ten cycles per descriptor, so the real fetch
 stages a second job only after about twenty steps. A reachability run with

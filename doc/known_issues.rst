@@ -320,9 +320,7 @@ Weaknesses
        jobs of se_combine, every combining job built through export_harq, and
        random combining jobs without a write-back. Random combining jobs that
        write back have their saturated bytes checked against the model like
-       every other byte, but they are not counted. At the ports, se_writeback
-       checks only that the next job of the process reads its record within
-       200 cycles of the end of the soft output.
+       every other byte, but they are not counted.
    * - size of the scheduler's top module
      - wk_sched.sv holds about 720 lines, past the split at about 600 lines
        of logic that the team's style sets.
@@ -332,14 +330,3 @@ Weaknesses
        16 macros at full size and 36 at two decoders, and rate recovery's
        store gains eight export banks. No layout of release 1.3 was run, and
        the whole block at two decoders may need a larger die (syn/README.rst).
-   * - HARQ interlock held by a soft output
-     - The interface specification says that the interlock does not wait for
-       a soft output. A job that exports and also writes its record back
-       releases its process only when its whole read-out is over, soft
-       output included, so a slow or held soft-output response holds the
-       next job of the process, for at most the read-out's watchdog window.
-       An export without a write-back holds nothing. A release at the end of
-       the record part, reported by the soft-buffer write-back, was built and
-       taken back, because the scheduler checker's interlock assertion failed
-       with it in harq_torn, db_harq_torn, db_errors and lm_db_errors (make
-       test-top), which was not understood in time.

@@ -258,10 +258,12 @@ start and says whether the read-out writes the HARQ record, and
 ``job.export_soft`` whether it writes the soft output, so an export job whose
 decode passed its CRC, or that has no HARQ, starts a read-out with ``record``
 low. Such an export-only read-out writes no record payload and no header, and
-``issued`` stays low. ``done`` now waits for the soft output's last response as
-well as the record's, and ``done_phase`` gives the phase of a failed read-out
-with ``done_status``. ``pending`` is high while the soft output has a request
-open or bursts without a response, and ``waiting_phase`` names the stream that
+``issued`` stays low. ``record_done`` pulses once the record part of the
+read-out is over (the scheduler below). ``done`` waits for the soft output's
+last response as well as the record's, and ``done_phase`` gives the phase of
+a failed read-out with ``done_status``. ``pending`` is high while the soft
+output has a request open or bursts without a response, and
+``waiting_phase`` names the stream that
 the read-out waits on while ``waiting`` is high:
 
 =========================================  =====  ==========================
@@ -409,8 +411,9 @@ and keeps phase 5. A job stopped by an error or a
 reset skips a write-back that has not started and aborts one that has. The
 aborted write-back ends as soon as the record write client is idle, so the
 next write-back, of any process, starts on the client's other AXI ID. When
-``wb.issued`` and ``wb.retired`` are both high at the aborted write-back's
-``done``, some of its record writes may still wait for their responses, and
+``wb.issued`` and ``wb.retired`` are both high when the aborted write-back
+reports the end of its record part (``wb.record_done``), some of its record
+writes may still wait for their responses, and
 the scheduler sets the context's record-write hold (``ctx_rec_hold``). The
 context then stays in use, holding the process interlock and its queue's
 reset, until ``wb.retired`` falls. A write-back that ends normally sets no
@@ -436,10 +439,23 @@ record writes. The check uses
 the age matrix that orders every pick, so a retransmission never loads
 before the packet it retransmits. A job whose decode has ended and whose
 read-out writes the soft output alone (record bit clear) no longer holds its
-process. A job that exports and writes back holds it until its whole
-read-out is over, soft output included, as a plain write-back does, so there
-the next packet of the process does wait for the soft output, against the
-interface specification (known issues).
+process. A job that exports and writes back holds it only until the record
+part of its read-out is over. The soft-buffer manager pulses
+``wb.record_done`` when no record write is left to issue and every one it
+issued has its response, the header included, and for a read-out without a
+record at its start. The scheduler clears the context's record bit there,
+so held soft-output responses never hold the next job of the process, while
+the completion still waits for ``wb.done``. A stopped read-out reports the
+end of its record part when the record write client is idle, and takes its
+hold on retired record IDs (``ctx_rec_hold``) in that cycle.
+
+Once its decode result is in, a context holds its process only through the
+record part of its read-out or its record-write hold, so ``CtxWriteback``
+is left out of the in-flight states of the interlock. The context stays in
+``CtxWriteback`` for one cycle after ``wb.done`` before it moves to
+``CtxRecord``. Counting that cycle would hold a process again for one cycle
+after the end of the record part had released it, and a load of the next
+job that was picked at the release would start into that held cycle.
 
 Validation in ``wk_sched_fetch`` takes EXPORT (word 0 bit 14) and SOFT_ADDR
 (words 8 and 9) into the checks of the field codes 1 to 11. Words 8 and 9 are

@@ -1149,6 +1149,19 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      than shortly after the read-out ended. A K=6144 read-out on slow,
      reordering memory then outlasts a watchdog window while its responses
      keep coming, and must not time out.
+   - se_interlock (seed 631, and 632 with two decoders): for each code, a
+     failed HARQ decode with EXPORT at K=1088 and E=2K, and behind it on the
+     same queue the next job of its process, which combines with the record.
+     First the response of the last soft-output burst is held for 5,000
+     cycles. The next job must read its record after the header's response
+     and before the held response returns, and the older job's completion
+     must be written after that response. Then the first payload burst of
+     the record is held instead, and the next job must read its record only
+     after the header, which is answered after the held burst. The watchdog
+     window is raised to 20,000 cycles, so neither hold ends a job. In make
+     test-top the next job read its record 17 to 19 cycles after the
+     header's response, and 4,400 to 4,800 cycles before the held
+     soft-output response returned.
    - se_validation, also with two decoders: field code 11 for EXPORT on
      encodes of either code, SOFT_ADDR without EXPORT and word 9 bits 31:16
      as reserved bits (code 7), SOFT_ADDR + E - 1 one byte past 2^48 - 1
@@ -1304,21 +1317,26 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      redundancy version and both codes, with and without combining and with
      the record stream beside the export or alone, the read-out time at
      K=6144 against Ncb/8, a soft-output error, a burst read error and a
-     record stop, and aborts in mid-walk. The scheduler bench (3,265 checks
+     record stop, and aborts in mid-walk. The scheduler bench (3,395 checks
      in all) adds the validation of EXPORT and SOFT_ADDR in the order of the
      field codes, buffer ownership through the read-out, completion order,
      the interlock (an export without a record leaves its process free, one
-     with a write-back holds it), errors and the phase 5 precedence, the
-     watchdog in each read-out phase with and without the soft output
-     requested, and queue and global resets in a read-out.
-   - ``make test-sb`` (588 checks with eight decoders and 593 with two):
+     with a write-back holds it until the end of its record part, also with
+     its soft output answered 3,000 cycles later and with a read-out that
+     ends one to four cycles after its record part), errors and the phase 5
+     precedence, the watchdog in each read-out phase with and without the
+     soft output requested, and queue and global resets in a read-out.
+   - ``make test-sb`` (590 checks with eight decoders and 595 with two):
      export alone and with write-back, combining exports, the saturating
      combined LLR of the interface specification, a refused record, faults
      at K=8192 (a soft-output error on the first and on a late burst, a
      record error in a shared read-out, both at once, and a burst read
      error) with the status, the phase, no byte handed to a client after its
      stop and the time from the error response to ``done``, which was 9 to
-     110 cycles, aborts in mid-walk and held soft-output responses. A shared
+     110 cycles, aborts in mid-walk and held soft-output responses. With
+     the soft output's responses held 2,000 cycles, the record part of a
+     shared read-out must end with its header answered and the soft output
+     still pending, and ``done`` must come only once they are released. A shared
      read-out at K=256 whose record and soft-output responses are both held
      is aborted after its walk, and must end within 200 cycles with both IDs
      retired (it ended after 5).
@@ -1403,17 +1421,11 @@ stay bit-exact. The DPI smoke test runs 490 checks.
    They were added after the coverage run of the Results below, so no run
    of the whole suite has measured them yet.
 
-Some things are not seen at the ports. se_writeback checks that the next
-job of a process reads its record after the older job's header has its
-response and within 200 cycles of the end of the older job's soft output,
-which the block meets because it holds the process until the whole read-out
-is over (known issues); it does not check the release at the record's end
-that the interface specification asks for.
-The burst-read counts leave out the lines at the ends of a burst and at the
-split between its pieces, which both pieces may read. A TIMEOUT behind two
-held soft-output responses that never issued a soft-output burst still
-carries WRITES_PENDING, as the rule of the interface specification reads
-literally, and se_two_held checks it.
+Some things are not seen at the ports. The burst-read counts leave out the
+lines at the ends of a burst and at the split between its pieces, which both
+pieces may read. A TIMEOUT behind two held soft-output responses that never
+issued a soft-output burst still carries WRITES_PENDING, as the rule of the
+interface specification reads literally, and se_two_held checks it.
 
 Design review
 -------------
