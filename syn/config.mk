@@ -33,5 +33,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Supply grid, and rows and macros kept clear of its straps
+export PDN_TCL = $(SYN_CONFIG_DIR)/pnr_grid.tcl
+export TAPCELL_TCL = $(SYN_CONFIG_DIR)/pnr_tapcell.tcl
+
 export HOLD_SLACK_MARGIN ?= 0
 export SETUP_SLACK_MARGIN ?= 0
