@@ -14,8 +14,8 @@ fail() {
   exit 1
 }
 
-for file in "$logs/2_1_floorplan.log" "$logs/6_report.log" "$reports/corner_slack.txt" \
-  "$reports/5_route_drc.rpt" "$work/pnr_wiring.log" "$work/eq/report.json"; do
+for file in "$logs/2_1_floorplan.log" "$logs/2_4_floorplan_pdn.log" "$logs/6_report.log" \
+  "$reports/corner_slack.txt" "$reports/5_route_drc.rpt" "$work/pnr_wiring.log" "$work/eq/report.json"; do
   [[ -f $file ]] || fail "missing $file"
 done
 
@@ -52,6 +52,17 @@ slack() {
   echo "$value"
 }
 
+# Supply grid: vias that pdngen removed (PDN-0195, with their count) and
+# crossings where it placed none (PDN-0110)
+pdn_log=$logs/2_4_floorplan_pdn.log
+grep -q 'LPN-0001\] pdngen:' "$pdn_log" || fail "pdngen did not finish in $pdn_log"
+if grep 'PDN-0195' "$pdn_log" | grep -qv 'Removing [0-9][0-9]* via(s) between'; then
+  fail "cannot read a PDN-0195 line of $pdn_log"
+fi
+grid_vias_removed=$(sed -n 's/.*PDN-0195\] Removing \([0-9][0-9]*\) via(s) between.*/\1/p' "$pdn_log" |
+  awk '{ total += $1 } END { print total + 0 }')
+grid_via_spots_missing=$(grep -c 'PDN-0110\] No via inserted between' "$pdn_log" || true)
+
 faults=$(sed -n 's/^wiring faults: \([0-9][0-9]*\)$/\1/p' "$work/pnr_wiring.log")
 [[ -n $faults ]] || fail "no wiring fault count in pnr_wiring.log"
 drc=$(grep -c 'violation type' "$reports/5_route_drc.rpt" || true)
@@ -74,6 +85,8 @@ read -r eq_verdict eq_exit eq_wall <<< "$eq"
   for key in setup_wns_WC setup_wns_BC hold_wns_WC hold_wns_BC; do
     echo "$key $(slack $key)"
   done
+  echo "grid_vias_removed $grid_vias_removed"
+  echo "grid_via_spots_missing $grid_via_spots_missing"
   echo "router_drc $drc"
   echo "wiring_faults $faults"
   echo "equivalence $eq_verdict exit $eq_exit"
