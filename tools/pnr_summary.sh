@@ -14,8 +14,9 @@ fail() {
   exit 1
 }
 
-for file in "$logs/2_1_floorplan.log" "$logs/2_4_floorplan_pdn.log" "$logs/6_report.log" \
-  "$reports/corner_slack.txt" "$reports/5_route_drc.rpt" "$work/pnr_wiring.log" "$work/eq/report.json"; do
+for file in "$logs/2_1_floorplan.log" "$logs/2_4_floorplan_pdn.log" "$logs/5_1_grt.log" \
+  "$logs/6_report.log" "$reports/corner_slack.txt" "$reports/5_route_drc.rpt" \
+  "$work/pnr_wiring.log" "$work/eq/report.json"; do
   [[ -f $file ]] || fail "missing $file"
 done
 
@@ -59,9 +60,15 @@ grep -q 'LPN-0001\] pdngen:' "$pdn_log" || fail "pdngen did not finish in $pdn_l
 if grep 'PDN-0195' "$pdn_log" | grep -qv 'Removing [0-9][0-9]* via(s) between'; then
   fail "cannot read a PDN-0195 line of $pdn_log"
 fi
-grid_vias_removed=$(sed -n 's/.*PDN-0195\] Removing \([0-9][0-9]*\) via(s) between.*/\1/p' "$pdn_log" |
-  awk '{ total += $1 } END { print total + 0 }')
+grid_vias_removed=$(sed -n 's/.*PDN-0195\] Removing \([0-9][0-9]*\) via(s) between.*/\1/p' \
+  "$pdn_log" | awk '{ total += $1 } END { print total + 0 }')
 grid_via_spots_missing=$(grep -c 'PDN-0110\] No via inserted between' "$pdn_log" || true)
+
+# Nets of the global route, all of which the detailed router wires when
+# check_wiring finds no fault
+routed_nets=$(sed -n 's/.*GRT-0014\] Routed nets: \([0-9][0-9]*\)$/\1/p' "$logs/5_1_grt.log" |
+  tail -1)
+[[ -n $routed_nets ]] || fail "no count of routed nets in 5_1_grt.log"
 
 faults=$(sed -n 's/^wiring faults: \([0-9][0-9]*\)$/\1/p' "$work/pnr_wiring.log")
 [[ -n $faults ]] || fail "no wiring fault count in pnr_wiring.log"
@@ -87,6 +94,7 @@ read -r eq_verdict eq_exit eq_wall <<< "$eq"
   done
   echo "grid_vias_removed $grid_vias_removed"
   echo "grid_via_spots_missing $grid_via_spots_missing"
+  echo "routed_nets $routed_nets"
   echo "router_drc $drc"
   echo "wiring_faults $faults"
   echo "equivalence $eq_verdict exit $eq_exit"
