@@ -142,11 +142,13 @@ Weaknesses
      - The fast-corner timing of every layout skips one group of A-to-Y arcs
        of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
        and the linked slow library lacks, so paths through those arcs are
-       not timed at BC. The power grid of the whole block at two decoders
-       drops 742 vias along two VSS stripes and places none at 60 more
-       spots between M4 and M5, and no IR-drop analysis was run. The DMA
-       layout is of release 1.1, whose RTL did not change
-       (syn/README.rst).
+       not timed at BC. The supply grid of the whole block at two decoders
+       still removes 24 vias at four spots, all between M5 and M6 at the
+       ends of short M5 straps that the grid adds over a narrow macro or a
+       small row pocket (``make pnr PNR_UNIT=fec2``). The
+       SISO array and the DMA have none, now that the row cut keeps macro
+       pin ends and row ends clear of the M5 straps. No IR-drop analysis
+       was run (syn/README.rst).
    * - equivalence time of the SISO array
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
@@ -328,5 +330,9 @@ Weaknesses
      - The export trees add about a quarter to the SISO array (``make
        synth-siso``, 230,628 cells against 184,255), the export area adds
        16 macros at full size and 36 at two decoders, and rate recovery's
-       store gains eight export banks. No layout of release 1.3 was run, and
-       the whole block at two decoders may need a larger die (syn/README.rst).
+       store gains eight export banks. At the same 45% utilization the die
+       of the whole block at two decoders grows from 466.4 to 531.1 um
+       square and that of the SISO array from 172.8 to 186.5 um square. All
+       three layouts of release 1.3 route clean with no negative slack at
+       either corner and are proved equal to their RTL (``make pnr``,
+       syn/README.rst).
