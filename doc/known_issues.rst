@@ -143,12 +143,11 @@ Weaknesses
        of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
        and the linked slow library lacks, so paths through those arcs are
        not timed at BC. The supply grid of the whole block at two decoders
-       still removes 24 vias at four spots, all between M5 and M6 at the
-       ends of short M5 straps that the grid adds over a narrow macro or a
-       small row pocket (``make pnr PNR_UNIT=fec2``). The
-       SISO array and the DMA have none, now that the row cut keeps macro
-       pin ends and row ends clear of the M5 straps. No IR-drop analysis
-       was run (syn/README.rst).
+       still removes 14 vias at two spots, between M2 and M5 at the ends of
+       two short M5 straps that the grid adds over narrow macros (``make
+       pnr PNR_UNIT=fec2``). The SISO array and the DMA have none, now that
+       the row cut keeps macro pin ends and row ends clear of the M5
+       straps. No IR-drop analysis was run (syn/README.rst).
    * - equivalence time of the SISO array
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
