@@ -299,9 +299,9 @@ Weaknesses
        byte. That run covers one write-back of each code at K=256 and one
        export of each code at K=512, not the random export traffic of the
        RTL runs, and the netlist at eight decoders was not run at gate
-       level. The scoreboard's byte compare lets an unknown byte pass, so
-       gate_export compares every output, written-back record and soft byte
-       of its jobs itself (syn/README.rst, Gate level).
+       level. The scoreboard compares bytes and completion words with
+       ``!==``, and gate_export also compares every output, written-back
+       record and soft byte of its jobs itself (syn/README.rst, Gate level).
    * - WRITES_PENDING behind held soft-output responses
      - A job that times out in phase 10 carries WRITES_PENDING, as the
        interface specification states, also when it waited behind two held
