@@ -322,9 +322,12 @@ Weaknesses
        random combining jobs without a write-back. Random combining jobs that
        write back have their saturated bytes checked against the model like
        every other byte, but they are not counted.
-   * - size of the scheduler's top module
-     - wk_sched.sv holds about 720 lines, past the split at about 600 lines
-       of logic that the team's style sets.
+   * - size of two top modules
+     - wk_rate_recovery.sv holds 653 lines of logic (746 in all) and
+       wk_sched.sv 612 (720 in all), past the split at about 600 lines of
+       logic that the team's style sets. Splitting them would move lines
+       that mutant rows and coverage exclusions point at, and was left for
+       a later release.
    * - area of the export
      - The export trees add about a quarter to the SISO array (``make
        synth-siso``, 230,628 cells against 184,255), the export area adds
