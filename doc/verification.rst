@@ -15,12 +15,13 @@ assertions.
 
 On top of simulation, the FIFO, the completion slots and the fetch arbiter are
 proved formally, and the DMA reads and writes and the scheduler's buffer
-ownership to a bound (see Formal proofs). Fifty-one one-line RTL faults are
+ownership to a bound (see Formal proofs). Sixty-six one-line RTL faults are
 run against the tests (``make mutants``), ten of them on lines of the
-double-binary code. Of the 51, 42 are killed and the other 9 are proved
-equivalent by tools (``make mutants-equiv``), so none is waived: M42, M43 and
-M51 by matching the two copies with Yosys, and M03, M06, M09, M41, M44 and
-M47 by SymbiYosys miters that hold the design and the mutant side by side and
+double-binary code and fifteen on lines that releases 1.1 to 1.3 added or
+changed. Of the 66, 55 are killed and the other 11 are proved equivalent by
+tools (``make mutants-equiv``), so none is waived: M42, M43, M51 and M63 by
+matching the two copies with Yosys, and M03, M06, M09, M41, M44, M47 and M60
+by SymbiYosys miters that hold the design and the mutant side by side and
 prove every output equal by induction. Where the fault's effect leaves its
 unit (M03, M09 and M41), further proofs and structural checks of the block
 show that the rest of the block cannot see it (dv/mutants/README.rst).
@@ -1562,9 +1563,10 @@ Results
 ~~~~~~~
 
 One ``make coverage`` inside the ``make ci`` of a clean clone of main on
-eight cores ran all 182 coverage runs (167 top-level, 12 unit and three DMA
-seeds), with 181 passing and db_loopback_rv12 reported as KNOWN, and reached
-every cover point. Its report gives the figures below.
+eight cores, on the release 1.3 RTL, ran all 231 coverage runs (215
+top-level, 13 unit and three DMA seeds), with 230 passing and
+db_loopback_rv12 reported as KNOWN, and reached every cover point. Its
+report gives the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1578,7 +1580,7 @@ every cover point. Its report gives the figures below.
      - 100.0% (20/20)
    * - ``rtl/dma``
      - 100.0% (76/76)
-     - 100.0% (114/114)
+     - 100.0% (118/118)
    * - ``rtl/enc``
      - 98.3% (117/119)
      - 99.5% (185/186)
@@ -1589,8 +1591,8 @@ every cover point. Its report gives the figures below.
      - 99.1% (105/106)
      - 100.0% (136/136)
    * - ``rtl/mem``
-     - 100.0% (37/37)
-     - 100.0% (70/70)
+     - 100.0% (44/44)
+     - 100.0% (74/74)
    * - ``rtl/pkg``
      - 100.0% (1/1)
      - no branches
@@ -1598,29 +1600,23 @@ every cover point. Its report gives the figures below.
      - 100.0% (142/142)
      - 99.4% (153/154)
    * - ``rtl/rr``
-     - 100.0% (129/129)
-     - 97.8% (219/224)
+     - 99.4% (166/167)
+     - 97.4% (302/310)
    * - ``rtl/sb``
-     - 98.2% (56/57)
-     - 96.8% (122/126)
+     - 97.0% (64/66)
+     - 96.6% (143/148)
    * - ``rtl/sched``
      - 100.0% (101/101)
-     - 96.7% (178/184)
+     - 96.9% (186/192)
    * - ``rtl/siso``
-     - 100.0% (80/80)
-     - 100.0% (146/146)
+     - 100.0% (85/85)
+     - 98.7% (154/156)
    * - total
-     - 99.5% (956/961)
-     - 98.7% (1478/1498)
+     - 99.3% (1013/1020)
+     - 98.4% (1606/1632)
 
-Nineteen exclusions remove 63 points, and all 130 cover points are hit.
-Four more branches are hit than in release 1.2, among them the held LLR
-request of rate recovery and the chunk cut at a column
-end in the walk.
-
-These figures are of release 1.2. The coverage of release 1.3, with the
-export runs and the 19 cover points of the soft-output export, is given by
-the clean-clone run in the README.
+Nineteen exclusions remove 63 points, and all 149 cover points are hit, the
+19 of the soft-output export among them.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~

@@ -17,15 +17,14 @@ instead an 8-state double-binary tail-biting code for the job, encode or
 decode (RSC 15 with redundancy 13 and 11 over couples, circulation states,
 a couple interleaver with its own table bank, no tail bits).
 
-This is release 1.2 with the soft-output export of release 1.3 added, and
-CAPS already reads the release 1.3 value (0x13803408). A decode job can now
-write the extrinsic LLR of every position of its burst back to memory for an
-iterative demapper. Release 1.2 added log-MAP correction as a run-time option
-of each decode job to release 1.1, which added the double-binary code and
-confined a response that memory holds to the job it belongs to. The sign-off
-runs of release 1.3 (layouts, gate level, mutants on the new lines) have not
-been made yet. Every unit is built and tested as listed below, and what is
-missing, fails or is weak is in `doc/known_issues.rst`.
+This is release 1.3. It adds the soft-output export to release 1.2: a decode
+job can write the extrinsic LLR of every position of its burst back to
+memory for an iterative demapper. Release 1.2 added log-MAP correction as a
+run-time option of each decode job to release 1.1, which added the
+double-binary code and confined a response that memory holds to the job it
+belongs to. CAPS reads 0x13803408 (0x13803402 at two decoders). Every unit is
+built and tested as listed below, and what fails, is missed or is weak is in
+`doc/known_issues.rst`.
 
 ```
             AXI4-Lite                                          irq[3:0]
@@ -90,7 +89,7 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 213 runs on fixed seeds, 160 of the full build and 53
+  (`make test-top`, 215 runs on fixed seeds, 161 of the full build and 54
   of the two-decoder build, with HARQ, encode and export jobs, both codes
   and both decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
@@ -187,21 +186,34 @@ outstanding budget, which wait for memory to answer.
   changed. The export areas of the two input buffers sit on platform macros
   beside the channel LLR banks, and rate recovery's read-out walk feeds the
   record write-back and a fifth DMA write client (IDs 8 and 9) from one
-  walk. Every write client now stops at its first error response.
+  walk. Every write client stops at its first error response, and an abort
+  ends a read-out in any of its states, also one that waits only for held
+  soft-output responses after its walk.
+- The HARQ interlock ends with the record part of a read-out, so a job that
+  exports and writes its record back lets the next job of its process load
+  once the record's last response is in, while its own completion still
+  waits for the soft output.
 - Bit for bit against the model: the SISO array and decoder core with stops
   on either decoder and at the limit (`make test-siso`, `make
   test-deccore`), the export area (`make test-il`), the read-out with
-  wrapped bursts, combining and errors (`make test-sched`, `make test-sb`),
-  the fifth client and the stop at the first error response (`make
-  test-dma`, `make formal`), validation and the read-out's ownership and
-  watchdog (`make test-sched`, `make formal`), CAPS (`make test-regs`), and
-  42 top-level runs: exports of both codes and modes, early stops,
-  saturated bursts, combining with a saturated combined LLR, export with
-  write-back, validation, errors on the soft output, the record write and
-  the burst read at K=8192, held soft-output responses, watchdog expiry in
-  phase 10, queue and global resets in the read-out, a repeated walk in a
-  stream of export jobs and random traffic mixing everything
-  (`make test-top`).
+  wrapped bursts, combining, errors and aborts (`make test-sched`, `make
+  test-sb`), the fifth client and the stop at the first error response
+  (`make test-dma`, `make formal`), validation and the read-out's ownership
+  and watchdog (`make test-sched`, `make formal`), CAPS and the register
+  header against the register map (`make test-regs`), and 46 top-level
+  runs: exports of both codes and modes, early stops, saturated bursts,
+  combining with a saturated combined LLR, export with write-back, the
+  interlock's release at the record's end, validation, errors on the soft
+  output, the record write and the burst read at K=8192, held soft-output
+  responses, an abort after the walk behind a held response, watchdog expiry
+  in phase 10, queue and global resets in the read-out, a repeated walk in a
+  stream of export jobs and random traffic mixing everything (`make
+  test-top`). Every soft-output burst is checked at the memory port as it
+  happens: inside its job's soft buffer, on the soft-output IDs, and
+  answered before its job's completion record.
+- The synthesized two-decoder netlist runs exports of both codes from
+  unknown state with every control output known after reset (`make
+  gate-top`, gate_export).
 - With EXPORT on every job the block keeps its throughput targets at
   K=6144 and K=512 in both codes and modes (`make perf`). At small K the
   read-out's walk carries eight positions per clock across segments.
@@ -209,28 +221,24 @@ outstanding budget, which wait for memory to answer.
   passes of four iterations) gain 1.024 dB (binary) and 0.784 dB
   (double-binary) from four passes over one. With the max-log decoder the
   loop is 0.415 and 0.352 dB behind the floating-point loop, against a
-  0.2 dB target (known issues). In log-MAP mode it is 0.151 and 0.155 dB
-  ahead of it.
+  0.2 dB target, and 0.950 and 0.947 dB at the combining point (known
+  issues). A receiver that weights the exported bytes by 3/8 (binary) or
+  1/4 (double-binary) before its demapper comes within 0.019 and 0.018 dB
+  with one burst. In log-MAP mode the loop is 0.151 and 0.155 dB ahead of
+  the floating-point one.
 
 ## Measured results
 
-Every figure below names the make target that measured it. The rows that
-name the soft-output export, and the first synthesis row, were measured on
-the RTL with the export; the add-compare-select row is of release 1.2. The others were measured on the release 1.2 RTL and
-reference model, except the rows that name release 1.1 and those named
-below; the export left every job without EXPORT unchanged in its clocks and
-bits, but the layout, gate-level and error-rate rows were not repeated on
-the new RTL. The coverage, mutant and `make ci` rows come from a clean-clone
-`make ci` (through `.ci/run`, empty HOME) of main with the export, which
-passed. Between release 1.2 and the export the RTL changed only in
-the hold of a stopped write-back's process (one flag from the soft-buffer
-write-back to the scheduler). After that change `make perf` gave the same
-figures, `make synth` was run again (the add-compare-select loop kept its
-+655 ps), the whole block at two decoders was laid out and proved equal
-again (`make pnr PNR_UNIT=fec2`) and `make gate-top` gave the same
-gate_smoke figures. The SISO array and DMA layouts, the log-MAP gate-level
-run and the error-rate runs were not repeated then. The layouts ran beside
-other jobs, and their times are in `syn/README.rst`.
+Every figure below names the make target that measured it. The throughput,
+synthesis, layout, gate-level, coverage, mutant and `make ci` rows were
+measured on the release 1.3 RTL. The coverage, mutant and `make ci` rows come
+from one clean-clone `make ci` (through `.ci/run`, empty HOME) of main. The
+SISO array and DMA layouts were run before the last two changes of the
+release (the interlock's release at the end of the record part and the abort
+after the walk), which touch neither unit. The error-rate rows of the BPSK
+sweeps are of the release 1.2 model, whose decoder arithmetic the export did
+not change, and the log-MAP gate-level row is of release 1.2. The layouts
+ran beside other jobs, and their times are in `syn/README.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -243,31 +251,36 @@ other jobs, and their times are in `syn/README.rst`.
 | log-MAP double-binary decoded bits per clock, K=6144 and K=512, same conditions | 1.0 and 0.45 | 1.087 and 0.473 | `make perf` |
 | soft-output export on every job, decoded bits per clock, K=6144, binary and double-binary, max-log and log-MAP | 1.0 | 1.124, 1.086, 1.123 and 1.085 | `make perf` (se_perf_6144, se_db_perf_6144, se_lm_perf_6144, se_lm_db_perf_6144) |
 | the same at K=512 | 0.45 | 0.518, 0.472, 0.521 and 0.472 | `make perf` (se_perf_512, se_db_perf_512, se_lm_perf_512, se_lm_db_perf_512) |
-| export and write-back on every job, K=6144, binary | none | 1.117 | `make perf` (se_wb_perf_6144) |
-| cycles added by a record refused on its CRC-32 in a stream of export jobs, K=6144 | 4,000 | 2,655 | `make test-top` (`se_walk_repeat`) |
-| cycles from a soft-output or record write error at K=8192 to the job's end, both builds | 4,000 | 22 to 37 | `make test-top` (`se_write_errors`) |
-| iterative demapping, fixed point with the exported bytes against floating point at BLER 1e-2, 16-QAM, K=1024, rate 1/2, four passes of four iterations, binary and double-binary | 0.2 dB | 0.415 and 0.352 dB in max-log mode (missed, known issues); in log-MAP mode 0.151 and 0.155 dB ahead of floating point | `make ber-bicm` (doc/ber.rst) |
-| gain of four demapping passes over one, same runs | none | 1.024 and 0.784 dB | `make ber-bicm` |
+| export and write-back on every job, K=6144, binary | none | 1.124 | `make perf` (se_wb_perf_6144) |
+| two decoders, K=6144 and K=512, binary and double-binary, max-log and log-MAP, without export | none | 0.301 and 0.239, 0.298 and 0.220, 0.301 and 0.239, 0.298 and 0.219 | `make perf` |
+| the same with export on every job | none | 0.300 and 0.239, 0.298 and 0.219, 0.301 and 0.239, 0.298 and 0.219 | `make perf` |
 | encoded information bits per clock, back-to-back encodes, rate 1/3, K=6144 and K=512 | none | 3.803 and 2.567 | `make perf` |
 | the same for double-binary encodes | none | 3.808 and 2.550 | `make perf` |
 | clocks per half-iteration, K=6144, both modes | K/16 + 40 = 424 | 424 | `make test-deccore` |
 | clocks per double-binary half-iteration, K=6144, both modes | K/16 + 56 = 440 | 440 | `make test-deccore` |
 | cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock, RTL with the export | 0 or more | +279.6 ps | `make synth` (syn/README.rst gives the RTL it ran on) |
-| the same for the add-compare-select loop with the log-MAP correction, full size | 0 or more | +655 ps | `make synth` |
-| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +860 / +1,466 ps, +61 / +12 ps | `make pnr PNR_UNIT=siso2` |
-| DMA, placed and routed, release 1.1 (its RTL did not change): setup and hold slack at WC / BC | 0 or more | +460 / +1,265 ps, +39 / +11 ps | `make pnr PNR_UNIT=dma` |
-| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +425 / +886 ps, +25 / +10 ps, 0 | `make pnr PNR_UNIT=fec2` |
-| routed SISO array and whole block at two decoders, and DMA (release 1.1), proved equal to their RTL | proof | proved, all three (40 s, 37 s and 195 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
-| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 41 of 41 checks), 0 of 26,740 cycles | `make gate-top` |
-| the same with log-MAP decodes of both codes changing mode within a process | pass, 0 | pass (lm_harq_mode_change, 185 of 185 checks), 0 of 104,346 cycles | `make gate-top GATE_RUN=lm_harq_mode_change:1` |
+| cycles added by a record refused on its CRC-32 in a stream of export jobs, K=6144 | 4,000 | 2,655 | `make test-top` (`se_walk_repeat`) |
+| cycles from a soft-output or record write error at K=8192 to the job's end, both builds | 4,000 | 22 to 37 | `make test-top` (`se_write_errors`) |
+| iterative demapping, fixed point with the exported bytes against floating point at BLER 1e-2, 16-QAM, K=1024, rate 1/2, four passes of four iterations, binary and double-binary | 0.2 dB | 0.415 and 0.352 dB in max-log mode (missed, known issues); 0.019 and 0.018 dB with the bytes weighted by 3/8 and 1/4 in the demapper; in log-MAP mode 0.151 and 0.155 dB ahead of floating point | `make ber-bicm` (doc/ber.rst) |
+| the same at the combining point, two bursts (redundancy versions 0 and 2) | 0.2 dB | 0.950 and 0.947 dB in max-log mode (missed, known issues); 0.025 dB ahead of floating point in log-MAP mode (binary) | `make ber-bicm COMBINE=own` (doc/ber.rst) |
+| gain of four demapping passes over one, same runs | none | 1.024 and 0.784 dB (1.420 and 1.110 dB with the bytes weighted by 3/8) | `make ber-bicm` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +303.0 ps (descriptor fetch, end address of the LLR input) | `make synth` |
+| the same for the add-compare-select loop with the log-MAP correction, full size, release 1.2 | 0 or more | +655 ps | `make synth` |
+| SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +874 / +1,488 ps, +68 / +12 ps | `make pnr PNR_UNIT=siso2` |
+| DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +544 / +1,221 ps, +31 / +6 ps | `make pnr PNR_UNIT=dma` |
+| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +316 / +801 ps, +27 / +7 ps, 0 | `make pnr PNR_UNIT=fec2` |
+| supply grid of the whole block at two decoders: vias removed, crossings without a via | none | 14 at two spots, 0 (known issues) | `make pnr PNR_UNIT=fec2` |
+| routed SISO array, DMA and whole block at two decoders, proved equal to their RTL | proof | proved, all three (18 s, 17 s and 218 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
+| synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 42 of 42 checks), 0 of 26,740 cycles | `make gate-top` |
+| the same with write-backs and exports of both codes | pass, 0 | pass (134 of 134 checks), 0 of 30,009 cycles | `make gate-top` (gate_export) |
+| the same with log-MAP decodes of both codes changing mode within a process, release 1.2 | pass, 0 | pass (lm_harq_mode_change, 185 of 185 checks), 0 of 104,346 cycles | `make gate-top GATE_RUN=lm_harq_mode_change:1` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | log-MAP mode against floating-point log-MAP at BLER 1e-2, the same four points, binary code (max-log mode beside) | 0.2 dB | 0.111, 0.197, 0.038 and 0.103 dB (0.991, 3.341, 0.904 and 3.147 dB against 1.043, 3.328, 0.949 and 3.142 dB) | `make ber MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.146, 0.101, 0.123 and 0.147 dB (1.124, 3.008, 1.079 and 2.768 dB against 1.129, 3.011, 1.078 and 2.753 dB) | `make ber CODE=db MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
-| line and branch coverage of rtl/, RTL with the export | 90% | 99.3% and 98.4%, 149 of 149 cover points (223 runs, db_loopback_rv12 known) | `make coverage` |
-| mutants killed, RTL with the export | every row, at most 2 waived | 42 of 51 killed, the other 9 proved equivalent by tools (M03, M06, M09, M41, M42, M43, M44, M47, M51), none waived; no row is drawn on the lines of releases 1.1 to 1.3 yet | `make mutants`, `make mutants-equiv` |
-| `make ci` on a clean clone with an empty HOME, eight cores, RTL with the export | half an hour | 971 s | `make ci` (through `.ci/run`) |
+| line and branch coverage of rtl/ | 90% | 99.3% and 98.4%, 149 of 149 cover points (231 runs, db_loopback_rv12 known) | `make coverage` |
+| mutants killed | every row, at most 2 waived | 55 of 66 killed, the other 11 proved equivalent by tools (M03, M06, M09, M41, M42, M43, M44, M47, M51, M60, M63), none waived; rows M52 to M66 are drawn on the lines of releases 1.1 to 1.3 | `make mutants`, `make mutants-equiv` |
+| `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 1,235 s | `make ci` (through `.ci/run`) |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
@@ -286,7 +299,7 @@ make mutants   # deliberate test bugs on copies of the tree
 make perf      # throughput runs, outside CI
 make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout, outside CI (syn/README.rst)
-make gate-top  # synthesized netlist in the top-level smoke test from unknown state, outside CI
+make gate-top  # synthesized netlist in the smoke and export tests from unknown state, outside CI
 make ber       # fixed point against floating point on every core, outside CI
 make span-logmap  # span proof of log-MAP mode, outside CI
 make model     # protocol models, outside CI
