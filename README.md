@@ -115,8 +115,10 @@ The encoder reads the job's table entry for its interleaved pass.
 What fails, is missed or is weak is listed in `doc/known_issues.rst`: among
 others the 4,000-cycle fault figures, which hold for the full build and not
 for the two-decoder layout build, the rate-5/6 burst of redundancy version 3
-alone, which does not decode, and jobs held back while several held responses fill the shared
-outstanding budget, which wait for memory to answer.
+alone, which does not decode, the iterative-demapping accuracy of the export
+with the max-log decoder, jobs held back while several held responses fill
+the shared outstanding budget, which wait for memory to answer, and 14
+dropped vias of the whole block's supply grid.
 
 ## Double-binary tail-biting code
 
