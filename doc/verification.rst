@@ -1630,9 +1630,14 @@ buffer first (``a_result_released``).
 Uncovered logic
 ~~~~~~~~~~~~~~~
 
-These points were not reached by any run and are left in the figure for the
-test owners. Five rows say the point is unreachable and why, from a reading
-of the RTL rather than a proof. The others are not shown unreachable.
+The release 1.3 coverage run (``make coverage``) left the 33 points below
+unreached, 7 lines and 26 branches, and they are left in the figure for the
+test owners. Each place gives its line in the release 1.3 RTL. Eight rows say
+the point is unreachable and why, from a reading of the RTL rather than a
+proof. Four rows are saturation branches that end in a return inside a
+function. The simulator never counts such a branch, as the exclusions note
+for the same pattern elsewhere, so the figure cannot show whether a run
+reaches them. The others are not shown unreachable.
 
 .. list-table::
    :header-rows: 1
@@ -1640,75 +1645,146 @@ of the RTL rather than a proof. The others are not shown unreachable.
 
    * - place
      - case
-   * - ``wk_sched.sv`` buffer release for a job that is not in CtxDecode or
-       has a decoder abort outstanding
-     - A decoder release that arrives after the scheduler has sent the job's
-       decoder abort and before ``abort_done``.
-   * - ``wk_sched_wb.sv`` write-back start held
-     - Unreachable because ``start_valid`` is raised only while no write-back
-       is active, and the write unit then always sits in WbIdle, which it
-       leaves only on a start and reenters in the edge that raises ``done``.
-   * - ``wk_sched.sv`` record write timeout of a job whose decoder abort is
-       outstanding
-     - The record write watchdog expiring before the decoder has answered an
-       abort of the same job.
-   * - ``wk_sched.sv`` queue-reset flush with the record on offer, and of a
-       CtxReady job whose decode start is on the port
-     - A queue reset in the cycle the job's completion record is offered, or
-       while the decoder holds off the start of a loaded job of that queue.
-   * - ``wk_sched_fetch.sv`` FLookupWait without ``lk_done``
-     - Unreachable because the interleaver table answers every lookup in the
-       first FLookupWait cycle, and the scheduler's testbench answers the
-       same way.
-   * - ``wk_rate_recovery.sv`` end of a plain load with the record reader busy
-     - Unreachable because the reader runs only for a combining load, and
-       ``combine`` drops only once the reader is idle, after a header
-       mismatch (which ends the read in the same cycle) or a restart (which
-       follows the read's done). Every load also ends with the reader idle.
-   * - ``wk_rate_recovery.sv`` StCheck before the record's verdict
-     - A combining load whose walk and store finish before the record reader
-       reports done, which takes the record's CRC check to end after the last
-       combined LLR is stored.
-   * - ``wk_rate_recovery.sv`` LLR read error after a failure, record read
-       error after an abort or a failure
-     - A load that gets a second LLR error beat, or a record read error that
-       arrives after an LLR read error or in the cycle after an abort of the
-       load, before the reader has its abort.
-   * - ``wk_sb_read.sv`` record read request taken as its abort arrives
-     - A record read request that the client takes in the cycle the load's
-       abort reaches the reader.
-   * - ``wk_sb_write.sv`` header request held in WbHdrReq
-     - A header write that the record write client refuses, which takes both
-       of its ID slots retired by aborted writes whose responses are still
-       owed.
-   * - ``wk_sb_write.sv`` WbDone before the read-out is released
-     - A write-back whose writes are all answered before the soft-buffer
-       read-out reports done, which the AXI write latency normally prevents.
-   * - ``wk_sb_write.sv`` default arm of the state case
-     - Unreachable because all nine write-back states are listed and the
-       state register takes no other value after reset.
-   * - ``wk_il_walk.sv`` WalkWait, entry and both exits
+   * - ``wk_enc_load.sv:194`` default arm of the load state case
+     - Unreachable because the case runs only while ``busy``, which is set
+       and cleared in the same statements that leave and enter LoadIdle, the
+       one state the case does not list.
+   * - ``wk_enc_perm.sv:151`` stop while busy
+     - A queue reset that names an encode job while the permutation engine
+       works on it.
+   * - ``wk_encoder.sv:239`` SlotResult while the port offers the other slot
+     - Both encode buffers ending in the same cycle, such as a payload read
+       error in one job's load as the other job's match ends. The scheduler
+       takes every result at once, so only a tie can hold a slot here.
+   * - ``wk_il_walk.sv:160`` start into WalkWait
      - An interleaved walk that starts before the set-up for a new K or
        table entry is ready. The set-up starts with the job's first
        half-iteration, which is never interleaved, so this takes a first
        half-iteration that ends before the set-up does.
-   * - ``wk_iter_drain.sv`` abort of a filled job
+   * - ``wk_il_walk.sv:166`` WalkWait arm
+     - A walk that sits in WalkWait, which only the late start of line 160
+       gives.
+   * - ``wk_il_walk.sv:167`` WalkWait left for WalkRun
+     - The set-up becoming ready while the walk waits after the late start
+       of line 160.
+   * - ``wk_il_walk.sv:167`` WalkWait held
+     - A set-up that is still not ready in the walk's second WalkWait cycle,
+       so the walk waits two cycles or more.
+   * - ``wk_iter_drain.sv:167`` abort of a filled job
      - An abort of a job that waits in the filled slot behind another job's
        drain.
-   * - ``wk_enc_load.sv`` default arm of the load state case
-     - Unreachable because the case runs only while ``busy``, which is set
-       and cleared in the same statements that leave and enter LoadIdle, the
-       one state the case does not list.
-   * - ``wk_enc_perm.sv`` stop while busy
-     - A queue reset that names an encode job while the permutation engine
-       works on it.
-   * - ``wk_encoder.sv`` SlotResult while the port offers the other slot
-     - Both encode buffers ending in the same cycle, such as a payload read
-       error in one job's load as the other job's match ends. The scheduler
-       takes every result at once, so only a tie can hold a slot here.
-   * - ``wk_irq_coal.sv`` record while the timer runs
+   * - ``wk_irq_coal.sv:38`` record while the timer runs
      - A second record written before either threshold fires, with
        COAL_COUNT at 2 or more and COAL_TIMER non-zero.
+   * - ``wk_rate_recovery.sv:249`` end of a plain load with the record reader
+       busy
+     - Unreachable because the reader is started only for a combining load
+       (never for a read-out), and ``combine`` drops only once the reader is
+       idle, after a header mismatch (which ends the read in the same cycle)
+       or a restart (which follows the read's done). Every load also ends
+       with the reader idle.
+   * - ``wk_rate_recovery.sv:257`` StCheck before the record's verdict
+     - A combining load whose walk and store finish before the record reader
+       reports done, which takes the record's CRC check to end after the last
+       combined LLR is stored.
+   * - ``wk_rate_recovery.sv:274`` LLR read error after a failure
+     - An LLR error beat of a combining load that arrives in the cycle after a
+       record read error has failed the load, before the burst read's abort
+       reaches the client. An error beat ends the client's stream and no
+       further piece is requested after it, so a single burst read never
+       gives a second error beat.
+   * - ``wk_rate_recovery.sv:286`` record read error after an abort
+     - A record read error that arrives in the cycle after an abort of the
+       load, before the reader has its abort.
+   * - ``wk_rate_recovery.sv:289`` record read error after an abort or a
+       failure
+     - A record read error that arrives after an LLR read error has failed
+       the load, or in the cycle after an abort of the load, before the
+       reader has its abort.
+   * - ``wk_rate_recovery.sv:652`` soft byte saturated at +31
+     - A combining export whose code value and stored record LLR add up to
+       more than 31, such as 20 and 20. While the combined LLR does not
+       saturate, the byte X + C - B equals the code value plus the record's
+       LLR. The branch ends in a return, so the simulator does not count it.
+   * - ``wk_rate_recovery.sv:653`` soft byte saturated at -31
+     - A combining export whose code value and stored record LLR add up to
+       less than -31, such as -20 and -20. Without combining the byte is the
+       code value, which already lies in -31 to 31. The branch ends in a
+       return, so the simulator does not count it.
+   * - ``wk_rr_soft.sv:245`` soft-output request withdrawn at an early end
+     - A stop of the read-out (a record write error) or a failed re-read
+       while the first soft-output request waits on its write client. The
+       client refuses a request only while both of its ID slots are retired
+       by an aborted soft output whose responses are still owed. The second
+       request is always taken at once, because the first piece's own slot
+       is never retired.
+   * - ``wk_rr_soft.sv:282`` default arm of the state case
+     - Unreachable because all five soft-output states are listed and the
+       state register takes no other value after reset.
+   * - ``wk_sb_read.sv:149`` record read request taken as its abort arrives
+     - A record read request that the client takes in the cycle the load's
+       abort reaches the reader.
+   * - ``wk_sb_write.sv:358`` read-out started once a held payload request
+       is taken
+     - A write-back with a record whose payload request the record write
+       client refuses at first, which takes both of its ID slots retired by
+       aborted write-backs whose responses are still owed.
+   * - ``wk_sb_write.sv:400`` stop in WbPayloadWait
+     - An error response of the payload write that arrives after the last
+       payload beat has gone to the client, such as one on the last burst,
+       or an error of the soft output or the re-read in that window.
+   * - ``wk_sb_write.sv:403`` payload done with an error in WbPayloadWait
+     - Unreachable because the client raises its error flag while it is
+       still active, at least one cycle before done and ``done_error``. In
+       WbPayload and WbPayloadWait that flag stops the write-back into
+       WbStop (or an abort takes it to WbAbort) before the done arrives.
+   * - ``wk_sb_write.sv:413`` header request held in WbHdrReq
+     - Unreachable because the record write client then has no request, and
+       its slots retire only on an abort. The payload took a slot that was
+       not retired and ended without an abort, so at most one slot is
+       retired and the client takes the header request at once.
+   * - ``wk_sb_write.sv:473`` default arm of the state case
+     - Unreachable because all eleven write-back states are listed and the
+       state register takes no other value after reset.
+   * - ``wk_sb_write.sv:482`` stop of the payload write with the client idle
+     - An error of the soft output or of the re-read that first shows after
+       the payload write's last response, when the client is idle. In
+       WbPayloadWait that is only the cycle in which the client reports done.
+       Before the payload request is taken the read-out has not started, so
+       no such error can come then.
+   * - ``wk_sched.sv:449`` buffer release for a job that is not in CtxDecode
+       or has a decoder abort outstanding
+     - A decoder release that arrives after a queue reset has marked the
+       job's decoder abort and before ``abort_done``.
+   * - ``wk_sched.sv:558`` read-out timeout of a job whose decoder abort is
+       outstanding
+     - The read-out watchdog expiring in the one cycle in which the job's
+       decoder abort is marked and the read-out's own abort has not yet gone
+       out, after which the watchdog stops counting. An output drain timeout
+       of the same job one cycle earlier gives that cycle.
+   * - ``wk_sched.sv:614`` queue-reset flush with the record on offer
+     - A queue reset while the job's completion record is offered to the
+       completion writer.
+   * - ``wk_sched.sv:624`` queue-reset flush of a CtxReady job whose decode
+       start is on the port
+     - A queue reset while the decoder holds off the start of a loaded job
+       of that queue.
+   * - ``wk_sched_fetch.sv:177`` FLookupWait without ``lk_done``
+     - Unreachable because the interleaver table answers every lookup in the
+       first FLookupWait cycle, and the scheduler's testbench answers the
+       same way.
+   * - ``wk_sched_wb.sv:69`` write-back start held
+     - Unreachable because ``start_valid`` is raised only while no write-back
+       is active, and the write unit then always sits in WbIdle, which it
+       leaves only on a start and reenters in the edge that raises ``done``.
+   * - ``wk_siso_llr.sv:71`` export value saturated at +31
+     - A code bit whose a-posteriori LLR exceeds its channel LLR by more
+       than 31. The branch ends in a return, so the simulator does not count
+       it.
+   * - ``wk_siso_llr.sv:72`` export value saturated at -31
+     - A code bit whose a-posteriori LLR falls below its channel LLR by more
+       than 31. The branch ends in a return, so the simulator does not count
+       it.
 
 Not run or not built
 ~~~~~~~~~~~~~~~~~~~~
