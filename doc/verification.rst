@@ -1566,7 +1566,9 @@ One ``make coverage`` inside the ``make ci`` of a clean clone of main on
 eight cores, on the release 1.3 RTL, ran all 231 coverage runs (215
 top-level, 13 unit and three DMA seeds), with 230 passing and
 db_loopback_rv12 reported as KNOWN, and reached every cover point. Its
-report gives the figures below.
+report gives the figures below, with the two exclusions of the export's
+saturation branches, which were added after the run, applied to its merged
+data.
 
 .. list-table::
    :header-rows: 1
@@ -1601,7 +1603,7 @@ report gives the figures below.
      - 99.4% (153/154)
    * - ``rtl/rr``
      - 99.4% (166/167)
-     - 97.4% (302/310)
+     - 98.0% (300/306)
    * - ``rtl/sb``
      - 97.0% (64/66)
      - 96.6% (143/148)
@@ -1610,12 +1612,12 @@ report gives the figures below.
      - 96.9% (186/192)
    * - ``rtl/siso``
      - 100.0% (85/85)
-     - 98.7% (154/156)
+     - 100.0% (152/152)
    * - total
      - 99.3% (1013/1020)
-     - 98.4% (1606/1632)
+     - 98.6% (1602/1624)
 
-Nineteen exclusions remove 63 points, and all 149 cover points are hit, the
+Twenty-one exclusions remove 71 points, and all 149 cover points are hit, the
 19 of the soft-output export among them.
 
 Cover points not hit
@@ -1630,14 +1632,15 @@ buffer first (``a_result_released``).
 Uncovered logic
 ~~~~~~~~~~~~~~~
 
-The release 1.3 coverage run (``make coverage``) left the 33 points below
-unreached, 7 lines and 26 branches, and they are left in the figure for the
+The release 1.3 coverage run (``make coverage``) left the 29 points below
+unreached, 7 lines and 22 branches, and they are left in the figure for the
 test owners. Each place gives its line in the release 1.3 RTL. Eight rows say
 the point is unreachable and why, from a reading of the RTL rather than a
-proof. Four rows are saturation branches that end in a return inside a
-function. The simulator never counts such a branch, as the exclusions note
-for the same pattern elsewhere, so the figure cannot show whether a run
-reaches them. The others are not shown unreachable.
+proof. The others are not shown unreachable. Four saturation branches of
+the export (``wk_rate_recovery.sv`` 652 and 653, ``wk_siso_llr.sv`` 71 and
+72) end in a return inside a function, which the simulator never counts,
+so they are excluded with the counts that show them taken, as the same
+pattern elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -1701,16 +1704,6 @@ reaches them. The others are not shown unreachable.
      - A record read error that arrives after an LLR read error has failed
        the load, or in the cycle after an abort of the load, before the
        reader has its abort.
-   * - ``wk_rate_recovery.sv:652`` soft byte saturated at +31
-     - A combining export whose code value and stored record LLR add up to
-       more than 31, such as 20 and 20. While the combined LLR does not
-       saturate, the byte X + C - B equals the code value plus the record's
-       LLR. The branch ends in a return, so the simulator does not count it.
-   * - ``wk_rate_recovery.sv:653`` soft byte saturated at -31
-     - A combining export whose code value and stored record LLR add up to
-       less than -31, such as -20 and -20. Without combining the byte is the
-       code value, which already lies in -31 to 31. The branch ends in a
-       return, so the simulator does not count it.
    * - ``wk_rr_soft.sv:245`` soft-output request withdrawn at an early end
      - A stop of the read-out (a record write error) or a failed re-read
        while the first soft-output request waits on its write client. The
@@ -1777,14 +1770,6 @@ reaches them. The others are not shown unreachable.
      - Unreachable because ``start_valid`` is raised only while no write-back
        is active, and the write unit then always sits in WbIdle, which it
        leaves only on a start and reenters in the edge that raises ``done``.
-   * - ``wk_siso_llr.sv:71`` export value saturated at +31
-     - A code bit whose a-posteriori LLR exceeds its channel LLR by more
-       than 31. The branch ends in a return, so the simulator does not count
-       it.
-   * - ``wk_siso_llr.sv:72`` export value saturated at -31
-     - A code bit whose a-posteriori LLR falls below its channel LLR by more
-       than 31. The branch ends in a return, so the simulator does not count
-       it.
 
 Not run or not built
 ~~~~~~~~~~~~~~~~~~~~
