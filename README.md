@@ -303,6 +303,7 @@ make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout, outside CI (syn/README.rst)
 make gate-top  # synthesized netlist in the smoke and export tests from unknown state, outside CI
 make ber       # fixed point against floating point on every core, outside CI
+make ber-bicm  # iterative demapping with the soft output, outside CI
 make span-logmap  # span proof of log-MAP mode, outside CI
 make model     # protocol models, outside CI
 ```
