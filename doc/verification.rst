@@ -183,10 +183,10 @@ first and its survivors ahead of its killed rows, which keeps the rows of
 test-deccore and test-il apart because their builds run eight compilers
 each.
 
-The clean-clone ``make ci`` on main (``.ci/run``, eight cores, empty HOME)
-took 957 s. Its coverage stage took 937 s, the mutant rows 2,774 CPU-s in
-all, and the longest proofs were M44 (221 s) and M41 (170 s). An earlier
-run of the same RTL took 1,040 s.
+The clean-clone ``make ci`` of release 1.3 (``.ci/run``, eight cores, empty
+HOME) took 1,201 s. Its coverage stage took 1,198 s, the mutant rows 3,938
+CPU-s in all, and the longest proofs were M44 (165 s) and M41 (140 s).
+Release 1.2 took 957 s.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1566,9 +1566,7 @@ One ``make coverage`` inside the ``make ci`` of a clean clone of main on
 eight cores, on the release 1.3 RTL, ran all 231 coverage runs (215
 top-level, 13 unit and three DMA seeds), with 230 passing and
 db_loopback_rv12 reported as KNOWN, and reached every cover point. Its
-report gives the figures below, with the two exclusions of the export's
-saturation branches, which were added after the run, applied to its merged
-data.
+report gives the figures below. The whole ``make ci`` took 1,201 s.
 
 .. list-table::
    :header-rows: 1
