@@ -191,24 +191,46 @@ test-poppy-top:
 TOP_TESTS += test-poppy-top
 .PHONY: test-poppy-top
 
-# Gate level, outside CI: the two-decoder netlist of synth-fec2 with the
-# macro models of dv/gate in the top-level testbench. The simulator starts
-# every register and memory word unknown. Each run of GATE_RUN (NAME:SEED)
-# must pass its test and keep every control output known after reset.
-GATE_BUILD = $(BUILD)/gate
-GATE_NETLIST = $(SYN_BUILD)/fec2/wk_fec.v
+# Gate level, outside CI: a synthesized netlist with the macro models of
+# dv/gate in the top-level testbench. The simulator starts every register
+# and memory word unknown. Each run of GATE_RUN (NAME:SEED) must pass its
+# test and keep every control output known after reset. GATE_SIZE picks the
+# netlist: fec2 (two decoders, synth-fec2) or full (eight, synth).
+GATE_SIZE ?= fec2
+GATE_UNIT_fec2 := fec2
+GATE_UNIT_full := fec
+GATE_DECODERS_fec2 := 2
+GATE_DECODERS_full := 8
+GATE_RUN_fec2 := gate_smoke:1 gate_export:702
+GATE_RUN_full := gate_smoke:1 gate_export:701
+GATE_UNIT = $(GATE_UNIT_$(GATE_SIZE))
+ifeq ($(GATE_UNIT),)
+$(error unknown GATE_SIZE $(GATE_SIZE), use fec2 or full)
+endif
+GATE_DECODERS = $(GATE_DECODERS_$(GATE_SIZE))
+GATE_BUILD = $(BUILD)/gate/$(GATE_SIZE)
+GATE_NETLIST = $(SYN_BUILD)/$(GATE_UNIT)/wk_fec.v
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_SV := rtl/pkg/wk_pkg.sv $(filter-out dv/gate/wk_fec.sv,$(wildcard dv/gate/*.sv)) dv/gate/wk_fec.sv
-GATE_RUN ?= gate_smoke:1 gate_export:702
+GATE_RUN ?= $(GATE_RUN_$(GATE_SIZE))
 GATE_THREADS ?= 2
 # Extra plusargs of every run, such as +gate_unknown_reads for the macro models
 GATE_PLUSARGS ?=
 
-$(GATE_NETLIST):
+$(SYN_BUILD)/fec2/wk_fec.v:
 	$(MAKE) synth-fec2
 
+$(SYN_BUILD)/fec/wk_fec.v:
+	$(MAKE) synth-fec
+
+# Every macro of the netlist must have a model in dv/gate
 gate-netlist: $(GATE_NETLIST)
 	test -n "$(GATE_CELLS)" || { echo "no cell models under $(FLOW_HOME)"; exit 1; }
+	missing=""; \
+	for macro in $$(grep -oE '^ *fake(ram|regfile)[0-9a-z_]* ' $(GATE_NETLIST) | sort -u); do \
+	  test -f dv/gate/$$macro.sv || missing="$$missing $$macro"; \
+	done; \
+	test -z "$$missing" || { echo "no model in dv/gate for:$$missing"; exit 1; }
 	mkdir -p $(GATE_BUILD)
 	sed 's/^module wk_fec(/module wk_fec_netlist(/' $(GATE_NETLIST) > $(GATE_BUILD)/wk_fec_netlist.v
 	grep -q '^module wk_fec_netlist(' $(GATE_BUILD)/wk_fec_netlist.v
@@ -222,9 +244,10 @@ gate-top: gate-netlist
 	  log=$(GATE_BUILD)/top-$$name-$$seed.log; \
 	  start=$$(date +%s); ok=1; \
 	  $(POPPY) sim $(GATE_SV) $(GATE_BUILD)/wk_fec_netlist.v $(GATE_CELLS) $(POPPY_TOP_SV) \
-	    $(TOP_C) -Idv/top -Idv/model --top tb_top -G NumSiso=2 \
+	    $(TOP_C) -Idv/top -Idv/model --top tb_top -G NumSiso=$(GATE_DECODERS) \
 	    --timescale 1ns/10ps -nospecify --threads $(GATE_THREADS) --seed $$seed \
-	    +test=$$name +seed=$$seed $(GATE_PLUSARGS) > $$log 2>&1 || { tail -20 $$log; ok=0; }; \
+	    +test=$$name +seed=$$seed +gate_decoders=$(GATE_DECODERS) $(GATE_PLUSARGS) \
+	    > $$log 2>&1 || { tail -20 $$log; ok=0; }; \
 	  echo "$$name seed $$seed: $$(( $$(date +%s) - start )) s"; \
 	  grep -E "^$$name: [0-9]+ passed, 0 failed$$" $$log || ok=0; \
 	  grep -E "^gate outputs: [1-9][0-9]* of [0-9]+ controls unknown at power-up$$" $$log || ok=0; \
