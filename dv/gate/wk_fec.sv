@@ -69,7 +69,6 @@ module wk_fec
     output logic [NumQueues-1:0] irq
 );
 
-  localparam int NetlistDecoders = 2;
   localparam int StrbBytes = AxiDataWidth / 8;
 
   wk_fec_netlist u_netlist (
@@ -132,10 +131,15 @@ module wk_fec
       .irq(irq)
   );
 
-  // The netlist is built for two decoders only
+  // The netlist is built for one size, named by +gate_decoders
+  int unsigned netlist_decoders;
+
   initial begin
-    if (NumSiso != NetlistDecoders) begin
-      $fatal(1, "the netlist has %0d decoders, the testbench asks for %0d", NetlistDecoders,
+    if (!$value$plusargs("gate_decoders=%d", netlist_decoders)) begin
+      $fatal(1, "no +gate_decoders: the decoder count of the netlist is not given");
+    end
+    if (NumSiso != netlist_decoders) begin
+      $fatal(1, "the netlist has %0d decoders, the testbench asks for %0d", netlist_decoders,
              NumSiso);
     end
   end
