@@ -97,7 +97,8 @@ The encoder reads the job's table entry for its interleaved pass.
   completion records and one read burst for descriptor fetches, a job's
   watchdog does not count while it waits behind another live job's request,
   and a completion write held for WDOG_LIMIT cycles puts its queue in ERROR.
-  Tested at the top with a held response on each of the eight clients, two
+  Tested at the top with a held response on each of the eight clients of
+  release 1.2 (the soft-output client's in se_held and se_two_held), two
   held on one client (output drain, LLR read, write-back payload, and two
   write-backs stopped in turn with both record write IDs held), held
   completion writes, the kept bursts, WDOG_LIMIT
