@@ -158,11 +158,12 @@ dropped vias of the whole block's supply grid.
   array at K from 256 to 8,192 with saturated LLRs and extrinsics and jobs
   that change mode on the same decoders (`make test-siso`), the decoder
   core (`make test-deccore`), CAPS in the register bench (`make test-regs`),
-  validation in the scheduler bench (`make test-sched`), and 29 top-level
+  validation in the scheduler bench (`make test-sched`), and 39 top-level
   runs: decodes of both codes, random traffic of both modes and codes on all
-  four queues, incremental redundancy, processes that change mode, errors,
-  watchdog expiry in the LLR read and on held output and record writes,
-  queue and global resets (`make test-top`).
+  four queues (also with every HARQ process kept in one mode), incremental
+  redundancy, processes that change mode, errors, watchdog expiry in the LLR
+  read and on held output and record writes, queue and global resets, and
+  aborts that meet a log-MAP decode (`make test-top`).
 - The correction sits in both add-compare-select loops as a 2-bit term that
   the next step adds, and the loop closes in one 2.5 ns cycle at the slow
   corner (`make synth`). The two output stages it adds are paid by both
