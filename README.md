@@ -84,7 +84,8 @@ The encoder reads the job's table entry for its interleaved pass.
   termination on and off, both stopping decoders, saturated and erased bursts,
   entries that are not contention-free (`make test-deccore`, `make test-siso`).
 - Descriptor validation, DMA read and write errors, the watchdog and the
-  4,000-cycle fault bound, queue reset in mid-job, global reset in
+  4,000-cycle fault bound (which the two-decoder build can exceed, known
+  issues), queue reset in mid-job, global reset in
   mid-traffic, interrupt coalescing, strict and weighted arbitration, the
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
