@@ -2,7 +2,7 @@ Design review
 =============
 
 Each row is a failing case found in the architecture, with its severity,
-what was changed, and the test or run that covers it.
+what was changed, and the tests or runs that check the fix.
 
 First review
 ------------
@@ -15,7 +15,7 @@ First review
      - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - DR-1
      - K=256, P=45, Q=(0,8,4,12): at one step the even-step and odd-step
        accesses of a window need different crossbar rotations, so one
@@ -114,7 +114,7 @@ Second review
      - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - R2-1
      - Process 5: an old failed packet's record stays valid after later
        packets decode without touching it. A new packet with the same
@@ -168,7 +168,7 @@ Review of the double-binary tail-biting codes
      - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - DB-1
      - Channel LLRs of A, B, Y and W at +-31 and symbol a-priori values at
        +-R. A search over reachable metric vectors finds candidate spans of
@@ -217,7 +217,7 @@ specification, AXI IDs and held responses).
      - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - HR-1
      - Queue 0's descriptor fetch goes out on ID 0 and queue 1's on ID 1 two
        cycles later, and memory returns ID 1 first. One return FIFO per
@@ -293,7 +293,7 @@ checked and held.
      - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - LM-1
      - The span searches try every input only at its two ends, which holds
        for max-log because a candidate difference is monotone in each input.
@@ -396,7 +396,7 @@ below.
      - failing case
      - severity
      - fix
-     - covered by
+     - tests
    * - SE-1
      - Binary K=6144 with early termination stops on decoder 2 at h=5. If
        half-iteration 6 were abandoned once the CRC is known, the
