@@ -369,12 +369,12 @@ checked and held.
      - ``make test-siso``, log-MAP jobs of both codes bit-exact at K=256 to
        8192, across sub-window and segment boundaries and the double-binary
        ring, with mode changes between jobs; ``make synth`` for the loop at
-       the slow corner (Synthesis and layout, Results): the loop's worst
-       path at WC ends at a forward term register with +655 ps at full
-       size, and at a backward one with +655 ps in ``make synth-siso``,
-       where the tail unit's beta is the array's worst path with +625 ps.
-       The loop path is also the worst one of the synthesis estimate
-       (+6 ps). The mutant row M09, which loads the segment-end
+       the slow corner (Synthesis and layout, Results). On the release 1.2
+       RTL the loop's worst path at WC ends at a forward term register with
+       +655 ps at full size, and at a backward one with +655 ps in ``make
+       synth-siso``, where the tail unit's beta is the array's worst path
+       with +625 ps. The loop path is also the worst one of the synthesis
+       estimate (+6 ps). The mutant row M09, which loads the segment-end
        alpha in every advancing cycle, survives ``make test-siso`` since the
        mode was added and is proved equivalent (``make mutants-equiv-M09``,
        with the three hand-over assertions of the SISO checker as its
