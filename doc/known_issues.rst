@@ -2,10 +2,10 @@ Known issues
 ============
 
 This list holds every check that fails today, every target that is missed and
-every weakness we know of, one line and a reason each. A check named here
+every weakness we know of, one row each with its reason. A check named here
 still runs. The Makefile passes its name to the tests (``KNOWN_FAILURES``),
-which report it as KNOWN instead of failing. A release has none of the
-missing features and no known data corruption or hang.
+which report it as KNOWN instead of failing. No feature of the release is
+missing, and no data corruption or hang is known.
 
 Failing checks
 --------------
@@ -137,7 +137,7 @@ Weaknesses
      - The interleaver table and the encoder stores use two rows of 64 x 64
        register files in place of one 128 x 64, because the platform's
        128 x 64 model does not route clean. This costs about two thirds more
-       macro area for those arrays.
+       macro area for those arrays (``make synth``, syn/README.rst).
    * - layout sign-off gaps
      - The fast-corner timing of every layout skips one group of A-to-Y arcs
        of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
@@ -151,7 +151,8 @@ Weaknesses
    * - equivalence time of the SISO array
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
-       it in 26 s. The cause of the first result is not known.
+       it in 26 s (``make pnr PNR_UNIT=siso2``). The cause of the first
+       result is not known (syn/README.rst, Equivalence).
    * - a held record write response and the next write-back
      - An aborted write-back ends once the record write client is idle, and
        the scheduler holds the stopped job's process until its retired record
