@@ -5,7 +5,7 @@ The soft buffers of the 256 HARQ processes live in system memory, and the
 block reads, combines and writes them back while other jobs run. Two small
 Murphi models check the rules of that protocol. ``make model`` builds and runs
 both (Rumur, C compiled with ``-O2 -mcx16``), and fails unless both end with
-no error. It is not part of CI. On this machine the message model explores
+no error. It is not part of CI. In ``make model`` the message model explores
 about 1.2 million states and the pipeline model about 77,000 states with its
 liveness check, in under four minutes together.
 
@@ -56,6 +56,13 @@ described above), AXI IDs and burst splitting, watchdog timing, encode jobs
 beyond their use of a staging slot, or a queue reset in the pipeline model
 (the message model covers resets). The pipeline model does not include the
 record header read, which the message model covers.
+
+Neither model includes the soft-output export of release 1.3. A job that exports
+and writes its record back releases the interlock at the end of the record
+part of its read-out, while its soft output may still be on the wire
+(interface specification, Soft-output export). That release is checked by the
+interlock properties of the scheduler's formal tasks (``make formal``) and by
+se_interlock in ``make test-top``, not by the models.
 
 Findings and rules
 ------------------
