@@ -123,7 +123,7 @@ offset   name           access  reset       fields
 
 The version field names release 1.3, so CAPS reads 0x13803408 in the full
 build and 0x13803402 in the two-decoder build. Up to release 1.1 the queue
-count took [15:8], whose upper four bits were zero; from release 1.2 software
+count took [15:8], whose upper four bits were zero. From release 1.2 software
 reads the count from [11:8] and LOG_MAP from [12], and from release 1.3
 SOFT_OUT from [13]. IDLE does not wait for WR_DRAIN.
 
@@ -314,7 +314,7 @@ code  field        fails when
 
 LOG_MAP selects the max operation of one decode job's decoders (code
 definition, Log-MAP mode), for either code. It changes no format, no clock
-count and no rule of this page: a log-MAP job differs from a max-log job only
+count and no rule of this page. A log-MAP job differs from a max-log job only
 in its payload bytes, HALF_ITERS, CRC_REM and CRC_PASS, and so in whether a
 HARQ record is written back, never in what the block does with them. Jobs
 of both modes may be queued and decoded back to back on the same decoders in
@@ -432,7 +432,7 @@ matches once any payload burst has landed. When not one payload burst landed
 (an error on the first burst), the record in memory is still the earlier,
 intact one, and the next job combines with it and simply lacks the failed
 job's burst. A successful decode never writes its record. Two jobs of one
-process that use its record never overlap: a decode job with COMBINE or HARQ
+process that use its record never overlap. A decode job with COMBINE or HARQ
 set waits before taking an input buffer until every older job (in fetch order,
 of any queue) of the same PID with COMBINE or HARQ set has finished, including
 its write-back. A job with neither flag reads and writes no record, so it
@@ -523,7 +523,7 @@ record, where the bytes come out the same.
 The completion record of an export job is written only after every B
 response of its decoded output and of its soft output, and changes in
 nothing else. A job without EXPORT writes and reads exactly what it did
-before. The HARQ interlock does not wait for a soft output: a job that writes
+before. The HARQ interlock does not wait for a soft output, so a job that writes
 its record back releases the interlock when the record writes have their
 responses, as before. The job's input buffer takes the next load once the
 read-out has ended.
@@ -562,7 +562,7 @@ WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the soft output
 has been requested.
 
 A watchdog expiry, a queue reset and a global reset stop the read-out like
-any other phase: no further soft-output or record byte is written, the
+any other phase. No further soft-output or record byte is written, the
 soft-output bursts already on AXI are completed or drained and counted in
 WR_DRAIN, and a record torn by the stop is refused by the next job of the
 process. Firmware must not reuse the soft-output buffer of a stopped job
@@ -731,7 +731,8 @@ whatever its RESP, and changes neither CQ_PROD nor STATUS nor INT_CAUSE,
 although the record may already stand in the ring entry at CQ_PROD. The
 window compares its count with WDOG_LIMIT every cycle, so a limit lowered
 below the count gives up at once. A queue reset of the queue does not cut
-the window short: it completes after the give-up or the response.
+the window short, and the reset completes after the give-up or the
+response.
 
 The kept write burst serves both completion IDs. When a given-up completion
 write still holds it and the other write clients hold all 7 of theirs on
