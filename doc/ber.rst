@@ -125,7 +125,7 @@ the runs computed them as usual.
 
 Because the seed of a block does not depend on the first point, a later
 ``START`` only drops the points below it. Note that the margin at K=1024 and
-rate 3/4 is small compared with the noise of the run: near 1e-2 a point of 100
+rate 3/4 is small compared with the noise of the run. Near 1e-2 a point of 100
 errors has a relative spread of about 10 %, which moves the interpolated
 crossing by a few hundredths of a dB.
 
@@ -167,7 +167,7 @@ circular buffer has 3K positions, so rate 1/3 is E = 3K (3072 and 18432), and
 rate 3/4 is again E = ceil(4K/3) (1366 and 8192). The fixed-point decoder uses
 eight windows and the a-priori clip R = 58, and its log is
 ``build/model/ber_db_k<K>_e<E>_i<ITER>_s<SCALE>.log``. The target runs no span
-search after the sweep; that is ``make span-db`` (code definition, Span
+search after the sweep, which is ``make span-db`` (code definition, Span
 bound).
 
 The floating-point decoder is the symbol log-MAP decoder

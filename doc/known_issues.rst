@@ -225,7 +225,7 @@ Weaknesses
        the point twice per run. No watchdog can stop a job in its decode
        phase, so the watchdog run stops a job in its output drain while
        another log-MAP job decodes. A global reset never reaches the point,
-       which is off while reset is asserted; lm_abort_global_reset checks
+       which is off while reset is asserted, so lm_abort_global_reset checks
        through the probe that a decode runs when the reset comes. The point
        cannot tell an abort of the decoding job from one of a job in its
        output drain.
@@ -270,8 +270,8 @@ Weaknesses
    * - write-back hold rule
      - The rule that a write-back with no record write taken sets no hold is
        checked by assertions in the scheduler and soft-buffer checkers and by
-       hr_two_record_writes, but not proved: the scheduler's formal harness
-       drives the new signal freely. The soft-buffer bench shows the refusal
+       hr_two_record_writes, but not proved, because the scheduler's formal
+       harness drives the new signal freely. The soft-buffer bench shows the refusal
        with a record write model that refuses every request, not with two
        retired IDs.
    * - mutants equivalent by elaboration
