@@ -172,8 +172,8 @@ dropped vias of the whole block's supply grid.
 
 - Log-MAP mode is within 0.2 dB of floating-point log-MAP at all eight
   accuracy points, but it gains over max-log mode only in the binary code
-  at rate 1/3 (about 0.05 dB), and at four points it is not better (known
-  issues, `doc/ber.rst`).
+  at rate 1/3 (about 0.05 dB), and at four points it is not better (`make
+  ber MODE=logmap`, known issues, `doc/ber.rst`).
 
 ## Soft-output export
 
