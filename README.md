@@ -125,112 +125,61 @@ dropped vias of the whole block's supply grid.
 ## Double-binary tail-biting code
 
 - Decode and encode jobs of the double-binary code through every unit, bit
-  for bit against the reference model, at both builds: the SISO array
-  (`make test-siso`), the decoder core (`make test-deccore`), the address
-  generator and its second table bank (`make test-il`), the encoder
-  (`make test-enc`), descriptor validation with field code 9 for a K that is
-  a multiple of 448 (`make test-sched`), rate recovery and HARQ records that
-  carry their code (`make test-sched`, `make test-sb`), and 29 top-level runs
-  with both codes mixed on all four queues, HARQ incremental redundancy,
-  records of the other code refused, table bank commits while jobs of the
-  other bank run, errors, watchdog expiry and resets (`make test-top`).
+  for bit against the model at both builds (`make test-siso`, `make
+  test-deccore`, `make test-il`, `make test-enc`, `make test-sched`, `make
+  test-sb`), and 29 top-level runs that mix both codes on all four queues
+  with HARQ, table bank commits, errors, watchdog expiry and resets (`make
+  test-top`). A K that is a multiple of 448, which has no circulation
+  state, is refused with field code 9.
 - The symbol a-priori values are clipped to 58, the largest value that the
-  model's exhaustive span search proves keeps the 10-bit modulo compare
-  correct (`make span-db`), and the span of every compare is asserted in the
-  SISO array, decoder core and top-level builds.
-- One top-level run fails in the model itself: a burst of redundancy
-  version 1 or 2 alone at rate 1/2 does not decode (known issues).
+  model's exhaustive span search proves safe for the 10-bit modulo compare
+  (`make span-db`). The span of every compare is asserted in simulation.
+- A burst of redundancy version 1 or 2 alone at rate 1/2 does not decode,
+  in the model itself (known issues).
 
 ## Log-MAP mode
 
-- A descriptor bit (LOG_MAP, word 0 bit 13) puts one decode job of either
-  code in log-MAP mode: every max of its decoders, in both recursions, the
-  binary tail and the output trees, takes the correction of a table of the
-  metric gap (3, 2, 1 or 0), which fits LLRs at 4 units per nat. Max-log
-  jobs keep every bit and format of release 1.1. CAPS bit 12 advertises
-  the mode, and an encode descriptor with the bit set is refused with
-  field code 10 (interface specification, code definition).
-- The reference model decodes both codes in both modes, and checks the span
-  of every compare in both (`make test-model`, worked examples in `make
-  model-examples`). The span proof of log-MAP mode keeps the binary
-  a-priori limit of 95 and gives the double-binary clip R_L = 55 (`make
-  span-logmap`).
-- Bit for bit against the model in log-MAP mode, at both builds: the SISO
-  array at K from 256 to 8,192 with saturated LLRs and extrinsics and jobs
-  that change mode on the same decoders (`make test-siso`), the decoder
-  core (`make test-deccore`), CAPS in the register bench (`make test-regs`),
-  validation in the scheduler bench (`make test-sched`), and 39 top-level
-  runs: decodes of both codes, random traffic of both modes and codes on all
-  four queues (also with every HARQ process kept in one mode), incremental
-  redundancy, processes that change mode, errors, watchdog expiry in the LLR
-  read and on held output and record writes, queue and global resets, and
-  aborts that meet a log-MAP decode (`make test-top`).
-- The correction sits in both add-compare-select loops as a 2-bit term that
-  the next step adds, and the loop closes in one 2.5 ns cycle at the slow
-  corner (`make synth`). The two output stages it adds are paid by both
-  modes, which leaves the half-iteration exactly at its figure.
-
-- Log-MAP mode is within 0.2 dB of floating-point log-MAP at all eight
-  accuracy points, but it gains over max-log mode only in the binary code
-  at rate 1/3 (about 0.05 dB), and at four points it is not better (`make
-  ber MODE=logmap`, known issues, `doc/ber.rst`).
+- Descriptor bit LOG_MAP (word 0 bit 13) puts one decode job of either code
+  in log-MAP mode, with the correction of a table of the metric gap (3, 2, 1
+  or 0) at 4 units per nat in every max. Max-log jobs keep every bit of
+  release 1.1. CAPS bit 12 advertises the mode, and an encode with the bit
+  is refused with field code 10.
+- Bit for bit against the model at both builds (`make test-siso`, `make
+  test-deccore`, `make test-regs`, `make test-sched`) and in 39 top-level
+  runs of both codes and modes, with HARQ, processes that change mode,
+  errors, held responses, resets and aborts (`make test-top`). The span
+  proof gives the double-binary clip R_L = 55 (`make span-logmap`).
+- The correction closes the add-compare-select loop in one 2.5 ns cycle at
+  the slow corner (`make synth`), and the half-iteration stays exactly at
+  its figure. Log-MAP mode is within 0.2 dB of floating-point log-MAP at all
+  eight accuracy points but is not better than max-log mode at four of them
+  (`make ber MODE=logmap`, known issues).
 
 ## Soft-output export
 
-- A descriptor bit (EXPORT, word 0 bit 14) makes a decode job of either
-  code, in either mode, write E signed bytes to SOFT_ADDR (words 8 and 9)
-  in burst order: the a-posteriori LLR of each position less the burst's own
-  LLR, saturated to plus or minus 31, with the binary tail at 0. Systematic
-  and parity-1 bytes come from decoder 1's last half-iteration and parity-2
-  bytes from decoder 2's. A job that combines reads its burst again, so its
-  bytes are taken against the burst and not against the combined LLR. CAPS
-  bit 13 advertises the export, and EXPORT on an encode is refused with
-  field code 11 (interface specification, code definition).
-- The SISO array forms the parity LLRs with four more trees beside the
-  information-bit trees, in the same output stages, so no clock count
-  changed. The export areas of the two input buffers sit on platform macros
-  beside the channel LLR banks, and rate recovery's read-out walk feeds the
-  record write-back and a fifth DMA write client (IDs 8 and 9) from one
-  walk. Every write client stops at its first error response, and an abort
-  ends a read-out in any of its states, also one that waits only for held
-  soft-output responses after its walk.
-- The HARQ interlock ends with the record part of a read-out, so a job that
-  exports and writes its record back lets the next job of its process load
-  once the record's last response is in, while its own completion still
-  waits for the soft output.
-- Bit for bit against the model: the SISO array and decoder core with stops
-  on either decoder and at the limit (`make test-siso`, `make
-  test-deccore`), the export area (`make test-il`), the read-out with
-  wrapped bursts, combining, errors and aborts (`make test-sched`, `make
-  test-sb`), the fifth client and the stop at the first error response
-  (`make test-dma`, `make formal`), validation and the read-out's ownership
-  and watchdog (`make test-sched`, `make formal`), CAPS and the register
-  header against the register map (`make test-regs`), and 46 top-level
-  runs: exports of both codes and modes, early stops, saturated bursts,
-  combining with a saturated combined LLR, export with write-back, the
-  interlock's release at the record's end, validation, errors on the soft
-  output, the record write and the burst read at K=8192, held soft-output
-  responses, an abort after the walk behind a held response, watchdog expiry
-  in phase 10, queue and global resets in the read-out, a repeated walk in a
-  stream of export jobs and random traffic mixing everything (`make
-  test-top`). Every soft-output burst is checked at the memory port as it
-  happens: inside its job's soft buffer, on the soft-output IDs, and
-  answered before its job's completion record.
-- The synthesized two-decoder netlist runs exports of both codes from
-  unknown state with every control output known after reset (`make
-  gate-top`, gate_export).
-- With EXPORT on every job the block keeps its throughput targets at
-  K=6144 and K=512 in both codes and modes (`make perf`). At small K the
-  read-out's walk carries eight positions per clock across segments.
-- The model's iterative-demapping runs (16-QAM, K=1024, rate 1/2, four
-  passes of four iterations) gain 1.024 dB (binary) and 0.784 dB
-  (double-binary) from four passes over one. With the max-log decoder the
-  loop is 0.415 and 0.352 dB behind the floating-point loop, against a
-  0.2 dB target, and 0.950 and 0.947 dB at the combining point (known
-  issues). A receiver that weights the exported bytes by 3/8 (binary) or
-  1/4 (double-binary) before its demapper comes within 0.019 and 0.018 dB
-  with one burst. In log-MAP mode the loop is 0.151 and 0.155 dB ahead of
-  the floating-point one.
+- Descriptor bit EXPORT (word 0 bit 14) makes a decode job of either code
+  and mode write E signed bytes to SOFT_ADDR (words 8 and 9) in burst order:
+  the a-posteriori LLR of each position less the burst's own LLR, saturated
+  to plus or minus 31, the binary tail at 0. A combining job is taken
+  against its burst, not the combined LLR. CAPS bit 13 advertises it, and
+  EXPORT on an encode is refused with field code 11 (interface
+  specification, code definition).
+- The parity LLRs come from four more trees in the SISO array's existing
+  output stages, the export areas sit on macros beside the channel LLR
+  banks, and one read-out walk feeds the record write-back and a fifth DMA
+  write client (IDs 8 and 9). Every write client stops at its first error
+  response. The HARQ interlock ends with the record part of a read-out, so
+  the next job of the process need not wait for the soft output.
+- Bit for bit against the model in every unit bench that the export touches
+  and in 46 top-level runs: both codes and modes, early stops, saturation,
+  combining, write-back, errors at K=8192, held soft-output responses,
+  watchdog expiry in phase 10, resets in the read-out, a repeated walk and
+  random traffic (`make test-top`). Every soft-output burst is checked at
+  the memory port as it happens. The synthesized two-decoder netlist runs
+  exports of both codes from unknown state (`make gate-top`).
+- The throughput targets hold with EXPORT on every job (`make perf`). The
+  iterative-demapping accuracy target is missed with the max-log decoder
+  and met in log-MAP mode (`make ber-bicm`, known issues).
 
 ## Measured results
 
