@@ -294,15 +294,16 @@ Weaknesses
      - Every read-back of an input buffer also reads its export arrays,
        also for a write-back without export, which costs power. An export
        word that was never written reads as unknown in a gate-level run. In
-       ``make gate-top`` (gate_export, on the two-decoder netlist) the two
-       write-backs without export right after reset read 1,024 such words,
-       and no unknown bit reached a port, a record, an output byte or a soft
-       byte. That run covers one write-back of each code at K=256 and one
-       export of each code at K=512, not the random export traffic of the
-       RTL runs, and the netlist at eight decoders was not run at gate
-       level. The scoreboard compares bytes and completion words with
-       ``!==``, and gate_export also compares every output, written-back
-       record and soft byte of its jobs itself (syn/README.rst, Gate level).
+       ``make gate-top`` (gate_export) the two write-backs without export
+       right after reset read 1,024 such words on the two-decoder netlist
+       and 192 on the eight-decoder netlist (``GATE_SIZE=full``, the same
+       positions in wider words), and no unknown bit reached a port, a
+       record, an output byte or a soft byte. Each run covers one write-back
+       of each code at K=256 and one export of each code at K=512, not the
+       random export traffic of the RTL runs. The scoreboard compares bytes
+       and completion words with ``!==``, and gate_export also compares
+       every output, written-back record and soft byte of its jobs itself
+       (syn/README.rst, Gate level).
    * - WRITES_PENDING behind held soft-output responses
      - A job that times out in phase 10 carries WRITES_PENDING, as the
        interface specification states, also when it waited behind two held

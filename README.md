@@ -175,7 +175,7 @@ dropped vias of the whole block's supply grid.
   combining, write-back, errors at K=8192, held soft-output responses,
   watchdog expiry in phase 10, resets in the read-out, a repeated walk and
   random traffic (`make test-top`). Every soft-output burst is checked at
-  the memory port as it happens. The synthesized two-decoder netlist runs
+  the memory port as it happens. The synthesized netlists of both sizes run
   exports of both codes from unknown state (`make gate-top`).
 - The throughput targets hold with EXPORT on every job (`make perf`). The
   iterative-demapping accuracy target is missed with the max-log decoder
@@ -228,6 +228,7 @@ ran beside other jobs, and their times are in `syn/README.rst`.
 | synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 42 of 42 checks), 0 of 26,740 cycles | `make gate-top` |
 | the same with write-backs and exports of both codes | pass, 0 | pass (134 of 134 checks), 0 of 30,009 cycles | `make gate-top` (gate_export) |
 | the same with log-MAP decodes of both codes changing mode within a process, release 1.2 | pass, 0 | pass (lm_harq_mode_change, 185 of 185 checks), 0 of 104,346 cycles | `make gate-top GATE_RUN=lm_harq_mode_change:1` |
+| synthesized eight-decoder netlist from unknown state, gate_smoke and gate_export | pass, 0 | pass (42 of 42 and 134 of 134 checks), 0 of 8,026 and 0 of 12,732 cycles | `make gate-top GATE_SIZE=full` |
 | fixed point against floating-point log-MAP at BLER 1e-2, K=1024 rate 1/3 and 3/4, K=6144 rate 1/3 and 3/4 | 0.2 dB | 0.163, 0.185, 0.083 and 0.098 dB | `make ber`, `make ber E=1366`, `make ber K=6144`, `make ber K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | log-MAP mode against floating-point log-MAP at BLER 1e-2, the same four points, binary code (max-log mode beside) | 0.2 dB | 0.111, 0.197, 0.038 and 0.103 dB (0.991, 3.341, 0.904 and 3.147 dB against 1.043, 3.328, 0.949 and 3.142 dB) | `make ber MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
@@ -253,7 +254,7 @@ make mutants   # deliberate test bugs on copies of the tree
 make perf      # throughput runs, outside CI
 make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout, outside CI (syn/README.rst)
-make gate-top  # synthesized netlist in the smoke and export tests from unknown state, outside CI
+make gate-top  # synthesized netlist (GATE_SIZE=fec2 or full) in the smoke and export tests from unknown state, outside CI
 make ber       # fixed point against floating point on every core, outside CI
 make ber-bicm  # iterative demapping with the soft output, outside CI
 make span-logmap  # span proof of log-MAP mode, outside CI
