@@ -178,8 +178,9 @@ dropped vias of the whole block's supply grid.
   the memory port as it happens. The synthesized netlists of both sizes run
   exports of both codes from unknown state (`make gate-top`).
 - The throughput targets hold with EXPORT on every job (`make perf`). The
-  iterative-demapping accuracy target is missed with the max-log decoder
-  and met in log-MAP mode (`make ber-bicm`, known issues).
+  iterative-demapping accuracy target is missed with the max-log decoder,
+  and in log-MAP mode the loop runs ahead of the floating-point one (`make
+  ber-bicm`, known issues).
 
 ## Measured results
 
