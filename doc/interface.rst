@@ -435,7 +435,9 @@ job's burst. A successful decode never writes its record. Two jobs of one
 process that use its record never overlap. A decode job with COMBINE or HARQ
 set waits before taking an input buffer until every older job (in fetch order,
 of any queue) of the same PID with COMBINE or HARQ set has finished, including
-its write-back. A job with neither flag reads and writes no record, so it
+its write-back. A job that writes no record back has finished for this rule
+once its decode has ended, and a job that exports and writes back once the
+record part of its read-out is over (Soft-output export). A job with neither flag reads and writes no record, so it
 neither waits nor holds others back. A job that was stopped holds this
 interlock until every record write it issued has its response. Firmware must
 not write a record while a job of its process is queued.
@@ -558,8 +560,8 @@ issued whole when the read-out stops still writes its header, so the stored
 record stays intact. A TIMEOUT reports phase 6 when the job waited on
 a record write in the last counted cycle, otherwise phase 10 when it waited
 on a soft-output write, otherwise phase 3. A TIMEOUT in phase 10 carries
-WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the soft output
-has been requested.
+WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the job's
+read-out has begun, whether or not a soft-output burst is out yet.
 
 A watchdog expiry, a queue reset and a global reset stop the read-out like
 any other phase. No further soft-output or record byte is written, the
@@ -690,7 +692,8 @@ cycles of its ending, and delays no job on another client, with two
 exceptions. The descriptor fetch serves all queues (Rings). Rate recovery
 both loads jobs and reads buffers out for write-back and export, so a
 read-out that stalls behind held record or soft-output writes delays the next
-load by at most the read-out's window. Every other job completes with its own status and
+load by at most the read-out's window. A read-out whose responses keep
+arriving, however slowly, holds the next load until it ends. Every other job completes with its own status and
 output, and the 4,000-cycle rule above holds for the held job, counted from
 the last cycle of its window.
 
