@@ -552,6 +552,7 @@ module tb_sb;
     load.job = '0;
     load.buf_sel = 1'b0;
     wb.start_valid = 1'b0;
+    wb.stop = 1'b0;
     wb.abort = 1'b0;
     wb.job = '0;
     wb.buf_sel = 1'b0;

@@ -62,24 +62,30 @@ module wk_softbuf_checker
 
   // No record write is left to issue at the end of the record part. The header goes out
   // last, so a read-out that was not cut short ends its record part only once the header
-  // write has its response. An abort, an error of either write or a burst read error stops
-  // the record part early, and then the quiet client above is all we can ask for.
+  // write has its response. An abort or an error of the record write cuts the record part
+  // early, and so do an error of the soft output or the burst read and a stop of the job
+  // while the payload is still being handed over. Once its last beat is taken the payload
+  // is finished and takes its header. After a cut the quiet client above is all we can ask.
   logic record_job;
   logic hdr_taken;
   logic hdr_answered;
   logic record_cut;
+  logic payload_whole;
 
   always_ff @(posedge clk) begin
     if (!rst_n || wb_idle) begin
       hdr_taken <= 1'b0;
       hdr_answered <= 1'b0;
       record_cut <= 1'b0;
+      payload_whole <= 1'b0;
     end else begin
       if (rec_wr.req_valid && rec_wr.req_ready && rec_wr.req_len == XferLenWidth'(SbHeaderBytes))
         hdr_taken <= 1'b1;
       if (hdr_taken && rec_wr.done) hdr_answered <= 1'b1;
-      if (wb.abort || rec_wr.error || (rec_wr.done && rec_wr.done_error) || sb.so_error ||
-          sb.rb_error)
+      if (!hdr_taken && rec_wr.dat_valid && rec_wr.dat_ready && rec_wr.dat_last)
+        payload_whole <= 1'b1;
+      if (wb.abort || rec_wr.error || (rec_wr.done && rec_wr.done_error) ||
+          (!payload_whole && (sb.so_error || sb.rb_error || wb.stop)))
         record_cut <= 1'b1;
     end
   end
@@ -106,19 +112,40 @@ module wk_softbuf_checker
   a_issued_view :
   assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> wb.issued == taken_seen);
 
-  // Read-out request held until taken, and word stream held until taken
-  // A read-out request is withdrawn only by an abort of its write-back
+  // Read-out request held until taken, and word stream held until taken. A read-out
+  // request is withdrawn only by an abort or a stop of its write-back.
   logic wb_aborted;
+  logic wb_stopped;
   always_ff @(posedge clk) begin
-    if (!rst_n || wb_idle) wb_aborted <= 1'b0;
-    else if (wb.abort) wb_aborted <= 1'b1;
+    if (!rst_n || wb_idle) begin
+      wb_aborted <= 1'b0;
+      wb_stopped <= 1'b0;
+    end else begin
+      if (wb.abort) wb_aborted <= 1'b1;
+      if (wb.stop) wb_stopped <= 1'b1;
+    end
   end
 
   a_ro_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sb.ro_valid && !sb.ro_ready && !wb.abort && !wb_aborted |=> sb.ro_valid && $stable(
+      sb.ro_valid && !sb.ro_ready && !wb.abort && !wb_aborted && !wb.stop && !wb_stopped
+      |=> sb.ro_valid && $stable(
       sb.ro_buf
   ));
+
+  // A stopped read-out, unlike an aborted one, retires no AXI ID of its writes, so it ends
+  // only once every write it issued has its response and the job's record never overtakes
+  // them
+  a_stop_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb.stop || wb_stopped) && !wb.abort && !wb_aborted |-> !rec_wr.abort && !sb.so_abort);
+
+  a_done_soft_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> !sb.so_pending);
+
+  // The scheduler stops or aborts a read-out only while it runs
+  a_stop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.stop |=> !wb.stop);
 
   // A read-out that is aborted or stopped by an error may drop its word
   logic ro_stopping;
@@ -174,8 +201,22 @@ module wk_softbuf_checker
   a_done_soft_over :
   assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> !wb.pending);
 
+  // Soft-output writes count as pending from the start of an export's read-out on
+  logic export_job;
+  logic ro_taken;
+  always_ff @(posedge clk) begin
+    if (!rst_n || wb_idle) begin
+      ro_taken <= 1'b0;
+    end else if (sb.ro_valid && sb.ro_ready) begin
+      ro_taken <= 1'b1;
+    end
+    if (!rst_n) export_job <= 1'b0;
+    else if (wb.start_valid && wb.start_ready) export_job <= wb.job.export_soft;
+  end
+
   a_pending_view :
-  assert property (@(posedge clk) disable iff (!rst_n) wb.pending == sb.so_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb.pending == (sb.so_pending || (export_job && ro_taken)));
 
   // The first abort of a read-out reaches a soft output that is still pending, in every state
   a_abort_soft :
@@ -214,14 +255,16 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr.req_valid && !rec_wr.req_ready |-> wb.waiting);
 
-  // A record write request stays on offer until taken, unless its write-back is aborted
+  // A record write request stays on offer until taken, unless its write-back is aborted or
+  // stopped
   a_wr_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr.req_valid && !rec_wr.req_ready && !wb.abort && !wb_aborted |=> rec_wr.req_valid);
+      rec_wr.req_valid && !rec_wr.req_ready && !wb.abort && !wb_aborted && !wb.stop &&
+      !wb_stopped |=> rec_wr.req_valid);
 
   a_wr_withdraw_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr.req_valid && !rec_wr.req_ready ##1 !rec_wr.req_valid |-> wb_aborted);
+      rec_wr.req_valid && !rec_wr.req_ready ##1 !rec_wr.req_valid |-> wb_aborted || wb_stopped);
 
   // The read-out starts only once the client can take the record write
   a_ro_after_request :

@@ -18,6 +18,7 @@ interface wk_wb_if;
   phase_e done_phase;
   logic pending;
 
+  logic stop;
   logic abort;
   logic busy;
   logic waiting;
@@ -37,6 +38,7 @@ interface wk_wb_if;
       input done_status,
       input done_phase,
       input pending,
+      output stop,
       output abort,
       input busy,
       input waiting,
@@ -57,6 +59,7 @@ interface wk_wb_if;
       output done_status,
       output done_phase,
       output pending,
+      input stop,
       input abort,
       output busy,
       output waiting,

@@ -3,7 +3,9 @@
 // output on its own client and hands us eight-byte words, which we pack into beats of the
 // payload write at record + 32 while the CRC-32 runs beside it. The header goes out last,
 // once the payload write has its responses, so a write-back cut short leaves a header that
-// no longer matches. The first error of either write or of the burst read stops both.
+// no longer matches. The first error of either write or of the burst read stops both, and so
+// does a stop of the job from the scheduler. A stop waits for the writes already issued, and
+// a payload that was handed over whole still gets its header. Only an abort drops them.
 module wk_sb_write
   import wk_pkg::*;
 (
@@ -66,17 +68,21 @@ module wk_sb_write
   logic released_sent;
   logic record_sent;
   logic words_done;
+  logic payload_taken;
   logic abort_seen;
   logic drain_wait;
   logic done_now;
   logic abort_now;
   logic stopping;
+  logic stop_seen;
+  logic stop_req;
   status_e status;
 
   // Errors of the read-out
   logic rec_error_now;
   logic so_failed;
   logic rb_failed;
+  logic ro_failed;
   logic halting;
   logic rec_pending;
   logic rec_waiting;
@@ -263,12 +269,16 @@ module wk_sb_write
   assign done_now  = state == WbDone && released_sent && !sb.so_pending;
   assign abort_now = wb.abort && state != WbIdle && !done_now && !abort_seen;
   assign stopping  = abort_seen || abort_now;
+  assign stop_req  = !stopping && state != WbIdle && (stop_seen || wb.stop);
 
-  // A record error in the payload, or an error of the soft output or the burst read, stops
-  // the payload write at once. The header is never written after one.
+  // A record error in the payload stops the payload write at once, and the header is never
+  // written after one. An error of the soft output or the burst read, or a stop of the job,
+  // cuts a payload that is still being read out, but one that was handed over whole
+  // finishes and takes its header, so the stored record stays intact.
   assign rec_error_now = rec_wr.error && (state == WbPayload || state == WbPayloadWait);
-  assign halting = !stopping && (state == WbPayload || state == WbPayloadWait) && (rec_error_now
-      || so_failed || rb_failed || (ro_accepted && (sb.so_error || sb.rb_error)));
+  assign ro_failed = so_failed || rb_failed || (ro_accepted && (sb.so_error || sb.rb_error));
+  assign halting = !stopping && ((state == WbPayload && (rec_error_now
+      || (!payload_taken && (ro_failed || stop_req)))) || (state == WbPayloadWait && rec_error_now));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,7 +303,9 @@ module wk_sb_write
       released_sent <= 1'b0;
       record_sent <= 1'b0;
       words_done <= 1'b0;
+      payload_taken <= 1'b0;
       abort_seen <= 1'b0;
+      stop_seen <= 1'b0;
       drain_wait <= 1'b0;
       status <= StatusOk;
     end else begin
@@ -312,14 +324,15 @@ module wk_sb_write
         rb_failed <= 1'b1;
       end
 
-      // Read-out handshake and its end
+      // Read-out handshake and its end. A read-out taken in the cycle of a stop has issued
+      // nothing yet, so it is aborted.
       if (sb.ro_valid && sb.ro_ready) begin
         sb.ro_valid <= 1'b0;
         ro_accepted <= 1'b1;
-        if (stopping) begin
+        if (stopping || stop_req) begin
           sb.ro_abort <= 1'b1;
         end
-      end else if (sb.ro_valid && stopping) begin
+      end else if (sb.ro_valid && (stopping || stop_req)) begin
         // Withdrawn rather than held, because a load may hold the unit for a whole walk
         sb.ro_valid <= 1'b0;
       end
@@ -332,6 +345,9 @@ module wk_sb_write
       end
       if (word_take && sb.wb_last) begin
         words_done <= 1'b1;
+      end
+      if (state == WbPayload && rec_wr.dat_valid && rec_wr.dat_ready && rec_wr.dat_last) begin
+        payload_taken <= 1'b1;
       end
 
       // End of the record part. Every path out of the record writes passes WbDone once
@@ -350,14 +366,25 @@ module wk_sb_write
         if (stopping) begin
           rec_wr.abort <= 1'b1;
         end
-      end else if (rec_wr.req_valid && stopping) begin
+      end else if (rec_wr.req_valid && (stopping || (stop_req && state == WbPayload))) begin
         rec_wr.req_valid <= 1'b0;
       end
 
       // A read-out held back by a refused request starts once the client takes it
-      if (state == WbPayload && !stopping && !sb.ro_valid && !ro_accepted && rec_wr.req_valid
-          && rec_wr.req_ready) begin
+      if (state == WbPayload && !stopping && !stop_req && !sb.ro_valid && !ro_accepted
+          && rec_wr.req_valid && rec_wr.req_ready) begin
         sb.ro_valid <= 1'b1;
+      end
+
+      // A stop reaches the walk and the soft output once the read-out is taken, and a
+      // read-out that never started has ended
+      if (stop_req) begin
+        stop_seen <= 1'b1;
+        if (ro_accepted) begin
+          sb.ro_stop <= 1'b1;
+        end else if (!(sb.ro_valid && sb.ro_ready) && state != WbAddr) begin
+          ro_ended <= 1'b1;
+        end
       end
 
       case (state)
@@ -368,7 +395,9 @@ module wk_sb_write
           released_sent <= 1'b0;
           record_sent <= 1'b0;
           words_done <= 1'b0;
+          payload_taken <= 1'b0;
           abort_seen <= 1'b0;
+          stop_seen <= 1'b0;
           drain_wait <= 1'b0;
           status <= StatusOk;
           so_failed <= 1'b0;
@@ -380,7 +409,10 @@ module wk_sb_write
           end
         end
         WbAddr: begin
-          if (addr_valid && !job_record) begin
+          if (addr_valid && stop_req) begin
+            ro_ended <= 1'b1;
+            state <= WbStop;
+          end else if (addr_valid && !job_record) begin
             sb.ro_valid <= 1'b1;
             state <= WbSoft;
           end else if (addr_valid) begin
@@ -528,6 +560,7 @@ module wk_sb_write
       && !rec_wr.axi_beat && !sb.ro_beat;
   assign wb.waiting_phase = rec_waiting ? PhaseRecordWrite :
       sb.so_waiting ? PhaseSoftOutput : PhaseLlrRead;
-  assign wb.pending = sb.so_pending;
+  // Soft-output writes may be on AXI from the start of an export's read-out on
+  assign wb.pending = sb.so_pending || (job_export && ro_accepted);
   assign wb.retired = rec_wr.abandoned;
 endmodule

@@ -300,7 +300,7 @@ module wk_sched
   assign out_wdog_hit = out_wdog_expire && !(dec.result_valid && dec.result_ctx == out_ctx);
   assign wb_dec_result = dec.result_valid && dec.result_ctx == wb_ctx;
 
-  // A read-out timeout leaves soft-output writes on AXI once the soft output was requested
+  // A read-out timeout may leave soft-output writes on AXI once an export's read-out began
   assign wb_wdog_pending = (wb.waiting_phase == PhaseSoftOutput) ||
       (wb.pending && (wb.waiting_phase inside {PhaseLlrRead, PhaseRecordWrite}));
 

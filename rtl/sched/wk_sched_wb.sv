@@ -1,9 +1,10 @@
 // Read-out dispatch of the scheduler. We start the oldest pending read-out (record
-// write-back, soft output or both), one at a time, stop it with its job or on its own
-// watchdog, and keep the process interlock of a stopped read-out held past its record part
-// while its record writes wait on a retired AXI ID. A read-out that had no record write taken
-// by the client sets no hold, nor does a soft output. The client only shows whether any of
-// its IDs is retired, so every hold clears together once none is.
+// write-back, soft output or both), one at a time. A job stopped by an error stops its
+// read-out, which still waits for the writes it issued. A watchdog expiry, a queue reset or a
+// decoder abort aborts it instead, and then we keep the process interlock held past its
+// record part while its record writes wait on a retired AXI ID. A read-out that had no record
+// write taken by the client sets no hold, nor does a soft output. The client only shows
+// whether any of its IDs is retired, so every hold clears together once none is.
 module wk_sched_wb
   import wk_pkg::*;
 (
@@ -36,6 +37,8 @@ module wk_sched_wb
     wk_wb_if.sched wb
 );
   logic abort_now;
+  logic stop_now;
+  logic stop_sent;
   logic wdog_expire;
 
   assign start = !wb.start_valid && pick_valid && !active;
@@ -51,18 +54,24 @@ module wk_sched_wb
 
   assign wdog_hit = wdog_expire && !wb.done;
 
-  // A read-out stops with its job, or on a reset of its queue
+  // An error of the job stops the read-out. A reset of its queue or a decoder abort, which
+  // also marks the job stopped, aborts it.
   assign abort_now = active && !wb.start_valid && !abort_sent && !wb.done &&
-      (ctx_flush[ctx] || ctx_stopped[ctx] || ctx_abort_dec[ctx]);
+      (ctx_flush[ctx] || ctx_abort_dec[ctx]);
+  assign stop_now = active && !wb.start_valid && !abort_sent && !stop_sent && !wb.done &&
+      ctx_stopped[ctx] && !ctx_flush[ctx] && !ctx_abort_dec[ctx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb.start_valid <= 1'b0;
+      wb.stop <= 1'b0;
       wb.abort <= 1'b0;
       active <= 1'b0;
       ctx <= '0;
       abort_sent <= 1'b0;
+      stop_sent <= 1'b0;
     end else begin
+      wb.stop <= 1'b0;
       wb.abort <= 1'b0;
 
       if (wb.start_valid) begin
@@ -74,6 +83,12 @@ module wk_sched_wb
         active <= 1'b1;
         ctx <= pick;
         abort_sent <= 1'b0;
+        stop_sent <= 1'b0;
+      end
+
+      if (stop_now && !wdog_hit) begin
+        wb.stop   <= 1'b1;
+        stop_sent <= 1'b1;
       end
 
       if (abort_now || wdog_hit) begin

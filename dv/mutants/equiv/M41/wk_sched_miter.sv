@@ -116,6 +116,7 @@ module wk_sched_miter
     logic dec_abort_valid;
     logic [CtxWidth-1:0] dec_abort_ctx;
     logic wb_start_valid;
+    logic wb_stop;
     logic wb_abort;
     logic enc_start_valid;
     logic enc_result_ready;
@@ -353,6 +354,7 @@ module wk_sched_miter
       dec_abort_valid: dec_gold.abort_valid,
       dec_abort_ctx: dec_gold.abort_ctx,
       wb_start_valid: wb_gold.start_valid,
+      wb_stop: wb_gold.stop,
       wb_abort: wb_gold.abort,
       enc_start_valid: enc_gold.start_valid,
       enc_result_ready: enc_gold.result_ready,
@@ -387,6 +389,7 @@ module wk_sched_miter
       dec_abort_valid: dec_mutant.abort_valid,
       dec_abort_ctx: dec_mutant.abort_ctx,
       wb_start_valid: wb_mutant.start_valid,
+      wb_stop: wb_mutant.stop,
       wb_abort: wb_mutant.abort,
       enc_start_valid: enc_mutant.start_valid,
       enc_result_ready: enc_mutant.result_ready,

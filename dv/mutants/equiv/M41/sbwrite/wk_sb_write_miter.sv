@@ -15,6 +15,7 @@ module wk_sb_write_miter
     input job_t other_job,
     input logic other_buf_sel,
     input logic other_record,
+    input logic stop,
     input logic abort,
 
     input logic        ro_ready,
@@ -119,6 +120,7 @@ module wk_sb_write_miter
 
   // Shared inputs
   assign wb_plain.start_valid = start_valid;
+  assign wb_plain.stop = stop;
   assign wb_plain.abort = abort;
   assign sb_plain.ro_ready = ro_ready;
   assign sb_plain.wb_valid = wb_valid;
@@ -143,6 +145,7 @@ module wk_sb_write_miter
   assign wr_plain.abandoned = abandoned;
 
   assign wb_replaced.start_valid = start_valid;
+  assign wb_replaced.stop = stop;
   assign wb_replaced.abort = abort;
   assign sb_replaced.ro_ready = ro_ready;
   assign sb_replaced.wb_valid = wb_valid;
