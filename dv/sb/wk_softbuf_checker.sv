@@ -216,7 +216,7 @@ module wk_softbuf_checker
 
   a_pending_view :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb.pending == (sb.so_pending || (export_job && ro_taken)));
+      wb.pending == (sb.so_pending || (export_job && ro_taken && !wb_idle)));
 
   // The first abort of a read-out reaches a soft output that is still pending, in every state
   a_abort_soft :

@@ -561,6 +561,6 @@ module wk_sb_write
   assign wb.waiting_phase = rec_waiting ? PhaseRecordWrite :
       sb.so_waiting ? PhaseSoftOutput : PhaseLlrRead;
   // Soft-output writes may be on AXI from the start of an export's read-out on
-  assign wb.pending = sb.so_pending || (job_export && ro_accepted);
+  assign wb.pending = sb.so_pending || (job_export && ro_accepted && state != WbIdle);
   assign wb.retired = rec_wr.abandoned;
 endmodule
