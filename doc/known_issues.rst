@@ -324,17 +324,6 @@ Weaknesses
        random combining jobs without a write-back. Random combining jobs that
        write back have their saturated bytes checked against the model like
        every other byte, but they are not counted.
-   * - completion of an export job after a decoded-output error
-     - When a job with EXPORT gets an error response on its decoded output
-       while soft-output bursts of its read-out are still outstanding, the
-       block can write its DMA_WRITE_ERROR record (phase 5) before those
-       bursts have their responses, against the interface specification
-       (Errors and stops in the read-out). Firmware that reuses the
-       soft-output buffer at once could then see a late write land in it.
-       Seen outside CI in se_random_errors at seeds 1018, 1020, 1023, 1031
-       and 1039 of 1001 to 1040 (for example seed 1023 at eight decoders,
-       K=1088, a record 39 cycles before the last soft-output response).
-       Not fixed yet, and no test of the suite holds the case.
    * - size of two top modules
      - wk_rate_recovery.sv holds 653 lines of logic (746 in all) and
        wk_sched.sv 612 (720 in all), past the split at about 600 lines of

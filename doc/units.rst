@@ -232,7 +232,13 @@ was refused.
 HARQ set failed its CRC, from input buffer ``buf_sel``. ``released`` is a
 pulse once the read-out of the buffer has ended, after which the buffer is
 free for the next load. ``done`` is a pulse once the header write has its
-response, with ``StatusOk`` or ``StatusDmaWriteError``. After ``abort`` the
+response, with ``StatusOk`` or ``StatusDmaWriteError``. ``stop`` is a pulse
+from the scheduler when the job fails outside the read-out (its decoded
+output). The unit then stops its read-out as it does at an error of its own
+(below), withdraws a record write request that the client has not taken,
+stops one that it has and pulses ``done`` only once every record and
+soft-output burst it issued has its response. After ``abort`` (a watchdog
+expiry, a queue reset or a decoder abort) the
 unit writes no header, stops its read-out, withdraws a record write request
 that the client has not taken and aborts one that it has. It pulses ``done``
 as soon as the read-out has ended and the record write client is idle, even
@@ -262,7 +268,8 @@ low. Such an export-only read-out writes no record payload and no header, and
 read-out is over (the scheduler below). ``done`` waits for the soft output's
 last response as well as the record's, and ``done_phase`` gives the phase of
 a failed read-out with ``done_status``. ``pending`` is high while the soft
-output has a request open or bursts without a response, and
+output has a request open or bursts without a response, and for an export
+from the cycle in which rate recovery takes the read-out until ``done``, and
 ``waiting_phase`` names the stream that
 the read-out waits on while ``waiting`` is high:
 
@@ -275,10 +282,14 @@ the burst read of a combining export       3      last
 =========================================  =====  ==========================
 
 The first error of either write or of the burst read stops the whole
-read-out (Rate recovery below). ``done_status`` then follows the table of the
-interface specification (Soft-output export, Errors and stops in the
-read-out), and the record's header is written only if the record payload was
-issued whole when the read-out stopped.
+read-out (Rate recovery below), and so does ``stop``. ``done_status`` then
+follows the table of the interface specification (Soft-output export, Errors
+and stops in the read-out). The record's header is written only if the
+record payload was issued whole when the read-out stopped, which for the
+unit means that the record write client had taken the payload's last beat.
+The client then issues the bursts it holds, the unit waits for their
+responses and writes the header, and ``done`` follows the header's response.
+An error of the record write itself never leads to a header.
 
 An ``abort`` is taken in every state of a read-out, also once the walk and
 the record part are over and only the soft output still waits for its
@@ -408,7 +419,10 @@ the record is handed over once both are over. The completion of a job with
 a read-out takes its status and phase from ``wb.done_status`` and
 ``wb.done_phase``, except that an error of the decoded output stops the job
 and keeps phase 5. A job stopped by an error or a
-reset skips a write-back that has not started and aborts one that has. The
+reset skips a write-back that has not started. One that has started is
+stopped (``wb.stop``) when the job's decoded output failed, so the record
+waits for every write the read-out issued, and aborted when the job's
+watchdog expired, its queue is reset or its decoder is aborted. The
 aborted write-back ends as soon as the record write client is idle, so the
 next write-back, of any process, starts on the client's other AXI ID. When
 ``wb.issued`` and ``wb.retired`` are both high when the aborted write-back
@@ -549,7 +563,8 @@ them gets a beat, so a shared read-out is not timed out on a wait of one
 client while the writes of the other still stream. When the window expires the job ends with TIMEOUT in the phase
 of ``wb.waiting_phase`` at that cycle (6 before 10 before 3). The record
 carries WRITES_PENDING in phase 10, and in phase 3 or 6 when ``wb.pending``
-shows that the soft output has been requested, because the soft-output
+is high, that is for an export whose read-out rate recovery has taken,
+whether or not a soft-output burst is out yet, because the soft-output
 bursts already on AXI are not waited for. Note that this rule is literal: a
 read-out that times out behind two held soft-output responses on both IDs
 never issued a soft-output burst, yet its record has WRITES_PENDING.
