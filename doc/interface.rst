@@ -102,9 +102,10 @@ offset   name           access  reset       fields
                                             commit is being validated
 0x010    WDOG_LIMIT     RW      2000        [15:0] watchdog window in cycles, 0 disables
 0x014    SB_BASE_LO     RW      0           [31:0] soft-buffer base address, bits 4:0 ignored
+                                            (read back as written)
 0x018    SB_BASE_HI     RW      0           [15:0] soft-buffer base address bits 47:32
 0x01C    SB_STRIDE      RW      0           [31:0] bytes between HARQ records, bits 4:0
-                                            ignored
+                                            ignored (read back as written)
 0x020    TBL_INDEX      RW      0           [6:0] table entry for staging and read-back,
                                             [7] BANK: 0 binary, 1 double-binary
 0x024    TBL_P          RW      0           [12:0] staged P
@@ -163,11 +164,13 @@ Queue q (0 to 3) has a page at 0x100 x (q + 1).
 offset   name           access  reset   fields
 =======  =============  ======  ======  =====================================================
 0x00     DQ_BASE_LO     RW      0       [31:0] descriptor ring base, bits 5:0 ignored
+                                        (read back as written)
 0x04     DQ_BASE_HI     RW      0       [15:0] descriptor ring base bits 47:32
 0x08     DQ_SIZE        RW      0       [12:0] ring entries, 2 to 4096
 0x0C     DQ_HEAD        RO      0       [11:0] next entry the block fetches
 0x10     DQ_TAIL        RW      0       [11:0] entry after the last one firmware posted
 0x14     CQ_BASE_LO     RW      0       [31:0] completion ring base, bits 4:0 ignored
+                                        (read back as written)
 0x18     CQ_BASE_HI     RW      0       [15:0] completion ring base bits 47:32
 0x1C     CQ_SIZE        RW      0       [12:0] ring entries, 2 to 4096
 0x20     CQ_PROD        RO      0       [11:0] entry the block writes next
