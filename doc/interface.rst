@@ -194,7 +194,9 @@ offset   name           access  reset   fields
 DQ_BASE, DQ_SIZE, CQ_BASE and CQ_SIZE can be written only while the queue is
 not enabled, and writes to them while it is enabled are ignored. A size
 outside 2 to 4096 makes the queue stay inactive when enabled. A write of
-DQ_TAIL or CQ_CONS with a value not below the ring size is ignored.
+DQ_TAIL or CQ_CONS with a value not below the ring size is ignored. Bits 31:12
+are ignored, and bits 11:0 are compared with DQ_SIZE or CQ_SIZE as written,
+even outside 2 to 4096.
 
 ACTIVE is set while ENABLE is set, both sizes are valid and the queue is
 neither in reset nor in ERROR. The ring registers take effect at once for
