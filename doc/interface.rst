@@ -758,17 +758,19 @@ Queue reset
 -----------
 
 Writing CTRL.RESET of queue q starts a reset of that queue alone. The queue
-stops fetching at once. Its jobs in flight are stopped and write no
-completion record, and their AXI transfers are completed or drained. Records
-of finished jobs that wait for their turn or for room in the ring are
-dropped as well. A record write already on AXI completes, but CQ_PROD does not
-count it once the reset ends. When nothing of the queue is left in the block,
-DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are cleared, RESET_BUSY
-falls and RESET_DONE is set in STATUS and INT_CAUSE. The ring bases, sizes,
-PRIO, coalescing settings, INT_MASK and the other INT_CAUSE bits keep their
-values, and the coalescing count and timer start again from zero. While
-RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are ignored and
-a new RESET write has no effect. The other queues keep running throughout.
+stops fetching at once. A descriptor read that the arbiter picked before the
+write takes effect still goes out, and its job writes no record. Its jobs in
+flight are stopped and write no completion record, and their AXI transfers are
+completed or drained. Records of finished jobs that wait for their turn or for
+room in the ring are dropped as well. A record write already on AXI completes,
+but CQ_PROD does not count it once the reset ends. When nothing of the queue
+is left in the block, DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are
+cleared, RESET_BUSY falls and RESET_DONE is set in STATUS and INT_CAUSE. The
+ring bases, sizes, PRIO, coalescing settings, INT_MASK and the other INT_CAUSE
+bits keep their values, and the coalescing count and timer start again from
+zero. While RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are
+ignored and a new RESET write has no effect. The other queues keep running
+throughout.
 
 A stopped job's record writes have their responses before RESET_DONE, but
 output writes of its decoded or encoded data can still be on AXI. They are
