@@ -244,11 +244,14 @@ enabled, the queue is not in reset or error, DQ_HEAD differs from DQ_TAIL, and
 the queue has fewer than four jobs in flight and fewer than DQ_SIZE, so that
 the ring entries of its jobs in flight are all different. Among eligible
 queues the arbiter takes STRICT queues first, lowest index first, and shares
-the rest by weighted round robin, where queue q gets up to WEIGHT consecutive
-fetches before the turn passes to the next eligible queue. The block reads
-one descriptor at a time, so a descriptor read that waits for its response
-holds the fetches of every queue until its data arrive, it fails or its
-watchdog expires.
+the rest by weighted round robin. After reset queue 0 holds the turn. The turn
+passes to the next eligible queue when its holder has had WEIGHT fetches or is
+not eligible at a pick, and the queue that takes it, the same queue when it is
+the only eligible one, counts from one. Strict fetches leave the turn and its
+count alone, and a new WEIGHT is compared with the running count. The block
+reads one descriptor at a time, so a descriptor read that waits for its
+response holds the fetches of every queue until its data arrive, it fails or
+its watchdog expires.
 
 Descriptor
 ----------
