@@ -197,7 +197,7 @@ ran beside other jobs, and their times are in `syn/README.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded bits per clock, K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.124 | `make perf` |
+| decoded bits per clock (K bits per job), K=6144, rate 1/3, 6 iterations, early termination off, 80-cycle memory latency | 1.0 | 1.124 | `make perf` |
 | the same with COMBINE and a write-back on every job | 1.0 | 1.123 | `make perf` |
 | the same with an encode job on another queue beside each decode | 1.0 | 1.124 | `make perf` |
 | decoded bits per clock, K=512, same conditions | 0.45 | 0.575 | `make perf` |
