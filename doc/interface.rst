@@ -572,7 +572,8 @@ WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the job's
 read-out has begun, whether or not a soft-output burst is out yet.
 
 A watchdog expiry, a queue reset and a global reset stop the read-out like
-any other phase. No further soft-output or record byte is written, the
+any other phase. No further soft-output or record burst starts once the stop
+has taken hold (for a queue reset, Queue reset gives the cycle), the
 soft-output bursts already on AXI are completed or drained and counted in
 WR_DRAIN, and a record torn by the stop is refused by the next job of the
 process. Firmware must not reuse the soft-output buffer of a stopped job
@@ -765,13 +766,18 @@ stops fetching at once. A descriptor read that the arbiter picked before the
 write takes effect still goes out, and its job writes no record. Its jobs in
 flight are stopped and write no completion record, and their AXI transfers are
 completed or drained. Records of finished jobs that wait for their turn or for
-room in the ring are dropped as well. A record write already on AXI completes,
-but CQ_PROD does not count it once the reset ends. When nothing of the queue
-is left in the block, DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are
-cleared, RESET_BUSY falls and RESET_DONE is set in STATUS and INT_CAUSE. The
-ring bases, sizes, PRIO, coalescing settings, INT_MASK and the other INT_CAUSE
-bits keep their values, and the coalescing count and timer start again from
-zero. While RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are
+room in the ring are dropped as well. The reset takes hold within eight cycles
+of the write's handshake (the later of its address and data handshakes). The
+completion writer takes no record of the queue after the cycle that follows
+the handshake, and the queue's read-out sends no record or soft-output burst
+address after the eighth cycle. A completion record, record or soft-output
+burst that starts before then completes, but CQ_PROD does not count a
+completion record once the reset ends. When nothing of the queue is left in
+the block, DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are cleared,
+RESET_BUSY falls and RESET_DONE is set in STATUS and INT_CAUSE. The ring
+bases, sizes, PRIO, coalescing settings, INT_MASK and the other INT_CAUSE bits
+keep their values, and the coalescing count and timer start again from zero.
+While RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are
 ignored and a new RESET write has no effect. The other queues keep running
 throughout.
 
