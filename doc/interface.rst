@@ -545,9 +545,21 @@ Every write client, the soft output and the record write-back among them,
 reports an error to its job at the first error response of its request. No
 address of a further burst of that request is sent after the cycle that
 follows the error response's handshake, and the request ends once every burst
-already issued has its response. The read-out stops at the first
-error of either write client or of the burst's read, so a job that exports,
-writes back, or both, ends within a few hundred cycles of the fault at any K.
+already issued has its response. The read-out stops at the first error of
+either write client or of the burst's read. After an error response on a
+record payload or soft-output burst, the other writer sends no burst address
+after the fourth cycle that follows the error response's handshake, apart from
+a record header that the stop lets through (below). An error response on the
+record header comes after the walk has ended, and the soft output still writes
+the bytes it holds. Read beats reach the read-out in order, so it sees an
+error response on the burst read only when its walk reaches the failed beat,
+and both writers stop within three cycles of that. Until then the read-out
+writes the soft output and the record of every position before that beat. When
+the burst starts past position 0 this includes the positions outside the burst
+that the walk passes first, at eight positions per clock (two in the
+two-decoder build), however early the error response came. A job that exports,
+writes back, or both, ends within a few hundred cycles of a write error, or of
+its walk reaching a failed read beat.
 
 =========================================  =====================================
 fault in the read-out                      job ends with
