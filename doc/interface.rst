@@ -549,17 +549,21 @@ already issued has its response. The read-out stops at the first error of
 either write client or of the burst's read. After an error response on a
 record payload or soft-output burst, the other writer sends no burst address
 after the fourth cycle that follows the error response's handshake, apart from
-a record header that the stop lets through (below). An error response on the
+a record payload that the record writer had already taken whole, which
+finishes and takes its header (below). An error response on the
 record header comes after the walk has ended, and the soft output still writes
 the bytes it holds. Read beats reach the read-out in order, so it sees an
 error response on the burst read only when its walk reaches the failed beat,
-and both writers stop within three cycles of that. Until then the read-out
+and both writers stop within three cycles of that, a record payload taken
+whole again excepted. Until then the read-out
 writes the soft output and the record of every position before that beat. When
 the burst starts past position 0 this includes the positions outside the burst
 that the walk passes first, at eight positions per clock (two in the
 two-decoder build), however early the error response came. A job that exports,
 writes back, or both, ends within a few hundred cycles of a write error, or of
-its walk reaching a failed read beat.
+its walk reaching a failed read beat. An error on the decoded output is
+reported once the decoded output's request has ended, and from that cycle the
+read-out stops as it does for an error of its own writers.
 
 =========================================  =====================================
 fault in the read-out                      job ends with
@@ -633,9 +637,10 @@ These cycle figures hold for the full build of eight decoders. The reduced
 build of two decoders, which exists for layout, walks a circular buffer at two
 positions per clock instead of eight, so its loads, repeated walks and
 write-back read-outs take four times as long and can exceed them. A fault on a
-soft-output or record write, or on the burst read of an export's read-out,
-stops the read-out at its first error response, so it ends its job within
-4,000 cycles in both builds.
+soft-output or record write stops the read-out at its first error response, so
+it ends its job within 4,000 cycles in both builds. An error on the burst read
+of an export's read-out takes effect only when the walk reaches the failed
+beat, so in the two-decoder build it can end its job later.
 
 An error response to a completion write puts the queue in ERROR, and so does
 a completion write whose response is held (below). The queue

@@ -70,8 +70,14 @@ Missed or unmeasured targets
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
        outside CI). lm_random_kept_errors with two decoders, also outside
        CI, misses the rule at seeds 438 and 443 of eight tried (a
-       DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). The full build adds 3,381 cycles for the repeated walk
-       (``make test-top``, ``harq_walk``).
+       DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). An
+       error response on the burst re-read of a combining export's read-out
+       takes effect only when the walk reaches the failed beat, so at K=8192
+       with COMBINE, HARQ and EXPORT and an error on the third burst of the
+       re-read the job ended 4,365 to 7,609 cycles after the fault at two
+       decoders, and up to 2,035 cycles after it at eight (a probe outside the
+       suite on the release RTL, not kept as a test). The full build adds 3,381
+       cycles for the repeated walk (``make test-top``, ``harq_walk``).
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop
