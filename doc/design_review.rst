@@ -454,4 +454,4 @@ below.
      - The budget states the cost. The delay stays within the 4,000 cycles
        that a survived fault may add.
      - ``make test-top`` se_walk_repeat, a CRC-32 mismatch in a stream of
-       export jobs at K=6144, adds 2,655 cycles against 4,000
+       export jobs at K=6144, adds 2,726 cycles against 4,000

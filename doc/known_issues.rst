@@ -76,7 +76,7 @@ Missed or unmeasured targets
        with COMBINE, HARQ and EXPORT and an error on the third burst of the
        re-read the job ended 4,365 to 7,609 cycles after the fault at two
        decoders, and up to 2,035 cycles after it at eight (a probe outside the
-       suite on the release RTL, not kept as a test). The full build adds 3,381
+       suite on the release RTL, not kept as a test). The full build adds 3,352
        cycles for the repeated walk (``make test-top``, ``harq_walk``).
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,

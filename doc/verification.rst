@@ -1181,7 +1181,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      read-out, at K=8192, each on its own queue with an export job behind
      it. The stopped client must issue no burst after the error response,
      and the next job of each process must find the old or a torn record.
-     Each job ended 22 to 37 cycles after the fault in both builds, in
+     Each job ended 23 to 40 cycles after the fault in both builds, in
      phase 10 or 6 (design review SE-2).
    - se_read_error, also with two decoders: an error response on the burst
      re-read of a combining export, on the first and on a late burst, after
@@ -1211,7 +1211,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      job.
    - se_walk_repeat: a CRC-32 mismatch in a stream of back-to-back combining
      export jobs at K=6144, against the same stream without it. The mismatch
-     added 2,655 cycles, against the 4,000 that a survived fault may add
+     added 2,726 cycles, against the 4,000 that a survived fault may add
      (design review SE-4).
    - se_readout_long (seed 622, and 623 with two decoders): full shared
      read-outs at K=8192 of both codes under slow, reordered responses with

@@ -213,9 +213,9 @@ ran beside other jobs, and their times are in `syn/README.rst`.
 | the same for double-binary encodes | none | 3.808 and 2.550 | `make perf` |
 | clocks per half-iteration, K=6144, both modes | K/16 + 40 = 424 | 424 | `make test-deccore` |
 | clocks per double-binary half-iteration, K=6144, both modes | K/16 + 56 = 440 | 440 | `make test-deccore` |
-| cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,381 | `make test-top` (`harq_walk`) |
-| cycles added by a record refused on its CRC-32 in a stream of export jobs, K=6144 | 4,000 | 2,655 | `make test-top` (`se_walk_repeat`) |
-| cycles from a soft-output or record write error at K=8192 to the job's end, both builds | 4,000 | 22 to 37 | `make test-top` (`se_write_errors`) |
+| cycles added by a record refused on its CRC-32 (repeated walk), K=8192 | 4,000 | 3,352 | `make test-top` (`harq_walk`) |
+| cycles added by a record refused on its CRC-32 in a stream of export jobs, K=6144 | 4,000 | 2,726 | `make test-top` (`se_walk_repeat`) |
+| cycles from a soft-output or record write error at K=8192 to the job's end, both builds | 4,000 | 23 to 40 | `make test-top` (`se_write_errors`) |
 | iterative demapping, fixed point with the exported bytes against floating point at BLER 1e-2, 16-QAM, K=1024, rate 1/2, four passes of four iterations, binary and double-binary | 0.2 dB | 0.415 and 0.352 dB in max-log mode (missed, known issues); 0.019 and 0.018 dB with the bytes weighted by 3/8 and 1/4 in the demapper; in log-MAP mode 0.151 and 0.155 dB ahead of floating point | `make ber-bicm` (doc/ber.rst) |
 | the same at the combining point, two bursts (redundancy versions 0 and 2) | 0.2 dB | 0.950 and 0.947 dB in max-log mode (missed, known issues); 0.025 dB ahead of floating point in log-MAP mode (binary) | `make ber-bicm COMBINE=own` (doc/ber.rst) |
 | gain of four demapping passes over one, same runs | none | 1.024 and 0.784 dB (1.420 and 1.110 dB with the bytes weighted by 3/8) | `make ber-bicm` |
