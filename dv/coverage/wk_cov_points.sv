@@ -84,6 +84,10 @@ module wk_cov_points
     input logic    wb_start_valid,
     input logic    wb_start_ready,
     input logic    wb_abort,
+    input logic    wb_stop,
+    input logic    wb_stop_seen,
+    input logic    wb_payload_taken,
+    input logic    wb_ro_failed,
     input logic    wb_done,
     input status_e wb_done_status,
 
@@ -534,6 +538,8 @@ module wk_cov_points
   localparam logic [2:0] ReadHeader = 3'd3;
   localparam logic [2:0] ReadFinish = 3'd5;
   localparam logic [3:0] StCheck = 4'd6;
+  localparam logic [3:0] WbPayload = 4'd2;
+  localparam logic [3:0] WbHdrReq = 4'd4;
   localparam logic [3:0] WbAbort = 4'd7;
   localparam logic [3:0] FRequest = 4'd1;
   localparam logic [3:0] FSelect = 4'd5;
@@ -937,6 +943,19 @@ module wk_cov_points
   cover property (@(posedge clk) disable iff (!rst_n) ro_export && (qreset_req != '0));
   cp_se_global_reset_readout :
   cover property (@(posedge clk) !rst_n && ro_export_q);
+
+  // A read-out stopped by its job's error: with soft-output bursts on the port, with its
+  // record payload cut, and a header written after a stop or a read-out error that came
+  // once the payload was whole
+  cp_ro_stop_soft_open :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_stop && (soft_open[0] != '0 || soft_open[1] != '0));
+  cp_ro_stop_payload :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_stop && wb_state == WbPayload && !wb_payload_taken);
+  cp_ro_header_after_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_state == WbHdrReq && wb_req_valid && wb_req_ready && (wb_stop_seen || wb_ro_failed));
 
   // EXPORT on an encode job, and a repeated walk after a CRC-32 mismatch of an export job
   cp_field_export :
