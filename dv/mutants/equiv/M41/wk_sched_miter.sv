@@ -482,6 +482,7 @@ module wk_sched_miter
       (u_gold.u_enc.g_slot[1].u_wdog.count == u_mutant.u_enc.g_slot[1].u_wdog.count) &&
       (u_gold.u_wb.active == u_mutant.u_wb.active) && (u_gold.u_wb.ctx == u_mutant.u_wb.ctx) &&
       (u_gold.u_wb.abort_sent == u_mutant.u_wb.abort_sent) &&
+      (u_gold.u_wb.stop_sent == u_mutant.u_wb.stop_sent) &&
       (u_gold.u_wb.ctx_rec_hold == u_mutant.u_wb.ctx_rec_hold) &&
       (u_gold.u_wb.u_wdog.count == u_mutant.u_wb.u_wdog.count);
 

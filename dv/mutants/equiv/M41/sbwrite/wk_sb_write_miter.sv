@@ -267,7 +267,9 @@ module wk_sb_write_miter
       (u_plain.released_sent == u_replaced.released_sent) &&
       (u_plain.record_sent == u_replaced.record_sent) &&
       (u_plain.words_done == u_replaced.words_done) &&
+      (u_plain.payload_taken == u_replaced.payload_taken) &&
       (u_plain.abort_seen == u_replaced.abort_seen) &&
+      (u_plain.stop_seen == u_replaced.stop_seen) &&
       (u_plain.drain_wait == u_replaced.drain_wait) && (u_plain.status == u_replaced.status) &&
       (u_plain.acc_words == u_replaced.acc_words) &&
       (u_plain.acc_count == u_replaced.acc_count) &&
