@@ -517,7 +517,11 @@ Queue reset and global reset
    output still drains; abort_fetch: a reset while the descriptor request
    waits for an ID, in the field checks and in the table lookup), and
    config_reset_drain (a reset with the queue's output writes held, WR_DRAIN
-   counting them down to 0), ``make test-dma``
+   counting them down to 0), reset_one_cycle (``rst_n`` low for one rising
+   edge at power-up from random state and three times in traffic of
+   decodes, HARQ, export and encode jobs of both codes, each reset followed
+   by a register read and write that must be taken in the first cycle after
+   ``rst_n`` is sampled high, and by new traffic), ``make test-dma``
    (reset in traffic), ``make test-deccore`` (k512_abort_decode,
    k1024_abort_drain).
 :Checks: no record of a reset queue after the reset (top-level scoreboard),

@@ -145,3 +145,9 @@ TOP_PERF_RUNS += se_perf_6144:31:8 se_perf_512:32:8 se_db_perf_6144:33:8 se_db_p
 
 # A read-out stopped by its watchdog after its walk, with its last soft-output response held
 TOP_CI_RUNS += se_abort_after_walk:641:8 se_abort_after_walk:642:2
+
+# Global resets of one cycle, at power-up from random state and three times in traffic
+TOP_CI_RUNS += reset_one_cycle:681:8 reset_one_cycle:682:8 reset_one_cycle:683:8 \
+	reset_one_cycle:684:8 reset_one_cycle:685:8 reset_one_cycle:686:8 reset_one_cycle:687:8 \
+	reset_one_cycle:688:8 reset_one_cycle:689:2 reset_one_cycle:690:2 reset_one_cycle:691:2 \
+	reset_one_cycle:692:2

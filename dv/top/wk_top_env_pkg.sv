@@ -1130,6 +1130,11 @@ package wk_top_env_pkg;
                       misalign, mode, scale);
     endfunction
 
+    // Rising edges with rst_n low at the start of a run, and whether the test accesses a
+    // register in the first cycle after them, both set by power_up
+    int reset_edges = 5;
+    bit release_access;
+
     `include "wk_top_tests.svh"
 
     // Runs one test under a cycle watchdog and prints the closing line
@@ -1140,9 +1145,15 @@ package wk_top_env_pkg;
       vif.rst_n <= 1'b0;
       tbl_reset();
       bus_setup(20, 0, 0, 2);
+      power_up(name);
       note($sformatf("test %s", test_name));
-      repeat (5) @(posedge vif.clk);
+      repeat (reset_edges) @(posedge vif.clk);
       vif.rst_n <= 1'b1;
+      if (release_access) begin
+        fork
+          release_access_start();
+        join_none
+      end
       @(posedge vif.clk);
       fork
         service_loop();
