@@ -47,7 +47,7 @@ module wk_iter_drain_chk
   // A drain slot empties for at least one cycle between two jobs, so the scheduler's window
   // restarts for the next one
   a_drain_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && drain_valid && $past(
       drain_valid
   ) |-> $stable(
       drain_ctx

@@ -183,7 +183,7 @@ module wk_iter_ctrl_checker
   a_code_both :
   assert property (sctl_hi_start |-> sctl_code == mctl_code);
   a_code_held :
-  assert property (running && $past(running) |-> $stable(mctl_code));
+  assert property ($past(rst_n) && running && $past(running) |-> $stable(mctl_code));
   a_db_no_serial :
   assert property (mctl_hi_start && (mctl_code == CodeDoubleBinary) |-> !mctl_serialize);
   a_db_no_conflict :
@@ -193,7 +193,7 @@ module wk_iter_ctrl_checker
   a_log_map_job :
   assert property (start_valid && start_ready |=> sctl_log_map == $past(start_log_map));
   a_log_map_held :
-  assert property (running && $past(running) |-> $stable(sctl_log_map));
+  assert property ($past(rst_n) && running && $past(running) |-> $stable(sctl_log_map));
 
   // The last write is counted only after hi_done, so no stop check is decided while running
   a_no_stop_in_run :

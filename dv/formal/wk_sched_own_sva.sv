@@ -293,7 +293,7 @@ module wk_sched_own_sva
 
     // Only a read-out that writes the record holds the process after a stop
     a_soft_no_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
         ctx_rec_hold[i]
     ) |-> $past(
         ctx_wb_record[i]

@@ -212,7 +212,7 @@ module wk_regs_queues_checker
 
   a_give_up_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      give_up |-> last_limit != '0 && wait_run >= last_limit)
+      $past(rst_n) && give_up |-> last_limit != '0 && wait_run >= last_limit)
   else $error("completion write given up after %0d waiting cycles", wait_run);
 
   a_give_up_due :
@@ -223,7 +223,8 @@ module wk_regs_queues_checker
 
   a_give_up_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      give_up |-> order_valid && one_failed && written == '0 && !wr_done && !give_up_before)
+      $past(rst_n) && give_up |-> order_valid && one_failed && written == '0 && !wr_done &&
+      !give_up_before)
   else $error("give-up not charged to exactly one queue");
 
   a_give_up_abort :

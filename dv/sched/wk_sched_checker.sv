@@ -191,8 +191,10 @@ module wk_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         (buf_state[b] == BufFree) == (owners == '0) && owners <= 1);
 
+    // In the first cycle after a reset of one cycle, $past still holds the state from before
+    // the reset, so that cycle is left out here and wherever a past sample is compared
     a_state_order :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_state[b] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && buf_state[b] != $past(
         buf_state[b]
     ) |-> ($past(
         buf_state[b]
@@ -290,7 +292,7 @@ module wk_sched_checker
     // Only a read-out that writes the record can hold the process after a stop. The hold
     // is taken in the cycle that closes the record part.
     a_soft_no_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
         ctx_rec_hold[i]
     ) |-> $past(
         ctx_wb_record[i]
@@ -350,7 +352,7 @@ module wk_sched_checker
   end
 
   a_interlock :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
       load_start_valid
   ) && ctx_uses_record[load_job.ctx] |-> !load_held);
 
@@ -428,12 +430,12 @@ module wk_sched_checker
 
   // Loads and decodes start oldest job first in fetch order
   a_load_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
       load_start_valid
   ) |-> load_oldest_q.valid && load_job.ctx == load_oldest_q.ctx);
 
   a_decode_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
       dec_start_valid
   ) |-> ready_oldest_q.valid && dec_job.ctx == ready_oldest_q.ctx);
 
@@ -444,7 +446,7 @@ module wk_sched_checker
       out_counting |-> ctx_state[out_ctx] == CtxOutput && !ctx_abort_dec[out_ctx]);
 
   a_out_wdog_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) out_counting && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && out_counting && $past(
       out_counting
   ) |-> $stable(
       out_ctx

@@ -27,7 +27,9 @@ module wk_sched_fetch_checker
 );
   // The window only grows while descriptor bursts are out and no beat comes back
   a_fetch_wdog :
-  assert property (@(posedge clk) disable iff (!rst_n) wdog != '0 |-> $past(waiting));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && wdog != '0 |-> $past(
+      waiting
+  ));
 
   // The request is offered only to an idle client, so a refusal means both AXI IDs are
   // retired. The window counts it unless the queue is being reset, and only its expiry

@@ -11,7 +11,7 @@ module wk_sched_wdog_checker
     input logic [WdogWidth-1:0] count
 );
   a_count_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && count != '0 |-> $past(
       waiting
   ) && $past(
       count

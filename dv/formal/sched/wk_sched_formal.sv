@@ -614,8 +614,8 @@ module wk_sched_formal
         if ((u_dut.ctx_wb_need[i] || u_dut.ctx_wb_busy[i]) && ctx_has_buf[i]) begin
           assert (buf_state[ctx_buf[i]] == BufWriteback);
         end
-        if (!init && wb_busy_q[i] && !u_dut.ctx_wb_busy[i]) assert (!ctx_has_buf[i]);
-        if (!init && !rec_hold_q[i] && u_dut.ctx_rec_hold[i]) assert (wb_record_q[i]);
+        if (run_q && wb_busy_q[i] && !u_dut.ctx_wb_busy[i]) assert (!ctx_has_buf[i]);
+        if (run_q && !rec_hold_q[i] && u_dut.ctx_rec_hold[i]) assert (wb_record_q[i]);
 
         // The record part is open from the read-out's start to its reported end
         if (run_q && wb_busy_q[i] && wb_record_q[i] && !(record_done_q && int'(record_ctx_q) == i))
