@@ -40,7 +40,7 @@ task automatic abort_after_walk(input job_s job, input bit buf_sel, input int de
         (!job.record || (u_wr_dma.requests == rec_requests + 2 && !rec_wr.busy)))
       break;
   end
-  result.walk_over = result.released_at >= 0 && u_soft_dma.left == 0 && wb.pending;
+  result.walk_over = result.released_at >= 0 && u_soft_dma.left == 0 && sb.so_pending;
   result.record_over = job.record && u_wr_dma.requests == rec_requests + 2 && !rec_wr.busy;
 
   repeat (delay) @(posedge clk);
@@ -53,7 +53,7 @@ task automatic abort_after_walk(input job_s job, input bit buf_sel, input int de
     if (wb.done) begin
       result.done_after = n;
       result.issued = wb.issued;
-      result.pending_at_done = wb.pending;
+      result.pending_at_done = sb.so_pending;
       result.soft_busy_at_done = soft_wr.busy;
     end
   end

@@ -411,7 +411,7 @@ task automatic export_tests();
       begin
         while (!wb.record_done && cycle - start_at < 20000) @(posedge clk);
         record_at = cycle;
-        pending_at_record = wb.pending && !wb.done;
+        pending_at_record = sb.so_pending && !wb.done;
         rec_idle_at_record = !rec_wr.busy && !rec_wr.axi_pending;
         get_record(job.pid, len);
         for (int n = 0; n < len; n++) if (seen[n] != record[n]) rec_errors++;
@@ -463,7 +463,7 @@ task automatic export_abort_after_walk();
     if (wb.released) released_at = cycle - start_cycle;
   end
   repeat (20) @(posedge clk);
-  pending = wb.pending && !wb.done;
+  pending = sb.so_pending && !wb.done;
   record_busy = rec_wr.busy;
   wb.abort <= 1'b1;
   @(posedge clk);

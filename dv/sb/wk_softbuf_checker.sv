@@ -193,13 +193,10 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !wb_idle && !record_job |-> !rec_wr.req_valid && !wb.issued);
 
-  // Status and phase agree, and the soft output is over at done
+  // Status and phase agree
   a_done_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       wb.done |-> (wb.done_status == StatusOk) == (wb.done_phase == PhaseNone));
-
-  a_done_soft_over :
-  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> !wb.pending);
 
   // Soft-output writes count as pending from the start of an export's read-out on
   logic export_job;
@@ -217,6 +214,11 @@ module wk_softbuf_checker
   a_pending_view :
   assert property (@(posedge clk) disable iff (!rst_n)
       wb.pending == (sb.so_pending || (export_job && ro_taken)));
+
+  // The soft output is over at done (a_done_soft_answered). wb.pending stays high up to done
+  // for an export whose read-out was taken, so only a job without export must show it low.
+  a_done_soft_over :
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done && !export_job |-> !wb.pending);
 
   // The first abort of a read-out reaches a soft output that is still pending, in every state
   a_abort_soft :
