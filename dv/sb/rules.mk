@@ -10,7 +10,7 @@ SB_TB_SRC := rtl/pkg/wk_pkg.sv rtl/if/wk_load_if.sv rtl/if/wk_wb_if.sv rtl/if/wk
 	dv/sched/wk_rr_bind.sv dv/sb/wk_softbuf_checker.sv dv/sb/wk_softbuf_bind.sv \
 	dv/sb/tb_sb_pkg.sv dv/sb/tb_sb_rd_dma.sv dv/sb/tb_sb_wr_dma.sv dv/sb/tb_sb.sv
 SB_TB_DEPS := $(filter-out -f rtl/rr/rr.f -f rtl/sb/sb.f,$(SB_TB_SRC)) rtl/rr/rr.f rtl/sb/sb.f \
-	$(wildcard rtl/rr/*.sv rtl/sb/*.sv) dv/sb/tb_sb_export.svh dv/sb/tb_sb_abort.svh \
+	$(wildcard rtl/rr/*.sv rtl/sb/*.sv) dv/sb/tb_sb_export.svh dv/sb/tb_sb_abort.svh dv/sb/tb_sb_stop.svh \
 	$(MODEL_SRC)
 
 UNIT_TESTS += test-sb

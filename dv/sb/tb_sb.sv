@@ -533,6 +533,7 @@ module tb_sb;
 
   `include "tb_sb_export.svh"
   `include "tb_sb_abort.svh"
+  `include "tb_sb_stop.svh"
 
   initial begin
     load_result_s result;
@@ -815,6 +816,7 @@ module tb_sb;
     db_records();
     export_tests();
     abort_after_walk_tests();
+    stop_tests();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -31,6 +31,7 @@ module tb_sb_wr_dma
   int issued_after_error = 0;
   int bytes_after_stop = 0;
   int bursts_issued = 0;
+  int bursts_total = 0;
 
   int now = 0;
   longint addr;
@@ -71,6 +72,7 @@ module tb_sb_wr_dma
       resp_time.push_back(now + latency);
       resp_error.push_back(bad);
       bursts_issued++;
+      bursts_total++;
     end
     burst_index++;
     cur_len = 0;
