@@ -79,6 +79,7 @@ module wk_sched_tb;
     bit wb_pending;
     int wb_blips;
     int soft_tail;
+    int stop_drain;
     int enc_cycles;
     bit enc_stall;
     phase_e enc_phase;
@@ -251,13 +252,14 @@ module wk_sched_tb;
         x.flags |= p.flags;
         x.half_iters = p.half_iters;
         x.crc_rem = p.crc_rem;
+        if (p.status == StatusDmaWriteError) x.detail = PhaseOutputWrite;
         // A failed HARQ decode writes its record back and an export job its soft output, in
         // one read-out that can fail or stall. An error of the decoded output keeps phase 5.
         if (((d.harq && p.crc_fail) || d.export_soft) && p.wb_stall) begin
           x.status = StatusTimeout;
           x.detail = p.wb_phase;
           if (p.wb_phase == PhaseSoftOutput ||
-              (p.wb_pending && p.wb_phase inside {PhaseLlrRead, PhaseRecordWrite}))
+              (p.wb_pending && d.export_soft && p.wb_phase inside {PhaseLlrRead, PhaseRecordWrite}))
             x.flags |= 8'(1 << FlagWritesPending);
         end else if (((d.harq && p.crc_fail) || d.export_soft) && p.wb_error &&
                      p.status != StatusDmaWriteError) begin
@@ -558,7 +560,7 @@ module wk_sched_tb;
           dec.result_ctx <= out_job.ctx;
           dec.result_status <= p.status;
           dec.result_flags <= p.flags;
-          dec.result_detail <= '0;
+          dec.result_detail <= (p.status == StatusDmaWriteError) ? 8'(PhaseOutputWrite) : '0;
           dec.result_half_iters <= HalfIterWidth'(p.half_iters);
           dec.result_crc_rem <= 24'(p.crc_rem);
           // An output error skips a read-out that has not started, which frees the buffer
@@ -597,6 +599,7 @@ module wk_sched_tb;
     p.wb_pending = 1'b0;
     p.wb_blips = 0;
     p.soft_tail = 0;
+    p.stop_drain = 20;
     p.enc_cycles = 400;
     p.enc_stall = 1'b0;
     p.enc_phase = PhaseEncode;
@@ -628,6 +631,7 @@ module wk_sched_tb;
   bit wb_active = 1'b0;
   bit wb_read_out;
   bit wb_aborting;
+  bit wb_stopping;
   bit wb_issued;
   int wb_left;
   job_t wb_job;
@@ -635,6 +639,9 @@ module wk_sched_tb;
   int wb_started[int];
   int wb_done_cycle[int];
   int wb_aborts = 0;
+  int wb_stops = 0;
+  int wb_stop_cycle[int];
+  int wb_retired_seen = 0;
   int wb_retired_left;
   int wb_retired_tag;
   int wb_retired_end[int];
@@ -651,7 +658,7 @@ module wk_sched_tb;
   assign wb.waiting_phase = plan.exists(
       int'(wb_job.tag)
   ) ? plan[int'(wb_job.tag)].wb_phase : PhaseRecordWrite;
-  assign wb.pending = wb_active && plan.exists(
+  assign wb.pending = wb_active && wb_job.export_soft && plan.exists(
       int'(wb_job.tag)
   ) && plan[int'(wb_job.tag)].wb_pending;
 
@@ -664,6 +671,7 @@ module wk_sched_tb;
       wb_retired_left <= 400;
       wb_retired_tag  <= int'(wb_job.tag);
     end else if (wb_retired_left > 0) begin
+      wb_retired_seen++;
       wb_retired_left <= wb_retired_left - 1;
       if (wb_retired_left == 1) wb_retired_end[wb_retired_tag] = cycle;
     end
@@ -692,6 +700,7 @@ module wk_sched_tb;
       wb_active <= 1'b1;
       wb_read_out <= 1'b1;
       wb_aborting <= 1'b0;
+      wb_stopping <= 1'b0;
       wb_blips_left <= plan[tag].wb_blips;
       wb_blip_gap <= 0;
       // A read-out without a record ends its record part at the start
@@ -718,7 +727,15 @@ module wk_sched_tb;
           wb_read_out <= 1'b0;
           buffer_tag[wb_buf] = -1;
         end
-      end else if (p.wb_refused && !wb_aborting) begin
+      end else if (wb.stop && !wb_aborting && !wb_stopping) begin
+        // A stop ends the walk within a few cycles, then waits stop_drain cycles for the
+        // writes already issued. Nothing is retired.
+        wb_stopping <= 1'b1;
+        wb_stops++;
+        wb_stop_cycle[int'(wb_job.tag)] = cycle;
+        wb_left <= wb_read_out ? 4 : p.stop_drain;
+        wb_blips_left <= 0;
+      end else if (p.wb_refused && !wb_aborting && !wb_stopping) begin
         // The client refuses the request, so the read-out never starts
         wb.waiting <= 1'b1;
         if (!stall_start.exists(key(int'(wb_job.qid), int'(wb_job.index))))
@@ -738,7 +755,7 @@ module wk_sched_tb;
         wb.released <= 1'b1;
         buffer_tag[wb_buf] = -1;
         wb_read_out <= 1'b0;
-        wb_left <= 40;
+        wb_left <= wb_stopping ? p.stop_drain : 40;
       end else if (p.soft_tail > 0 && !wb_record_sent && !wb_aborting) begin
         // Record writes answered, done soft_tail cycles later
         wb.record_done <= 1'b1;
@@ -1626,6 +1643,140 @@ module wk_sched_tb;
     end
   endtask
 
+  // A running read-out is stopped by an error of its job's decoded output, and then waits for
+  // the writes it issued before its done, which the record follows. A watchdog expiry, a queue
+  // reset and a decoder abort still abort it.
+  task automatic readout_stops();
+    desc_t d;
+    plan_t p;
+    int stops;
+    int aborts;
+    int retired;
+    string kind[4] = '{"a write-back", "an export", "an export with write-back",
+                       "an export that fails after its stop"};
+    qctl.cfg.wdog_limit = 16'd2000;
+
+    // Output error 400 cycles into a read-out of 3000, which then waits 800 cycles for its
+    // writes. The next job of the write-back's process waits for them too.
+    for (int n = 0; n < 4; n++) begin
+      int tag;
+      string name;
+      tag = 4400 + n;
+      name = $sformatf("decoded-output error in the read-out of %s", kind[n]);
+      stops = wb_stops;
+      aborts = wb_aborts;
+      retired = wb_retired_seen;
+      p = (n == 0 || n == 2) ? crc_failed(200) : good(200);
+      p.wb_cycles = 3000;
+      p.out_cycles = 400;
+      p.status = StatusDmaWriteError;
+      p.flags = '0;
+      p.stop_drain = 800;
+      if (n == 3) begin
+        p.wb_error = 1'b1;
+        p.wb_phase = PhaseSoftOutput;
+      end
+      d = (n == 0) ? make_decode(tag, 1024, 3000, 0) : make_export(tag, 1024, 3000, 0);
+      d.pid = 8'(190 + n);
+      d.harq = (n == 0 || n == 2);
+      post(n, d, p);
+      if (n == 0) begin
+        d = make_decode(4410, 1024, 3000, 1);
+        d.pid = 8'd190;
+        d.combine = 1'b1;
+        post(3, d, good(200));
+      end
+      wait_all();
+      check_all_done(name);
+      $display("%s: stop %0d, read-out done %0d, record %0d", name,
+               wb_stop_cycle.exists(tag) ? wb_stop_cycle[tag] : -1,
+               wb_done_cycle.exists(tag) ? wb_done_cycle[tag] : -1,
+               record_cycle.exists(tag) ? record_cycle[tag] : -1);
+      check(wb_stops == stops + 1 && wb_aborts == aborts && wb_retired_seen == retired, $sformatf(
+            "%s: %0d stops, %0d aborts, %0d cycles with a retired ID", name, wb_stops - stops,
+            wb_aborts - aborts, wb_retired_seen - retired));
+      check(wb_stop_cycle.exists(tag) && wb_done_cycle.exists(tag) && record_cycle.exists(tag) &&
+            wb_done_cycle[tag] >= wb_stop_cycle[tag] + 800 && record_cycle[tag] > wb_done_cycle[tag],
+            $sformatf("%s: stop at %0d, read-out done at %0d, record at %0d", name,
+                      wb_stop_cycle.exists(tag) ? wb_stop_cycle[tag] : -1,
+                      wb_done_cycle.exists(tag) ? wb_done_cycle[tag] : -1,
+                      record_cycle.exists(tag) ? record_cycle[tag] : -1));
+      if (n == 0) begin
+        check(loads_started.exists(4410) && loads_started[4410] > wb_done_cycle[tag], $sformatf(
+              "%s: the next job of the process loads at %0d, after the read-out's done", name,
+              loads_started.exists(4410) ? loads_started[4410] : -1));
+      end
+      check(buffer_tag[0] < 0 && buffer_tag[1] < 0, $sformatf("%s: both buffers free", name));
+    end
+
+    // Read-out watchdog in phase 6, for a write-back alone and for an export that writes its
+    // record back, whose soft output counts as pending once its read-out has begun
+    qctl.cfg.wdog_limit = 16'd100;
+    stops = wb_stops;
+    aborts = wb_aborts;
+    p = crc_failed(200);
+    p.wb_stall = 1'b1;
+    p.wb_phase = PhaseRecordWrite;
+    d = make_decode(4420, 1024, 3000, 0);
+    d.pid = 8'd194;
+    d.harq = 1'b1;
+    post(0, d, p);
+    p.wb_pending = 1'b1;
+    d = make_export(4421, 1024, 3000, 0);
+    d.pid = 8'd195;
+    d.harq = 1'b1;
+    post(1, d, p);
+    wait_all();
+    check_all_done("read-out watchdog in phase 6");
+    check(wb_aborts == aborts + 2 && wb_stops == stops, $sformatf(
+          "read-out watchdog in phase 6: %0d aborts, %0d stops", wb_aborts - aborts,
+          wb_stops - stops));
+
+    // Decoder abort on an output watchdog while the read-out runs
+    stops = wb_stops;
+    aborts = wb_aborts;
+    p = crc_failed(200);
+    p.wb_cycles = 5000;
+    p.out_stall = 1'b1;
+    d = make_export(4430, 1024, 3000, 0);
+    d.pid = 8'd196;
+    d.harq = 1'b1;
+    post(2, d, p);
+    wait_all();
+    check_all_done("decoder abort in a read-out");
+    check(wb_aborts == aborts + 1 && wb_stops == stops, $sformatf(
+          "decoder abort in a read-out: %0d aborts, %0d stops", wb_aborts - aborts,
+          wb_stops - stops));
+    qctl.cfg.wdog_limit = 16'd2000;
+
+    // Queue reset in a read-out that exports and writes back
+    begin
+      int guard;
+      stops = wb_stops;
+      aborts = wb_aborts;
+      p = crc_failed(200);
+      p.wb_cycles = 20000;
+      d = make_export(4440, 1024, 3000, 0);
+      d.pid = 8'd197;
+      d.harq = 1'b1;
+      post(3, d, p);
+      wait_readout(4440, 50);
+      flushed[key(3, next_index[3] == 0 ? 1023 : next_index[3] - 1)] = 1'b1;
+      qctl.qreset_req[3] <= 1'b1;
+      guard = 0;
+      while (!qctl.qreset_done[3] && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(qctl.qreset_done[3] && wb_aborts == aborts + 1 && wb_stops == stops, $sformatf(
+            "queue reset in a read-out: %0d aborts, %0d stops, ends in %0d cycles",
+            wb_aborts - aborts, wb_stops - stops, guard));
+      qctl.qreset_req[3] <= 1'b0;
+      wait_all();
+      check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the read-out reset");
+    end
+  endtask
+
   // Global reset in an export read-out: every context and buffer comes back free
   task automatic export_global_reset();
     desc_t d;
@@ -2023,7 +2174,9 @@ module wk_sched_tb;
     // waits for the write-back unit
     begin
       int aborts;
+      int stops;
       aborts = wb_aborts;
+      stops = wb_stops;
       p = crc_failed(200);
       p.wb_cycles = 3000;
       p.status = StatusDmaWriteError;
@@ -2045,10 +2198,10 @@ module wk_sched_tb;
       post(2, d, p);
       wait_all();
       check_all_done("output errors beside a write-back");
-      check(wb_aborts == aborts + 1 && wb_started.exists(840) && !wb_started.exists(842), $sformatf(
-            "output error aborts a running write-back and skips a waiting one (%0d)",
-            wb_aborts - aborts
-            ));
+      check(wb_stops == stops + 1 && wb_aborts == aborts && wb_started.exists(840) &&
+            !wb_started.exists(842), $sformatf(
+            "output error stops a running write-back and skips a waiting one (%0d stops, %0d aborts)",
+            wb_stops - stops, wb_aborts - aborts));
       check(buffer_tag[0] < 0 && buffer_tag[1] < 0, "both buffers free after the output errors");
     end
 
@@ -2181,6 +2334,7 @@ module wk_sched_tb;
     export_flow();
     record_part_end();
     export_faults();
+    readout_stops();
 
     $display("longest stall-to-record latency %0d cycles with a 100-cycle window",
              max_fault_latency);
