@@ -577,7 +577,10 @@ watchdog expiry                            TIMEOUT, phase of the wait (below)
 
 When several of these meet in one job, the first row of the table that
 applies gives the status, except that an error on the decoded output always
-gives phase 5 (HARQ records). Each of them stops the soft output and the
+gives phase 5 (HARQ records). A job stopped by an error waits for the
+responses of its writes under its watchdog, so when they stay out for
+WDOG_LIMIT cycles it ends with TIMEOUT in the phase of that wait instead, and
+its record no longer waits for them. Each of them stops the soft output and the
 write-back together, and the record of an error is written once every write
 of the job has its response. A write-back whose record payload has been
 issued whole when the read-out stops still writes its header, so the stored

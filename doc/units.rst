@@ -336,7 +336,7 @@ soft output on its own DMA client, and reports it back on ``so_pending``,
 ``rb_waiting`` and ``rb_error``. ``ro_beat`` is high in a cycle in which any
 client of the read-out gets a beat, which restarts the read-out's watchdog
 window. ``ro_stop`` stops the walk and the soft output at the first error of
-the record write, and ``so_abort`` aborts the soft output when the job is
+the record write and at a stop of the job (``wb.stop``), and ``so_abort`` aborts the soft output when the job is
 aborted. An export-only read-out sends no word on ``wb_valid``.
 
 ``wk_llr_rb_if``: rate recovery reads one word of an input buffer per cycle,
@@ -671,8 +671,10 @@ until its last response.
 
 The read-out stops at the first error of any of its streams: an error
 response on a soft-output write (the writer stops itself), on the burst
-re-read, or on a record write (``ro_stop`` from the soft-buffer manager).
-No further soft-output or record byte is then written, and the job ends
+re-read, or on a record write (``ro_stop`` from the soft-buffer manager),
+and so does a stop of its job. No further soft-output byte is then written,
+nor a record byte apart from a payload that the record writer had taken
+whole and its header, and the job ends
 once the bursts already issued have their responses, 9 to 110 cycles after
 the error response at K=8192 in the rate-recovery and soft-buffer benches
 (``make test-sched``, ``make test-sb``). An abort stops the walk, aborts

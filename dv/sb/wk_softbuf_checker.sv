@@ -193,7 +193,7 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !wb_idle && !record_job |-> !rec_wr.req_valid && !wb.issued);
 
-  // Status and phase agree
+  // Status and phase agree, and the soft output is over at done
   a_done_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       wb.done |-> (wb.done_status == StatusOk) == (wb.done_phase == PhaseNone));
@@ -215,15 +215,13 @@ module wk_softbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       wb.pending == (sb.so_pending || (export_job && ro_taken && !wb_idle)));
 
-  // The soft output is over at done (a_done_soft_answered). wb.pending stays high up to done
-  // for an export whose read-out was taken, so only a job without export must show it low.
   a_done_soft_over :
-  assert property (@(posedge clk) disable iff (!rst_n) wb.done && !export_job |-> !wb.pending);
+  assert property (@(posedge clk) disable iff (!rst_n) wb.done |-> !wb.pending);
 
   // The first abort of a read-out reaches a soft output that is still pending, in every state
   a_abort_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb.abort && !wb_idle && wb.pending && !wb_aborted |=> sb.so_abort);
+      wb.abort && !wb_idle && sb.so_pending && !wb_aborted |=> sb.so_abort);
 
   a_waiting_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
