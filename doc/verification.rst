@@ -204,6 +204,16 @@ attributes (INCR, 32-byte beats, at most four, no 128-byte crossing), at most
 16 reads and 8 writes outstanding, and OKAY or SLVERR with zero data on the
 register port.
 
+The memory model also checks each completion record against its job's writes
+as the record goes out. With the first beat of a record other than TIMEOUT,
+every write burst that the job issued into its decoded or encoded output, and
+with HARQ set into its record, must already have had its B response (the
+soft output has its own check, Soft-output export). A record burst issued
+after a younger job of the same process began its load is that job's,
+because the interlock lets a job load only once the record writes of the
+older jobs of its process are answered. A breach is reported at once with
+the job, the burst, its ID and the cycles, and fails the run.
+
 Memory model
 ~~~~~~~~~~~~
 

@@ -43,6 +43,7 @@ module wk_top_axi_mem
     longint unsigned ready;
     int gate;
     int log;
+    int seen;
   } burst_t;
 
   typedef struct {
@@ -55,6 +56,7 @@ module wk_top_axi_mem
     int rule;
     int gate;
     int log;
+    int seen;
     longint unsigned issued;
     longint unsigned accepted;
   } write_t;
@@ -247,8 +249,7 @@ module wk_top_axi_mem
     end
     if (aw_queue[0].log >= 0) log_strobes(aw_queue[0].log, line_addr, beat.strb);
     if (aw_queue[0].id <= CplIdLast && beat.strb[0]) begin
-      soft_record_issued(line_addr, aw_queue[0].issued, aw_queue[0].accepted, beat.data[7:0],
-                         beat.data[31:24]);
+      record_issued(line_addr, aw_queue[0].issued, aw_queue[0].accepted, beat.data[31:0]);
     end
     if (beat.last != (aw_queue[0].beats == aw_queue[0].len)) begin
       $display("[%0d] ERROR WLAST %0b on beat %0d of a %0d-beat burst at 0x%012h", cycle,
@@ -270,6 +271,7 @@ module wk_top_axi_mem
       end
       b.gate = aw_queue[0].gate;
       b.log  = aw_queue[0].log;
+      b.seen = aw_queue[0].seen;
       if (b.gate >= 0) note_hold(b.gate, b.ready);
       resp_queue[aw_queue[0].id].push_back(b);
       void'(aw_queue.pop_front());
@@ -317,6 +319,7 @@ module wk_top_axi_mem
         end
         b.gate = gate;
         b.log  = -1;
+        b.seen = -1;
         if (gate >= 0) note_hold(gate, b.ready);
         read_queue[arid].push_back(b);
         begin
@@ -389,6 +392,16 @@ module wk_top_axi_mem
         apply_faults(1'b1, int'(awid), awaddr, w.len, w.resp, w.hold, w.rule, w.gate);
         check_record_write(awaddr, w.len);
         w.log = log_write(int'(awid), awaddr, w.len, w.resp);
+        begin
+          automatic wr_seen_t entry;
+          entry.aw_cycle = cycle;
+          entry.b_cycle = 0;
+          entry.id = int'(awid);
+          entry.addr = awaddr;
+          entry.len = w.len;
+          wr_seen.push_back(entry);
+          w.seen = wr_seen.size() - 1;
+        end
         aw_queue.push_back(w);
         begin
           automatic bus_event_t event_record;
@@ -428,6 +441,7 @@ module wk_top_axi_mem
         end
         note_beat(1'b1, head.addr, head.len, head.resp, 1'b1);
         if (head.log >= 0) wr_log[head.log].b_cycle = cycle;
+        if (head.seen >= 0) wr_seen[head.seen].b_cycle = cycle;
         void'(resp_queue[b_id].pop_front());
         if (head.resp == AxiRespOkay) snap_record(head.addr, head.len);
         b_busy = 1'b0;

@@ -342,6 +342,7 @@ package wk_top_env_pkg;
       job.cpl_addr = record_addr(q, job.index);
       job.cpl_known = 1'b1;
       cpl_waiting.push_back(job);
+      if (job.harq) harq_posted.push_back(job);
       for (int w = 0; w < DescBytes / 4; w++) begin
         mem_write_word(dq_base[q] + addr_t'(job.index * DescBytes + 4 * w), job.word(w));
       end

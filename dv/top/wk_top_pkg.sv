@@ -339,6 +339,17 @@ package wk_top_pkg;
   bus_event_t ar_events[$];
   bus_event_t aw_events[$];
 
+  // Every write burst at the port in AW order, with the cycle of its B response (0 until then)
+  typedef struct {
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+    int id;
+    addr_t addr;
+    int len;
+  } wr_seen_t;
+
+  wr_seen_t wr_seen[$];
+
   typedef class wk_top_packet;
 
   // One job and what the scoreboard expects of it
@@ -588,6 +599,9 @@ package wk_top_pkg;
   // belongs to the oldest job waiting on it.
   wk_top_job cpl_waiting[$];
 
+  // Posted jobs with HARQ set, which may write a record back
+  wk_top_job harq_posted[$];
+
   // Soft-output bytes at positions whose combined LLR saturated, matched against the model by
   // the scoreboard (cp_se_combine_saturated)
   int se_saturated_checked;
@@ -625,15 +639,89 @@ package wk_top_pkg;
     return 1'b1;
   endfunction
 
-  // Called with every beat of a completion write. When the line is the slot of a posted export
-  // job, the soft-output bursts that the job issued must all have their responses before the
-  // record's address is valid, except for a TIMEOUT record, which does not wait for them. A
-  // job that decoded must by then have had its E bytes written, and one that never decoded
-  // writes none.
-  function automatic void soft_record_issued(addr_t line_addr, longint unsigned aw_cycle,
-                                             longint unsigned accepted, logic [7:0] status,
-                                             logic [7:0] half_iters);
+  int order_port_errors;
+
+  function automatic void order_fail(string what);
+    if (order_port_errors < 8) $display("[%0d] ERROR %s", cycle, what);
+    order_port_errors++;
+    check_errors++;
+  endfunction
+
+  // First read of a job's burst since it was posted, 0 when none
+  function automatic longint unsigned load_start(wk_top_job job);
+    foreach (ar_events[i]) begin
+      if (ar_events[i].cycle >= job.posted_cycle && burst_touches(
+              ar_events[i].addr, ar_events[i].len, job.in_addr, job.in_addr + addr_t'(job.e)
+          ))
+        return ar_events[i].cycle;
+    end
+    return 0;
+  endfunction
+
+  // A record burst belongs to a younger job of the process when that job began its load after
+  // this one and before the burst. A job loads only once the record writes of the older jobs
+  // of its process have their responses, so none of theirs can follow its load.
+  function automatic bit younger_record_write(wk_top_job job, longint unsigned at);
+    longint unsigned own = load_start(job);
+    foreach (harq_posted[i]) begin
+      longint unsigned start;
+      if (harq_posted[i] == job || harq_posted[i].rec_addr != job.rec_addr) continue;
+      start = load_start(harq_posted[i]);
+      if (start != 0 && start > own && start <= at) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A record other than TIMEOUT is issued only after every write burst of its job has its B
+  // response: the decoded or encoded output, and the record write-back of a job with HARQ set.
+  // The soft output has its own check.
+  function automatic void check_writes_answered(wk_top_job job, longint unsigned aw_cycle,
+                                                logic [31:0] word0);
+    longint out_lo = longint'(job.out_addr);
+    longint rec_lo = longint'(job.rec_addr);
+    if (word0[7:0] == StatusTimeout) return;
+    for (int i = wr_seen.size() - 1; i >= 0; i--) begin
+      string what;
+      if (wr_seen[i].aw_cycle < job.posted_cycle) break;
+      if (wr_seen[i].aw_cycle >= aw_cycle || wr_seen[i].id <= CplIdLast) continue;
+      if (wr_seen[i].b_cycle != 0 && wr_seen[i].b_cycle < aw_cycle) continue;
+      if (job.out_bytes > 0 && burst_reaches(
+              wr_seen[i].addr, wr_seen[i].len, out_lo, out_lo + longint'(job.out_bytes)
+          )) begin
+        what = job.opcode == OpEncode ? "encoded-output" : "decoded-output";
+      end else if (job.harq && job.rec_bytes > 0 && burst_reaches(
+                     wr_seen[i].addr, wr_seen[i].len, rec_lo, rec_lo + longint'(job.rec_bytes)
+                 ) && !younger_record_write(job, wr_seen[i].aw_cycle)) begin
+        what = "record write-back";
+      end else begin
+        continue;
+      end
+      order_fail($sformatf(
+                 "%s: record (status %0d, detail %0d) issued at %0d before the B response of its %s burst at 0x%012h (ID %0d, address taken at %0d, %s)",
+                 job.name(),
+                 word0[7:0],
+                 word0[23:16],
+                 aw_cycle,
+                 what,
+                 wr_seen[i].addr,
+                 wr_seen[i].id,
+                 wr_seen[i].aw_cycle,
+                 wr_seen[i].b_cycle == 0 ? "no response yet" :
+                     $sformatf("response at %0d", wr_seen[i].b_cycle)
+                 ));
+    end
+  endfunction
+
+  // Called with every beat of a completion write. When the line is the slot of a posted job,
+  // the write bursts that the job issued must all have their responses before the record's
+  // address is valid, except for a TIMEOUT record, which does not wait for them. For an export
+  // job, one that decoded must by then have had its E bytes written, and one that never
+  // decoded writes none.
+  function automatic void record_issued(addr_t line_addr, longint unsigned aw_cycle,
+                                        longint unsigned accepted, logic [31:0] word0);
     wk_top_job job = null;
+    logic [7:0] status = word0[7:0];
+    logic [7:0] half_iters = word0[31:24];
     bit decoded = status == StatusOk || status == StatusCrcFail;
     bit written[];
     int bursts = 0;
@@ -648,6 +736,7 @@ package wk_top_pkg;
     cpl_waiting.delete(found);
     job.record_aw = aw_cycle;
     job.record_accepted = accepted;
+    check_writes_answered(job, aw_cycle, word0);
     if (!job.soft_watched) return;
     if (decoded) written = new[job.e];
 
