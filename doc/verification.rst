@@ -233,6 +233,12 @@ other runs see the same traffic for the same seed.
   cycles or until the test calls ``release_hold``. Because an ID answers in
   order, every later burst of that ID waits behind it, while the other IDs
   are served. The rule records the ID that it caught.
+- A rule with ``watch`` set changes nothing and only notes the cycle in
+  which its burst was taken whole (its last W beat, or its AR). A hold until
+  release can name such rules, or other holds, in ``release_after``, and the
+  model then releases it in the cycle after the last of their bursts was
+  taken. So a test can hold an error response of one burst until another
+  burst of the job is out, wherever the design places it in time.
 - With ``reorder`` set, each burst waits up to ``reorder_delay`` more cycles,
   so responses of different IDs overtake each other freely, and with
   ``reorder_interleave`` the R beats of different IDs interleave.
@@ -1122,7 +1128,7 @@ specification: K=256, rv 3, E=308 with the wrap and the tail bytes 183 to
 20. A hash of all outputs of jobs without export is unchanged, so those
 stay bit-exact. The DPI smoke test runs 490 checks.
 
-:Tests: ``make test-top``, 46 export runs, 25 with eight decoders and 21
+:Tests: ``make test-top``, 58 export runs, 31 with eight decoders and 27
    with two:
 
    - se_decode, also with two decoders: 26 export decodes, 13 in each mode,
@@ -1247,6 +1253,34 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      release WR_DRAIN must return to 0, and no CQ_PROD, ERROR bit or
      INT_CAUSE.ERROR may change, so the late response was dropped. Export
      jobs on both soft-output IDs follow.
+   - the ro_stop runs, each with both builds (seeds 651 to 662), stop a
+     read-out with a write error while other writes of the job still wait
+     for their responses. Memory is at 20 cycles for reads and 10 for
+     writes, and each error response is held until a given burst of the job
+     has been taken. ro_stop_writeback_output_error gives SLVERR to the first
+     decoded-output burst of a double-binary write-back (K=384, E=1152, rv 3,
+     one iteration) once its first record burst is out, and holds that
+     burst's B for 600 cycles. ro_stop_export_output_error does the same to
+     the second decoded-output burst of a double-binary export (K=512,
+     E=1536) beside a held soft-output burst, and
+     ro_stop_output_error_both, for each code, beside a held record burst
+     and a held soft-output burst. The completion record must follow every B
+     response of the job, and its status is DMA_WRITE_ERROR in phase 5 with
+     the decode's flags. In ro_stop_soft_error_header (binary K=448,
+     E=1229, export and write-back, PID 143) the last soft-output burst, and
+     in ro_stop_output_error_header (K=832, E=2198, write-back, PID 150) the
+     second decoded-output burst, get SLVERR only once the last record
+     payload burst has been taken. The header must still be written, before
+     the completion record (phase 10 and 5), and the next job of the process
+     must combine with the record without SB_DISCARDED and bit-exact.
+     ro_stop_writes_pending (K=256, E=406, rv 3, export and write-back, PID
+     72, WDOG_LIMIT 400) never answers the second record burst while every
+     soft-output burst is answered. The job must end with TIMEOUT in phase 6
+     and WRITES_PENDING, and once the response is released the next job of
+     the process must refuse the torn record. All twelve runs fail on the
+     RTL of this release: the phase 5 record goes out before the held record
+     or soft-output response, no header is written, and WRITES_PENDING is
+     clear.
 
    ``make perf`` runs every job with EXPORT in se_perf_6144, se_perf_512,
    se_db_perf_6144, se_db_perf_512 and the se_lm\_ and se_lm_db\_ runs of the

@@ -145,3 +145,11 @@ TOP_PERF_RUNS += se_perf_6144:31:8 se_perf_512:32:8 se_db_perf_6144:33:8 se_db_p
 
 # A read-out stopped by its watchdog after its walk, with its last soft-output response held
 TOP_CI_RUNS += se_abort_after_walk:641:8 se_abort_after_walk:642:2
+
+# Read-out stopped by a write error while other writes of the job wait for their responses
+TOP_CI_RUNS += ro_stop_writeback_output_error:651:8 ro_stop_writeback_output_error:652:2 \
+	ro_stop_export_output_error:653:8 ro_stop_export_output_error:654:2 \
+	ro_stop_soft_error_header:655:8 ro_stop_soft_error_header:656:2 \
+	ro_stop_output_error_header:657:8 ro_stop_output_error_header:658:2 \
+	ro_stop_writes_pending:659:8 ro_stop_writes_pending:660:2 \
+	ro_stop_output_error_both:661:8 ro_stop_output_error_both:662:2

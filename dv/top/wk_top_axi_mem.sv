@@ -55,6 +55,7 @@ module wk_top_axi_mem
     int hold;
     int rule;
     int gate;
+    int mark;
     int log;
     int seen;
     longint unsigned issued;
@@ -95,15 +96,17 @@ module wk_top_axi_mem
   endfunction
 
   // Applies fault rules to a new burst: its response, or a hold and the rule that set it, or
-  // the rule that keeps it until released
+  // the rule that keeps it until released, and the watch rule that picked it
   function automatic void apply_faults(bit is_write, int id, addr_t addr, int len,
                                        inout logic [1:0] resp, inout int hold, inout int rule,
-                                       inout int gate);
+                                       inout int gate, inout int mark);
     foreach (faults[i]) begin
       if (faults[i].selects(is_write, id, addr, len)) begin
         faults[i].count++;
         if (faults[i].nth == 0 || faults[i].count == faults[i].nth) begin
-          if (faults[i].until_release) begin
+          if (faults[i].watch) begin
+            mark = i;
+          end else if (faults[i].until_release) begin
             gate = i;
             faults[i].held_id = id;
           end else if (faults[i].hold > 0) begin
@@ -121,6 +124,21 @@ module wk_top_axi_mem
   // A response may go out once its time has come and no rule keeps it
   function automatic bit due(burst_t b);
     return b.ready <= cycle && (b.gate < 0 || faults[b.gate].released);
+  endfunction
+
+  // The rules of a burst that has just been taken whole
+  function automatic void note_taken(int rule, int gate, int mark);
+    if (rule >= 0) faults[rule].note_taken();
+    if (gate >= 0) faults[gate].note_taken();
+    if (mark >= 0) faults[mark].note_taken();
+  endfunction
+
+  // Holds that wait for other bursts end in the cycle after the last of those was taken
+  function automatic void release_triggered();
+    foreach (faults[i]) begin
+      if (faults[i].until_release && !faults[i].released && faults[i].triggered())
+        faults[i].release_hold();
+    end
   endfunction
 
   function automatic longint unsigned reorder_wait();
@@ -260,6 +278,7 @@ module wk_top_axi_mem
     if (aw_queue[0].beats > aw_queue[0].len) begin
       automatic burst_t b;
       if (aw_queue[0].log >= 0) soft_burst_done(aw_queue[0].log);
+      note_taken(aw_queue[0].rule, aw_queue[0].gate, aw_queue[0].mark);
       b.addr  = aw_queue[0].addr;
       b.len   = aw_queue[0].len;
       b.resp  = aw_queue[0].resp;
@@ -300,16 +319,20 @@ module wk_top_axi_mem
       rdata <= '0;
       aw_valid_since = 0;
     end else begin
+      release_triggered();
+
       // Read requests
       if (arvalid && arready) begin
         automatic burst_t b;
         automatic int hold = 0;
         automatic int rule = -1;
         automatic int gate = -1;
+        automatic int mark = -1;
         b.addr = araddr;
         b.len  = int'(arlen);
         b.resp = AxiRespOkay;
-        apply_faults(1'b0, int'(arid), araddr, b.len, b.resp, hold, rule, gate);
+        apply_faults(1'b0, int'(arid), araddr, b.len, b.resp, hold, rule, gate, mark);
+        note_taken(rule, gate, mark);
         check_record_read(araddr, b.len);
         b.ready = cycle + longint'(latency(read_latency));
         b.ready += reorder_wait();
@@ -389,7 +412,8 @@ module wk_top_axi_mem
         w.hold = 0;
         w.rule = -1;
         w.gate = -1;
-        apply_faults(1'b1, int'(awid), awaddr, w.len, w.resp, w.hold, w.rule, w.gate);
+        w.mark = -1;
+        apply_faults(1'b1, int'(awid), awaddr, w.len, w.resp, w.hold, w.rule, w.gate, w.mark);
         check_record_write(awaddr, w.len);
         w.log = log_write(int'(awid), awaddr, w.len, w.resp);
         begin

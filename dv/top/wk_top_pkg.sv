@@ -269,8 +269,10 @@ package wk_top_pkg;
   // A fault rule: an error response or a held response on bursts that touch [lo, hi). A
   // write rule with a negative nth paces the B responses of the range hold cycles apart.
   // A rule with an id picks the nth burst on that AXI ID instead of an address, and a rule
-  // with until_release set holds its burst until release_hold() is called. Responses stay in
-  // order within an ID, so a held burst also holds every later burst of its ID.
+  // with until_release set holds its burst until release_hold() is called, or until every
+  // rule in its release_after list has seen its burst taken. A rule with watch set changes
+  // nothing and only notes that cycle. Responses stay in order within an ID, so a held burst
+  // also holds every later burst of its ID.
   class wk_top_fault;
     bit is_write;
     addr_t lo;
@@ -287,6 +289,12 @@ package wk_top_pkg;
     bit until_release;
     bit released;
     int held_id = -1;
+    bit watch;
+    wk_top_fault release_after[$];
+
+    // Cycle in which the selected burst was taken whole: its last write beat, or its read
+    // address. 0 until then.
+    longint unsigned taken_cycle;
 
     function new(bit is_write, addr_t lo, addr_t hi, int nth, logic [1:0] resp, int hold);
       this.is_write = is_write;
@@ -321,6 +329,16 @@ package wk_top_pkg;
         released = 1'b1;
         release_cycle = cycle;
       end
+    endfunction
+
+    function bit triggered();
+      if (release_after.size() == 0) return 1'b0;
+      foreach (release_after[i]) if (release_after[i].taken_cycle == 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void note_taken();
+      if (taken_cycle == 0) taken_cycle = cycle;
     endfunction
   endclass
 

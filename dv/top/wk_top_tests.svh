@@ -41,6 +41,7 @@ task run_test(input string name);
       if (!found) run_test_se_fault(name, found);
       if (!found) run_test_se_abort(name, found);
       if (!found) run_test_se_interlock(name, found);
+      if (!found) run_test_ro_stop(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -62,6 +63,7 @@ endtask
 `include "wk_top_tests_se_fault.svh"
 `include "wk_top_tests_se_abort.svh"
 `include "wk_top_tests_se_interlock.svh"
+`include "wk_top_tests_ro_stop.svh"
 
 // Common tasks
 
