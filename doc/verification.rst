@@ -1128,7 +1128,7 @@ specification: K=256, rv 3, E=308 with the wrap and the tail bytes 183 to
 20. A hash of all outputs of jobs without export is unchanged, so those
 stay bit-exact. The DPI smoke test runs 490 checks.
 
-:Tests: ``make test-top``, 58 export runs, 31 with eight decoders and 27
+:Tests: ``make test-top``, 63 export runs, 34 with eight decoders and 29
    with two:
 
    - se_decode, also with two decoders: 26 export decodes, 13 in each mode,
@@ -1236,7 +1236,11 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      se_random_errors (618 and 619, and 620 with two decoders): random
      traffic with export on half of the decodes, both codes and modes and
      reordered responses, and in se_random_errors faults also on the soft
-     output and on the re-read.
+     output and on the re-read. se_random_errors also runs at seeds 1023,
+     1031 and 1039, and 1018 and 1020 with two decoders, in which an export
+     job's DMA_WRITE_ERROR record (phase 5) was written before its
+     soft-output responses. These five runs fail on the RTL of this
+     release.
    - se_abort_after_walk (seed 641, and 642 with two decoders): the last
      soft-output burst of an export job at K=1088 is held until the test
      releases it, so the walk is over and only that response is outstanding

@@ -153,3 +153,8 @@ TOP_CI_RUNS += ro_stop_writeback_output_error:651:8 ro_stop_writeback_output_err
 	ro_stop_output_error_header:657:8 ro_stop_output_error_header:658:2 \
 	ro_stop_writes_pending:659:8 ro_stop_writes_pending:660:2 \
 	ro_stop_output_error_both:661:8 ro_stop_output_error_both:662:2
+
+# Random export traffic with faults where an export job's DMA_WRITE_ERROR record went out
+# before its soft-output responses
+TOP_CI_RUNS += se_random_errors:1023:8 se_random_errors:1031:8 se_random_errors:1039:8 \
+	se_random_errors:1018:2 se_random_errors:1020:2
