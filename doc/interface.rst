@@ -102,9 +102,10 @@ offset   name           access  reset       fields
                                             commit is being validated
 0x010    WDOG_LIMIT     RW      2000        [15:0] watchdog window in cycles, 0 disables
 0x014    SB_BASE_LO     RW      0           [31:0] soft-buffer base address, bits 4:0 ignored
+                                            (read back as written)
 0x018    SB_BASE_HI     RW      0           [15:0] soft-buffer base address bits 47:32
 0x01C    SB_STRIDE      RW      0           [31:0] bytes between HARQ records, bits 4:0
-                                            ignored
+                                            ignored (read back as written)
 0x020    TBL_INDEX      RW      0           [6:0] table entry for staging and read-back,
                                             [7] BANK: 0 binary, 1 double-binary
 0x024    TBL_P          RW      0           [12:0] staged P
@@ -163,11 +164,13 @@ Queue q (0 to 3) has a page at 0x100 x (q + 1).
 offset   name           access  reset   fields
 =======  =============  ======  ======  =====================================================
 0x00     DQ_BASE_LO     RW      0       [31:0] descriptor ring base, bits 5:0 ignored
+                                        (read back as written)
 0x04     DQ_BASE_HI     RW      0       [15:0] descriptor ring base bits 47:32
 0x08     DQ_SIZE        RW      0       [12:0] ring entries, 2 to 4096
 0x0C     DQ_HEAD        RO      0       [11:0] next entry the block fetches
 0x10     DQ_TAIL        RW      0       [11:0] entry after the last one firmware posted
 0x14     CQ_BASE_LO     RW      0       [31:0] completion ring base, bits 4:0 ignored
+                                        (read back as written)
 0x18     CQ_BASE_HI     RW      0       [15:0] completion ring base bits 47:32
 0x1C     CQ_SIZE        RW      0       [12:0] ring entries, 2 to 4096
 0x20     CQ_PROD        RO      0       [11:0] entry the block writes next
@@ -191,7 +194,9 @@ offset   name           access  reset   fields
 DQ_BASE, DQ_SIZE, CQ_BASE and CQ_SIZE can be written only while the queue is
 not enabled, and writes to them while it is enabled are ignored. A size
 outside 2 to 4096 makes the queue stay inactive when enabled. A write of
-DQ_TAIL or CQ_CONS with a value not below the ring size is ignored.
+DQ_TAIL or CQ_CONS with a value not below the ring size is ignored. Bits 31:12
+are ignored, and bits 11:0 are compared with DQ_SIZE or CQ_SIZE as written,
+even outside 2 to 4096.
 
 ACTIVE is set while ENABLE is set, both sizes are valid and the queue is
 neither in reset nor in ERROR. The ring registers take effect at once for
@@ -239,11 +244,14 @@ enabled, the queue is not in reset or error, DQ_HEAD differs from DQ_TAIL, and
 the queue has fewer than four jobs in flight and fewer than DQ_SIZE, so that
 the ring entries of its jobs in flight are all different. Among eligible
 queues the arbiter takes STRICT queues first, lowest index first, and shares
-the rest by weighted round robin, where queue q gets up to WEIGHT consecutive
-fetches before the turn passes to the next eligible queue. The block reads
-one descriptor at a time, so a descriptor read that waits for its response
-holds the fetches of every queue until its data arrive, it fails or its
-watchdog expires.
+the rest by weighted round robin. After reset queue 0 holds the turn. The turn
+passes to the next eligible queue when its holder has had WEIGHT fetches or is
+not eligible at a pick, and the queue that takes it, the same queue when it is
+the only eligible one, counts from one. Strict fetches leave the turn and its
+count alone, and a new WEIGHT is compared with the running count. The block
+reads one descriptor at a time, so a descriptor read that waits for its
+response holds the fetches of every queue until its data arrive, it fails or
+its watchdog expires.
 
 Descriptor
 ----------
@@ -537,9 +545,25 @@ Every write client, the soft output and the record write-back among them,
 reports an error to its job at the first error response of its request. No
 address of a further burst of that request is sent after the cycle that
 follows the error response's handshake, and the request ends once every burst
-already issued has its response. The read-out stops at the first
-error of either write client or of the burst's read, so a job that exports,
-writes back, or both, ends within a few hundred cycles of the fault at any K.
+already issued has its response. The read-out stops at the first error of
+either write client or of the burst's read. After an error response on a
+record payload or soft-output burst, the other writer sends no burst address
+after the fourth cycle that follows the error response's handshake, apart from
+a record payload that the record writer had already taken whole, which
+finishes and takes its header (below). An error response on the
+record header comes after the walk has ended, and the soft output still writes
+the bytes it holds. Read beats reach the read-out in order, so it sees an
+error response on the burst read only when its walk reaches the failed beat,
+and both writers stop within three cycles of that, a record payload taken
+whole again excepted. Until then the read-out
+writes the soft output and the record of every position before that beat. When
+the burst starts past position 0 this includes the positions outside the burst
+that the walk passes first, at eight positions per clock (two in the
+two-decoder build), however early the error response came. A job that exports,
+writes back, or both, ends within a few hundred cycles of a write error, or of
+its walk reaching a failed read beat. An error on the decoded output is
+reported once the decoded output's request has ended, and from that cycle the
+read-out stops as it does for an error of its own writers.
 
 =========================================  =====================================
 fault in the read-out                      job ends with
@@ -564,7 +588,8 @@ WRITES_PENDING, and so does a TIMEOUT in phase 3 or 6 once the job's
 read-out has begun, whether or not a soft-output burst is out yet.
 
 A watchdog expiry, a queue reset and a global reset stop the read-out like
-any other phase. No further soft-output or record byte is written, the
+any other phase. No further soft-output or record burst starts once the stop
+has taken hold (for a queue reset, Queue reset gives the cycle), the
 soft-output bursts already on AXI are completed or drained and counted in
 WR_DRAIN, and a record torn by the stop is refused by the next job of the
 process. Firmware must not reuse the soft-output buffer of a stopped job
@@ -612,9 +637,10 @@ These cycle figures hold for the full build of eight decoders. The reduced
 build of two decoders, which exists for layout, walks a circular buffer at two
 positions per clock instead of eight, so its loads, repeated walks and
 write-back read-outs take four times as long and can exceed them. A fault on a
-soft-output or record write, or on the burst read of an export's read-out,
-stops the read-out at its first error response, so it ends its job within
-4,000 cycles in both builds.
+soft-output or record write stops the read-out at its first error response, so
+it ends its job within 4,000 cycles in both builds. An error on the burst read
+of an export's read-out takes effect only when the walk reaches the failed
+beat, so in the two-decoder build it can end its job later.
 
 An error response to a completion write puts the queue in ERROR, and so does
 a completion write whose response is held (below). The queue
@@ -753,17 +779,24 @@ Queue reset
 -----------
 
 Writing CTRL.RESET of queue q starts a reset of that queue alone. The queue
-stops fetching at once. Its jobs in flight are stopped and write no
-completion record, and their AXI transfers are completed or drained. Records
-of finished jobs that wait for their turn or for room in the ring are
-dropped as well. A record write already on AXI completes, but CQ_PROD does not
-count it once the reset ends. When nothing of the queue is left in the block,
-DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are cleared, RESET_BUSY
-falls and RESET_DONE is set in STATUS and INT_CAUSE. The ring bases, sizes,
-PRIO, coalescing settings, INT_MASK and the other INT_CAUSE bits keep their
-values, and the coalescing count and timer start again from zero. While
-RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are ignored and
-a new RESET write has no effect. The other queues keep running throughout.
+stops fetching at once. A descriptor read that the arbiter picked before the
+write takes effect still goes out, and its job writes no record. Its jobs in
+flight are stopped and write no completion record, and their AXI transfers are
+completed or drained. Records of finished jobs that wait for their turn or for
+room in the ring are dropped as well. The reset takes hold within eight cycles
+of the write's handshake (the later of its address and data handshakes). The
+completion writer takes no record of the queue after the cycle that follows
+the handshake, and the queue's read-out sends no record or soft-output burst
+address after the eighth cycle. A completion record, record or soft-output
+burst that starts before then completes, but CQ_PROD does not count a
+completion record once the reset ends. When nothing of the queue is left in
+the block, DQ_HEAD, DQ_TAIL, CQ_PROD, CQ_CONS, ENABLE and ERROR are cleared,
+RESET_BUSY falls and RESET_DONE is set in STATUS and INT_CAUSE. The ring
+bases, sizes, PRIO, coalescing settings, INT_MASK and the other INT_CAUSE bits
+keep their values, and the coalescing count and timer start again from zero.
+While RESET_BUSY is set, writes to DQ_TAIL, CQ_CONS and CTRL.ENABLE are
+ignored and a new RESET write has no effect. The other queues keep running
+throughout.
 
 A stopped job's record writes have their responses before RESET_DONE, but
 output writes of its decoded or encoded data can still be on AXI. They are

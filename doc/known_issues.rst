@@ -70,8 +70,14 @@ Missed or unmeasured targets
        runs ``harq_walk`` and ``random_errors`` seed 312 with two decoders,
        outside CI). lm_random_kept_errors with two decoders, also outside
        CI, misses the rule at seeds 438 and 443 of eight tried (a
-       DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). The full build adds 3,381 cycles for the repeated walk
-       (``make test-top``, ``harq_walk``).
+       DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). An
+       error response on the burst re-read of a combining export's read-out
+       takes effect only when the walk reaches the failed beat, so at K=8192
+       with COMBINE, HARQ and EXPORT and an error on the third burst of the
+       re-read the job ended 4,365 to 7,609 cycles after the fault at two
+       decoders, and up to 2,035 cycles after it at eight (a probe outside the
+       suite on the release RTL, not kept as a test). The full build adds 3,352
+       cycles for the repeated walk (``make test-top``, ``harq_walk``).
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop
@@ -324,17 +330,6 @@ Weaknesses
        random combining jobs without a write-back. Random combining jobs that
        write back have their saturated bytes checked against the model like
        every other byte, but they are not counted.
-   * - completion of an export job after a decoded-output error
-     - When a job with EXPORT gets an error response on its decoded output
-       while soft-output bursts of its read-out are still outstanding, the
-       block can write its DMA_WRITE_ERROR record (phase 5) before those
-       bursts have their responses, against the interface specification
-       (Errors and stops in the read-out). Firmware that reuses the
-       soft-output buffer at once could then see a late write land in it.
-       Seen outside CI in se_random_errors at seeds 1018, 1020, 1023, 1031
-       and 1039 of 1001 to 1040 (for example seed 1023 at eight decoders,
-       K=1088, a record 39 cycles before the last soft-output response).
-       Not fixed yet, and no test of the suite holds the case.
    * - size of two top modules
      - wk_rate_recovery.sv holds 653 lines of logic (746 in all) and
        wk_sched.sv 612 (720 in all), past the split at about 600 lines of

@@ -533,7 +533,11 @@ Queue reset and global reset
    output still drains; abort_fetch: a reset while the descriptor request
    waits for an ID, in the field checks and in the table lookup), and
    config_reset_drain (a reset with the queue's output writes held, WR_DRAIN
-   counting them down to 0), ``make test-dma``
+   counting them down to 0), reset_one_cycle (``rst_n`` low for one rising
+   edge at power-up from random state and three times in traffic of
+   decodes, HARQ, export and encode jobs of both codes, each reset followed
+   by a register read and write that must be taken in the first cycle after
+   ``rst_n`` is sampled high, and by new traffic), ``make test-dma``
    (reset in traffic), ``make test-deccore`` (k512_abort_decode,
    k1024_abort_drain).
 :Checks: no record of a reset queue after the reset (top-level scoreboard),
@@ -1197,7 +1201,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      read-out, at K=8192, each on its own queue with an export job behind
      it. The stopped client must issue no burst after the error response,
      and the next job of each process must find the old or a torn record.
-     Each job ended 22 to 37 cycles after the fault in both builds, in
+     Each job ended 23 to 40 cycles after the fault in both builds, in
      phase 10 or 6 (design review SE-2).
    - se_read_error, also with two decoders: an error response on the burst
      re-read of a combining export, on the first and on a late burst, after
@@ -1227,7 +1231,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      job.
    - se_walk_repeat: a CRC-32 mismatch in a stream of back-to-back combining
      export jobs at K=6144, against the same stream without it. The mismatch
-     added 2,655 cycles, against the 4,000 that a survived fault may add
+     added 2,726 cycles, against the 4,000 that a survived fault may add
      (design review SE-4).
    - se_readout_long (seed 622, and 623 with two decoders): full shared
      read-outs at K=8192 of both codes under slow, reordered responses with

@@ -116,6 +116,7 @@ module wk_sched_miter
     logic dec_abort_valid;
     logic [CtxWidth-1:0] dec_abort_ctx;
     logic wb_start_valid;
+    logic wb_stop;
     logic wb_abort;
     logic enc_start_valid;
     logic enc_result_ready;
@@ -353,6 +354,7 @@ module wk_sched_miter
       dec_abort_valid: dec_gold.abort_valid,
       dec_abort_ctx: dec_gold.abort_ctx,
       wb_start_valid: wb_gold.start_valid,
+      wb_stop: wb_gold.stop,
       wb_abort: wb_gold.abort,
       enc_start_valid: enc_gold.start_valid,
       enc_result_ready: enc_gold.result_ready,
@@ -387,6 +389,7 @@ module wk_sched_miter
       dec_abort_valid: dec_mutant.abort_valid,
       dec_abort_ctx: dec_mutant.abort_ctx,
       wb_start_valid: wb_mutant.start_valid,
+      wb_stop: wb_mutant.stop,
       wb_abort: wb_mutant.abort,
       enc_start_valid: enc_mutant.start_valid,
       enc_result_ready: enc_mutant.result_ready,
@@ -479,6 +482,7 @@ module wk_sched_miter
       (u_gold.u_enc.g_slot[1].u_wdog.count == u_mutant.u_enc.g_slot[1].u_wdog.count) &&
       (u_gold.u_wb.active == u_mutant.u_wb.active) && (u_gold.u_wb.ctx == u_mutant.u_wb.ctx) &&
       (u_gold.u_wb.abort_sent == u_mutant.u_wb.abort_sent) &&
+      (u_gold.u_wb.stop_sent == u_mutant.u_wb.stop_sent) &&
       (u_gold.u_wb.ctx_rec_hold == u_mutant.u_wb.ctx_rec_hold) &&
       (u_gold.u_wb.u_wdog.count == u_mutant.u_wb.u_wdog.count);
 

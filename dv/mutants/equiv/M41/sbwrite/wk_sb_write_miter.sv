@@ -15,6 +15,7 @@ module wk_sb_write_miter
     input job_t other_job,
     input logic other_buf_sel,
     input logic other_record,
+    input logic stop,
     input logic abort,
 
     input logic        ro_ready,
@@ -119,6 +120,7 @@ module wk_sb_write_miter
 
   // Shared inputs
   assign wb_plain.start_valid = start_valid;
+  assign wb_plain.stop = stop;
   assign wb_plain.abort = abort;
   assign sb_plain.ro_ready = ro_ready;
   assign sb_plain.wb_valid = wb_valid;
@@ -143,6 +145,7 @@ module wk_sb_write_miter
   assign wr_plain.abandoned = abandoned;
 
   assign wb_replaced.start_valid = start_valid;
+  assign wb_replaced.stop = stop;
   assign wb_replaced.abort = abort;
   assign sb_replaced.ro_ready = ro_ready;
   assign sb_replaced.wb_valid = wb_valid;
@@ -264,7 +267,9 @@ module wk_sb_write_miter
       (u_plain.released_sent == u_replaced.released_sent) &&
       (u_plain.record_sent == u_replaced.record_sent) &&
       (u_plain.words_done == u_replaced.words_done) &&
+      (u_plain.payload_taken == u_replaced.payload_taken) &&
       (u_plain.abort_seen == u_replaced.abort_seen) &&
+      (u_plain.stop_seen == u_replaced.stop_seen) &&
       (u_plain.drain_wait == u_replaced.drain_wait) && (u_plain.status == u_replaced.status) &&
       (u_plain.acc_words == u_replaced.acc_words) &&
       (u_plain.acc_count == u_replaced.acc_count) &&
