@@ -1242,9 +1242,8 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      reordered responses, and in se_random_errors faults also on the soft
      output and on the re-read. se_random_errors also runs at seeds 1023,
      1031 and 1039, and 1018 and 1020 with two decoders, in which an export
-     job's DMA_WRITE_ERROR record (phase 5) was written before its
-     soft-output responses. These five runs fail on the RTL of this
-     release.
+     job's DMA_WRITE_ERROR record (phase 5) had been written before its
+     soft-output responses.
    - se_abort_after_walk (seed 641, and 642 with two decoders): the last
      soft-output burst of an export job at K=1088 is held until the test
      releases it, so the walk is over and only that response is outstanding
@@ -1285,10 +1284,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      72, WDOG_LIMIT 400) never answers the second record burst while every
      soft-output burst is answered. The job must end with TIMEOUT in phase 6
      and WRITES_PENDING, and once the response is released the next job of
-     the process must refuse the torn record. All twelve runs fail on the
-     RTL of this release: the phase 5 record goes out before the held record
-     or soft-output response, no header is written, and WRITES_PENDING is
-     clear.
+     the process must refuse the torn record.
 
    ``make perf`` runs every job with EXPORT in se_perf_6144, se_perf_512,
    se_db_perf_6144, se_db_perf_512 and the se_lm\_ and se_lm_db\_ runs of the
