@@ -151,3 +151,16 @@ TOP_CI_RUNS += reset_one_cycle:681:8 reset_one_cycle:682:8 reset_one_cycle:683:8
 	reset_one_cycle:684:8 reset_one_cycle:685:8 reset_one_cycle:686:8 reset_one_cycle:687:8 \
 	reset_one_cycle:688:8 reset_one_cycle:689:2 reset_one_cycle:690:2 reset_one_cycle:691:2 \
 	reset_one_cycle:692:2
+
+# Read-out stopped by a write error while other writes of the job wait for their responses
+TOP_CI_RUNS += ro_stop_writeback_output_error:651:8 ro_stop_writeback_output_error:652:2 \
+	ro_stop_export_output_error:653:8 ro_stop_export_output_error:654:2 \
+	ro_stop_soft_error_header:655:8 ro_stop_soft_error_header:656:2 \
+	ro_stop_output_error_header:657:8 ro_stop_output_error_header:658:2 \
+	ro_stop_writes_pending:659:8 ro_stop_writes_pending:660:2 \
+	ro_stop_output_error_both:661:8 ro_stop_output_error_both:662:2
+
+# Random export traffic with faults where an export job's DMA_WRITE_ERROR record went out
+# before its soft-output responses
+TOP_CI_RUNS += se_random_errors:1023:8 se_random_errors:1031:8 se_random_errors:1039:8 \
+	se_random_errors:1018:2 se_random_errors:1020:2
