@@ -162,5 +162,5 @@ TOP_CI_RUNS += ro_stop_writeback_output_error:651:8 ro_stop_writeback_output_err
 
 # Random export traffic with faults where an export job's DMA_WRITE_ERROR record went out
 # before its soft-output responses
-TOP_CI_RUNS += se_random_errors:1023:8 se_random_errors:1031:8 se_random_errors:1039:8 \
-	se_random_errors:1018:2 se_random_errors:1020:2
+TOP_CI_RUNS += se_random_errors:1018:8 se_random_errors:1020:8 se_random_errors:1023:8 \
+	se_random_errors:1031:8 se_random_errors:1039:8 se_random_errors:1018:2 se_random_errors:1020:2
