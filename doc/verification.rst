@@ -1240,10 +1240,10 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      se_random_errors (618 and 619, and 620 with two decoders): random
      traffic with export on half of the decodes, both codes and modes and
      reordered responses, and in se_random_errors faults also on the soft
-     output and on the re-read. se_random_errors also runs at seeds 1023,
-     1031 and 1039, and 1018 and 1020 with two decoders, in which an export
-     job's DMA_WRITE_ERROR record (phase 5) had been written before its
-     soft-output responses.
+     output and on the re-read. se_random_errors also runs at seeds 1018,
+     1020, 1023, 1031 and 1039, and 1018 and 1020 with two decoders, in which
+     an export job's DMA_WRITE_ERROR record (phase 5) had been written before
+     its soft-output responses.
    - se_abort_after_walk (seed 641, and 642 with two decoders): the last
      soft-output burst of an export job at K=1088 is held until the test
      releases it, so the walk is over and only that response is outstanding
@@ -1373,7 +1373,14 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      its soft output answered 3,000 cycles later and with a read-out that
      ends one to four cycles after its record part), errors and the phase 5
      precedence, the watchdog in each read-out phase with and without the
-     soft output requested, and queue and global resets in a read-out.
+     soft output requested, and queue and global resets in a read-out. Its
+     model of the soft-buffer manager takes ``wb.stop`` as the unit does, and
+     a decoded-output error in the read-out of a write-back, of an export and
+     of both must stop it and never abort it, with the record only after
+     ``done`` in phase 5 and the next job of the process loading only after
+     ``done``. A watchdog expiry in phase 6 gives WRITES_PENDING for an
+     export and not for a write-back alone, and a decoder abort or queue reset
+     still aborts the read-out.
    - ``make test-sb`` (590 checks with eight decoders and 595 with two):
      export alone and with write-back, combining exports, the saturating
      combined LLR of the interface specification, a refused record, faults
@@ -1396,6 +1403,19 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      which the interface specification (AXI IDs and held responses) lets a
      stopped read-out end. The shared read-out's record must stay whole, its
      ID free, and the next job of the process must accept it.
+     The stop cases (1,901 checks in all with eight decoders and 1,946 with
+     two) give ``wb.stop`` before the record address is known, while the
+     record request is refused, in mid-walk of a write-back, a shared and an
+     export-only read-out, after the last payload beat, during the header and
+     while only the soft output waits, with held responses, and sweep the
+     stop over every cycle of a short shared read-out's start. ``done`` must
+     follow every response of both writers with no ID retired, and the
+     header must be written exactly when the payload's last beat was taken
+     before the stop, leaving a record equal to the model's. An error on the
+     last soft-output burst answered after the last payload beat must leave
+     the header written (phase 10). A burst read error always reaches the
+     read-out before the payload is whole in this bench, so the header after
+     such an error is not reached there.
    - ``make test-dma`` (seeds 1 to 3, 12,191, 12,214 and 12,203 checks): the
      soft-output client in the random traffic, random stops and the stop at
      the first error on every write client, directed errors on the first and
@@ -1434,7 +1454,7 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      ``a_soft_no_hold``, ``a_readout_kept`` and ``a_readout_record_flag`` in
      the scheduler checker and ``wk_sched_own_sva``, also proved in the
      scheduler tasks of ``make formal``.
-:Cover points: 19 points count export jobs in the top-level runs, on the
+:Cover points: 22 points count export jobs in the top-level runs, on the
    decoder's and the read-out's start and on the memory port by AXI ID.
 
    - ``cp_se_binary_max_log``, ``cp_se_binary_log_map``,
@@ -1465,6 +1485,11 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      reset and a global reset during an export read-out.
    - ``cp_field_export``, ``cp_se_walk_repeat``: DESC_INVALID with field
      code 11, and a repeated walk of an export job after a CRC-32 mismatch.
+   - ``cp_ro_stop_soft_open``, ``cp_ro_stop_payload``,
+     ``cp_ro_header_after_stop``: a read-out stopped by its job's error with
+     soft-output bursts on the port, one that cuts a record payload still
+     being handed over, and a header written after a stop or a read-out error
+     that came once the payload was whole.
 
    The release 1.3 coverage run of the Results below hits each of them.
 

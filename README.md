@@ -86,11 +86,11 @@ The encoder reads the job's table entry for its interleaved pass.
 - Descriptor validation, DMA read and write errors, the watchdog and the
   4,000-cycle fault bound (which the two-decoder build can exceed, known
   issues), queue reset in mid-job, global reset in
-  mid-traffic, interrupt coalescing, strict and weighted arbitration, the
+  mid-traffic and resets of one cycle from random state, interrupt coalescing, strict and weighted arbitration, the
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 215 runs on fixed seeds, 161 of the full build and 54
+  (`make test-top`, 246 runs on fixed seeds, 180 of the full build and 66
   of the two-decoder build, with HARQ, encode and export jobs, both codes
   and both decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
@@ -168,7 +168,9 @@ dropped vias of the whole block's supply grid.
   output stages, the export areas sit on macros beside the channel LLR
   banks, and one read-out walk feeds the record write-back and a fifth DMA
   write client (IDs 8 and 9). Every write client stops at its first error
-  response. The HARQ interlock ends with the record part of a read-out, so
+  response. A read-out stopped by an error of its job, the decoded output's
+  included, waits for every write it issued before the job's record, and a
+  record payload already handed over whole still gets its header. The HARQ interlock ends with the record part of a read-out, so
   the next job of the process need not wait for the soft output.
 - Bit for bit against the model in every unit bench that the export touches
   and in 46 top-level runs: both codes and modes, early stops, saturation,
