@@ -1285,6 +1285,25 @@ stay bit-exact. The DPI smoke test runs 490 checks.
      soft-output burst is answered. The job must end with TIMEOUT in phase 6
      and WRITES_PENDING, and once the response is released the next job of
      the process must refuse the torn record.
+   - ro_stop_watchdog_record and ro_stop_watchdog_soft, each with both
+     builds (seeds 671 to 674), run with WDOG_LIMIT at 400 and stop a job
+     (binary, K=512, E=1024, one iteration, low SNR) by SLVERR on its decoded
+     output. The error response is held until the first record burst of a
+     combining write-back, or the first soft-output burst of an export
+     without HARQ, has been taken, and memory then keeps that burst's B until
+     the test releases it about 3,000 cycles after the other jobs have
+     finished. The job must end with TIMEOUT, in phase 6 without
+     WRITES_PENDING for the write-back and in phase 10 with WRITES_PENDING
+     for the export, a full window after its last response and while the
+     held burst is still open, and its record must carry the decode's
+     results. The write-back must not write its record header. Meanwhile,
+     jobs on another queue must complete bit-exact with the client's requests
+     on its spare ID, and WR_DRAIN must count the held bursts. After the
+     release WR_DRAIN must return to 0. The next combining job of the process
+     must then refuse the torn record (SB_DISCARDED) and decode bit-exact,
+     and after the export the next export job of the queue must complete
+     bit-exact. In both builds the record was written 12 to 18 cycles after
+     the window ended, with one burst of the job open.
 
    ``make perf`` runs every job with EXPORT in se_perf_6144, se_perf_512,
    se_db_perf_6144, se_db_perf_512 and the se_lm\_ and se_lm_db\_ runs of the

@@ -164,3 +164,8 @@ TOP_CI_RUNS += ro_stop_writeback_output_error:651:8 ro_stop_writeback_output_err
 # before its soft-output responses
 TOP_CI_RUNS += se_random_errors:1018:8 se_random_errors:1020:8 se_random_errors:1023:8 \
 	se_random_errors:1031:8 se_random_errors:1039:8 se_random_errors:1018:2 se_random_errors:1020:2
+
+# Read-out stopped by a decoded-output error and then by its watchdog, with a record or
+# soft-output response held until long after its TIMEOUT
+TOP_CI_RUNS += ro_stop_watchdog_record:671:8 ro_stop_watchdog_record:672:2 \
+	ro_stop_watchdog_soft:673:8 ro_stop_watchdog_soft:674:2

@@ -43,6 +43,7 @@ task run_test(input string name);
       if (!found) run_test_se_interlock(name, found);
       if (!found) run_test_reset(name, found);
       if (!found) run_test_ro_stop(name, found);
+      if (!found) run_test_ro_stop2(name, found);
       check(found, {"unknown test ", name});
     end
   endcase
@@ -66,6 +67,7 @@ endtask
 `include "wk_top_tests_se_interlock.svh"
 `include "wk_top_tests_reset.svh"
 `include "wk_top_tests_ro_stop.svh"
+`include "wk_top_tests_ro_stop2.svh"
 
 // Common tasks
 
