@@ -110,7 +110,7 @@ reported as KNOWN and does not fail the run.
      - the assertions of the formal proofs under random stimulus
    * - ``make test-top``
      - ``tb_top``
-     - 161 runs with eight decoders and 54 with two (smoke, random,
+     - 182 runs with eight decoders and 68 with two (smoke, random,
        random_errors, corner, validation, errors, late_response,
        write_pending, watchdog, queue_reset, global_reset, interrupts,
        regmap, ring_full, small_ring, arbitration, the encode runs, the
@@ -1132,7 +1132,7 @@ specification: K=256, rv 3, E=308 with the wrap and the tail bytes 183 to
 20. A hash of all outputs of jobs without export is unchanged, so those
 stay bit-exact. The DPI smoke test runs 490 checks.
 
-:Tests: ``make test-top``, 63 export runs, 34 with eight decoders and 29
+:Tests: ``make test-top``, 86 export runs, 47 with eight decoders and 39
    with two:
 
    - se_decode, also with two decoders: 26 export decodes, 13 in each mode,

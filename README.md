@@ -90,7 +90,7 @@ The encoder reads the job's table entry for its interleaved pass.
   full register map, aborts timed by the design's own state in the early and
   late windows of the record read, rate recovery, write-back, scheduler and
   descriptor fetch, and configuration changes in flight
-  (`make test-top`, 246 runs on fixed seeds, 180 of the full build and 66
+  (`make test-top`, 250 runs on fixed seeds, 182 of the full build and 68
   of the two-decoder build, with HARQ, encode and export jobs, both codes
   and both decoder modes mixed into the random traffic).
 - Held AXI responses: each client uses one of its two AXI IDs at a time and
