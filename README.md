@@ -173,11 +173,13 @@ dropped vias of the whole block's supply grid.
   record payload already handed over whole still gets its header. The HARQ interlock ends with the record part of a read-out, so
   the next job of the process need not wait for the soft output.
 - Bit for bit against the model in every unit bench that the export touches
-  and in 46 top-level runs: both codes and modes, early stops, saturation,
-  combining, write-back, errors at K=8192, held soft-output responses,
+  and in 86 top-level runs: both codes and modes, early stops, saturation,
+  combining, write-back, errors at K=8192, errors of the decoded output
+  beside held record and soft-output writes, held soft-output responses,
   watchdog expiry in phase 10, resets in the read-out, a repeated walk and
   random traffic (`make test-top`). Every soft-output burst is checked at
-  the memory port as it happens. The synthesized netlists of both sizes run
+  the memory port as it happens, and every completion record other than a
+  TIMEOUT must follow the responses of its job's output and record writes. The synthesized netlists of both sizes run
   exports of both codes from unknown state (`make gate-top`).
 - The throughput targets hold with EXPORT on every job (`make perf`). The
   iterative-demapping accuracy target is missed with the max-log decoder,
