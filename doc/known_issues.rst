@@ -149,11 +149,17 @@ Weaknesses
        of the XOR2 and XNOR2 cells (x1 and x2), which the fast library has
        and the linked slow library lacks, so paths through those arcs are
        not timed at BC. The supply grid of the whole block at two decoders
-       still removes 14 vias at two spots, between M2 and M5 at the ends of
-       two short M5 straps that the grid adds over narrow macros (``make
-       pnr PNR_UNIT=fec2``). The SISO array and the DMA have none, now that
-       the row cut keeps macro pin ends and row ends clear of the M5
-       straps. No IR-drop analysis was run (syn/README.rst).
+       still removes 11 vias at two spots and places no via at two
+       crossings between M5 and M6 (``make pnr PNR_UNIT=fec2``). All four
+       lie at the ends of short M5 straps that the grid adds by itself for
+       ``fakeram_512x8`` tiles of the parity-2 export arrays and the
+       channel LLR buffers. One spot loses 7 vias between M2 and M5, where
+       a strap ends on part of an M2 rail, and the other 4 between M5 and
+       M6, where a strap ends on part of an M6 strap. At the two crossings a
+       strap overlaps the M6 strap by less than 0.04 um. The SISO array and
+       the DMA have none, now that the row cut keeps macro pin ends and row
+       ends clear of the M5 straps. No IR-drop analysis was run
+       (syn/README.rst).
    * - equivalence time of the SISO array
      - One equivalence run of the SISO array at two decoders gave no answer
        within its 1,200 s budget on a loaded machine, and the rerun proved
@@ -341,7 +347,7 @@ Weaknesses
        synth-siso``, 230,628 cells against 184,255), the export area adds
        16 macros at full size and 36 at two decoders, and rate recovery's
        store gains eight export banks. At the same 45% utilization the die
-       of the whole block at two decoders grows from 466.4 to 531.1 um
+       of the whole block at two decoders grows from 466.4 to 531.2 um
        square and that of the SISO array from 172.8 to 186.5 um square. All
        three layouts of release 1.3 route clean with no negative slack at
        either corner and are proved equal to their RTL (``make pnr``,

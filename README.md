@@ -119,8 +119,9 @@ others the 4,000-cycle fault figures, which hold for the full build and not
 for the two-decoder layout build, the rate-5/6 burst of redundancy version 3
 alone, which does not decode, the iterative-demapping accuracy of the export
 with the max-log decoder, jobs held back while several held responses fill
-the shared outstanding budget, which wait for memory to answer, and 14
-dropped vias of the whole block's supply grid.
+the shared outstanding budget, which wait for memory to answer, and 11
+dropped vias and two crossings without a via in the whole block's supply
+grid.
 
 ## Double-binary tail-biting code
 
@@ -221,13 +222,13 @@ ran beside other jobs, and their times are in `syn/README.rst`.
 | iterative demapping, fixed point with the exported bytes against floating point at BLER 1e-2, 16-QAM, K=1024, rate 1/2, four passes of four iterations, binary and double-binary | 0.2 dB | 0.415 and 0.352 dB in max-log mode (missed, known issues); 0.019 and 0.018 dB with the bytes weighted by 3/8 and 1/4 in the demapper; in log-MAP mode 0.151 and 0.155 dB ahead of floating point | `make ber-bicm` (doc/ber.rst) |
 | the same at the combining point, two bursts (redundancy versions 0 and 2) | 0.2 dB | 0.950 and 0.947 dB in max-log mode (missed, known issues); 0.025 dB ahead of floating point in log-MAP mode (binary) | `make ber-bicm COMBINE=own` (doc/ber.rst) |
 | gain of four demapping passes over one, same runs | none | 1.024 and 0.784 dB (1.420 and 1.110 dB with the bytes weighted by 3/8) | `make ber-bicm` |
-| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +343.3 ps (descriptor fetch, end address of the output) | `make synth` |
+| worst setup slack at the slow corner before layout, full size, 2,500 ps clock | 0 or more | +357.0 ps (descriptor fetch, end address of the LLR input) | `make synth` |
 | the same for the add-compare-select loop with the log-MAP correction, full size, release 1.2 | 0 or more | +655 ps | `make synth` |
 | SISO array at two decoders, placed and routed: setup and hold slack at WC / BC | 0 or more | +874 / +1,488 ps, +68 / +12 ps | `make pnr PNR_UNIT=siso2` |
 | DMA, placed and routed: setup and hold slack at WC / BC | 0 or more | +544 / +1,221 ps, +31 / +6 ps | `make pnr PNR_UNIT=dma` |
-| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +346 / +857 ps, +47 / +10 ps, 0 | `make pnr PNR_UNIT=fec2` |
-| supply grid of the whole block at two decoders: vias removed, crossings without a via | none | 22 at five spots, 0 (known issues) | `make pnr PNR_UNIT=fec2` |
-| routed SISO array, DMA and whole block at two decoders, proved equal to their RTL | proof | proved, all three (18 s, 17 s and 181 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
+| whole block at two decoders, placed and routed: setup and hold slack at WC / BC, router DRC violations | 0 or more, 0 | +396 / +881 ps, +45 / +11 ps, 0 | `make pnr PNR_UNIT=fec2` |
+| supply grid of the whole block at two decoders: vias removed, crossings without a via | none | 11 at two spots, 2 (known issues) | `make pnr PNR_UNIT=fec2` |
+| routed SISO array, DMA and whole block at two decoders, proved equal to their RTL | proof | proved, all three (18 s, 17 s and 253 s) | `make pnr PNR_UNIT=siso2`, `make pnr PNR_UNIT=dma`, `make pnr PNR_UNIT=fec2` |
 | synthesized two-decoder netlist from unknown state: smoke test, and control outputs unknown after reset | pass, 0 | pass (gate_smoke with a double-binary decode and encode, 42 of 42 checks), 0 of 26,740 cycles | `make gate-top` |
 | the same with write-backs and exports of both codes | pass, 0 | pass (134 of 134 checks), 0 of 30,009 cycles | `make gate-top` (gate_export) |
 | the same with log-MAP decodes of both codes changing mode within a process, release 1.2 | pass, 0 | pass (lm_harq_mode_change, 185 of 185 checks), 0 of 104,346 cycles | `make gate-top GATE_RUN=lm_harq_mode_change:1` |
