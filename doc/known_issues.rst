@@ -78,6 +78,14 @@ Missed or unmeasured targets
        decoders, and up to 2,035 cycles after it at eight (a probe outside the
        suite on the release RTL, not kept as a test). The full build adds 3,352
        cycles for the repeated walk (``make test-top``, ``harq_walk``).
+   * - half an hour for ``make ci``
+     - The clean-clone ``make ci`` of this tree (``.ci/run``, empty HOME,
+       eight cores) took 3,017 s. A layout and a synthesis ran on the same
+       machine for its first ten minutes, and the load average stayed at 8
+       to 10 throughout, so the coverage stage alone took 2,371 s. An
+       earlier clean-clone run of release 1.3 on a quiet machine took
+       1,201 s. The run of this tree has not been repeated on a quiet
+       machine (test plan, Results).
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop

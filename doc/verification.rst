@@ -183,10 +183,13 @@ first and its survivors ahead of its killed rows, which keeps the rows of
 test-deccore and test-il apart because their builds run eight compilers
 each.
 
-The clean-clone ``make ci`` of release 1.3 (``.ci/run``, eight cores, empty
-HOME) took 1,201 s. Its coverage stage took 1,198 s, the mutant rows 3,938
-CPU-s in all, and the longest proofs were M44 (165 s) and M41 (140 s).
-Release 1.2 took 957 s.
+The clean-clone ``make ci`` of release 1.3 with the read-out stopped on an
+error of its job (``.ci/run``, eight cores, empty HOME) took 3,017 s, on a
+machine that also ran a layout and a synthesis for its first ten minutes and
+stayed at a load average of 8 to 10. Its coverage stage took 2,371 s, the
+mutant rows 9,807 CPU-s in all, and the longest proof was M44 (359 s). An
+earlier clean-clone run of release 1.3 on a quiet machine took 1,201 s, and
+one of release 1.2 957 s.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1652,10 +1655,12 @@ Results
 ~~~~~~~
 
 One ``make coverage`` inside the ``make ci`` of a clean clone of main on
-eight cores, on the release 1.3 RTL, ran all 231 coverage runs (215
-top-level, 13 unit and three DMA seeds), with 230 passing and
-db_loopback_rv12 reported as KNOWN, and reached every cover point. Its
-report gives the figures below. The whole ``make ci`` took 1,201 s.
+eight cores, on the release 1.3 RTL with the read-out stopped on an error of
+its job, ran all 266 coverage runs (250 top-level, 13 unit and three DMA
+seeds), with 265 passing and db_loopback_rv12 reported as KNOWN, and reached
+every cover point. Its report gives the figures below. The whole ``make ci``
+took 3,017 s, on a machine that also ran a layout and a synthesis for its
+first ten minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1692,20 +1697,20 @@ report gives the figures below. The whole ``make ci`` took 1,201 s.
      - 99.4% (166/167)
      - 98.0% (300/306)
    * - ``rtl/sb``
-     - 97.0% (64/66)
-     - 96.6% (143/148)
+     - 95.6% (65/68)
+     - 96.1% (148/154)
    * - ``rtl/sched``
      - 100.0% (101/101)
-     - 96.9% (186/192)
+     - 96.9% (188/194)
    * - ``rtl/siso``
      - 100.0% (85/85)
      - 100.0% (152/152)
    * - total
-     - 99.3% (1013/1020)
-     - 98.6% (1602/1624)
+     - 99.2% (1014/1022)
+     - 98.6% (1609/1632)
 
-Twenty-one exclusions remove 71 points, and all 149 cover points are hit, the
-19 of the soft-output export among them.
+Twenty-one exclusions remove 71 points, and all 152 cover points are hit, the
+22 of the soft-output export among them.
 
 Cover points not hit
 ~~~~~~~~~~~~~~~~~~~~
@@ -1719,9 +1724,10 @@ buffer first (``a_result_released``).
 Uncovered logic
 ~~~~~~~~~~~~~~~
 
-The release 1.3 coverage run (``make coverage``) left the 29 points below
-unreached, 7 lines and 22 branches, and they are left in the figure for the
-test owners. Each place gives its line in the release 1.3 RTL. Eight rows say
+The release 1.3 coverage run (``make coverage``) left the 31 points below
+unreached, 8 lines and 23 branches, and they are left in the figure for the
+test owners. Each place gives its line in the release 1.3 RTL with the
+read-out stopped, not aborted, on an error of its job. Eight rows say
 the point is unreachable and why, from a reading of the RTL rather than a
 proof. The others are not shown unreachable. Four saturation branches of
 the export (``wk_rate_recovery.sv`` 652 and 653, ``wk_siso_llr.sv`` 71 and
@@ -1804,34 +1810,45 @@ pattern elsewhere.
    * - ``wk_sb_read.sv:149`` record read request taken as its abort arrives
      - A record read request that the client takes in the cycle the load's
        abort reaches the reader.
-   * - ``wk_sb_write.sv:358`` read-out started once a held payload request
+   * - ``wk_sb_write.sv:374`` read-out started once a held payload request
        is taken
      - A write-back with a record whose payload request the record write
        client refuses at first, which takes both of its ID slots retired by
        aborted write-backs whose responses are still owed.
-   * - ``wk_sb_write.sv:400`` stop in WbPayloadWait
+   * - ``wk_sb_write.sv:385`` stop of a read-out that rate recovery has not
+       taken, in WbAddr or in the cycle rate recovery takes it
+     - A stop of the job (its decoded output failed) that arrives before the
+       record address is known or in the very cycle of the read-out's
+       handshake. The decoded output's error comes after its own request
+       ended, which at the top level has always been well after the read-out
+       began. The soft-buffer bench gives the stop in WbAddr.
+   * - ``wk_sb_write.sv:412`` stop before the record address is known
+     - The same early stop as line 385, which ends the read-out without a
+       request. The soft-buffer bench reaches it.
+   * - ``wk_sb_write.sv:432`` stop in WbPayloadWait
      - An error response of the payload write that arrives after the last
-       payload beat has gone to the client, such as one on the last burst,
-       or an error of the soft output or the re-read in that window.
-   * - ``wk_sb_write.sv:403`` payload done with an error in WbPayloadWait
+       payload beat has gone to the client, such as one on the last burst.
+       An error of the soft output or the re-read, or a stop of the job, no
+       longer stops the write-back there, because the payload finishes and
+       takes its header.
+   * - ``wk_sb_write.sv:435`` payload done with an error in WbPayloadWait
      - Unreachable because the client raises its error flag while it is
        still active, at least one cycle before done and ``done_error``. In
        WbPayload and WbPayloadWait that flag stops the write-back into
        WbStop (or an abort takes it to WbAbort) before the done arrives.
-   * - ``wk_sb_write.sv:413`` header request held in WbHdrReq
+   * - ``wk_sb_write.sv:445`` header request held in WbHdrReq
      - Unreachable because the record write client then has no request, and
        its slots retire only on an abort. The payload took a slot that was
        not retired and ended without an abort, so at most one slot is
        retired and the client takes the header request at once.
-   * - ``wk_sb_write.sv:473`` default arm of the state case
+   * - ``wk_sb_write.sv:505`` default arm of the state case
      - Unreachable because all eleven write-back states are listed and the
        state register takes no other value after reset.
-   * - ``wk_sb_write.sv:482`` stop of the payload write with the client idle
-     - An error of the soft output or of the re-read that first shows after
-       the payload write's last response, when the client is idle. In
-       WbPayloadWait that is only the cycle in which the client reports done.
-       Before the payload request is taken the read-out has not started, so
-       no such error can come then.
+   * - ``wk_sb_write.sv:514`` stop of the payload write with the client idle
+     - A stop of the job while the payload request waits on a client that
+       refuses it because both of its IDs are retired. An error of the soft
+       output or the re-read cannot come then, because the read-out starts
+       only once the request is taken. The soft-buffer bench reaches it.
    * - ``wk_sched.sv:449`` buffer release for a job that is not in CtxDecode
        or has a decoder abort outstanding
      - A decoder release that arrives after a queue reset has marked the
@@ -1853,7 +1870,7 @@ pattern elsewhere.
      - Unreachable because the interleaver table answers every lookup in the
        first FLookupWait cycle, and the scheduler's testbench answers the
        same way.
-   * - ``wk_sched_wb.sv:69`` write-back start held
+   * - ``wk_sched_wb.sv:78`` write-back start held
      - Unreachable because ``start_valid`` is raised only while no write-back
        is active, and the write unit then always sits in WbIdle, which it
        leaves only on a start and reenters in the edge that raises ``done``.

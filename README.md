@@ -241,9 +241,9 @@ ran beside other jobs, and their times are in `syn/README.rst`.
 | the same for the double-binary code | 0.2 dB | 0.151, 0.104, 0.123 and 0.132 dB | `make ber CODE=db`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | log-MAP mode against floating-point log-MAP at BLER 1e-2, the same four points, binary code (max-log mode beside) | 0.2 dB | 0.111, 0.197, 0.038 and 0.103 dB (0.991, 3.341, 0.904 and 3.147 dB against 1.043, 3.328, 0.949 and 3.142 dB) | `make ber MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
 | the same for the double-binary code | 0.2 dB | 0.146, 0.101, 0.123 and 0.147 dB (1.124, 3.008, 1.079 and 2.768 dB against 1.129, 3.011, 1.078 and 2.753 dB) | `make ber CODE=db MODE=logmap DECODERS=fixed`, with `E=1366`, `K=6144`, `K=6144 E=8192` |
-| line and branch coverage of rtl/ | 90% | 99.3% and 98.6%, 149 of 149 cover points (231 runs, db_loopback_rv12 known) | `make coverage` |
+| line and branch coverage of rtl/ | 90% | 99.2% and 98.6%, 152 of 152 cover points (266 runs, db_loopback_rv12 known) | `make coverage` |
 | mutants killed | every row, at most 2 waived | 55 of 66 killed, the other 11 proved equivalent by tools (M03, M06, M09, M41, M42, M43, M44, M47, M51, M60, M63), none waived; rows M52 to M66 are drawn on the lines of releases 1.1 to 1.3 | `make mutants`, `make mutants-equiv` |
-| `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 1,201 s | `make ci` (through `.ci/run`) |
+| `make ci` on a clean clone with an empty HOME, eight cores | half an hour | 3,017 s, missed, with a layout and a synthesis beside it for its first ten minutes (known issues) | `make ci` (through `.ci/run`) |
 
 The fixed-point against floating-point comparison is in `doc/ber.rst`, and
 the formal proofs are in `doc/formal.rst`. Synthesis and layout details are in
