@@ -80,12 +80,13 @@ Missed or unmeasured targets
        cycles for the repeated walk (``make test-top``, ``harq_walk``).
    * - half an hour for ``make ci``
      - The clean-clone ``make ci`` of this tree (``.ci/run``, empty HOME,
-       eight cores) took 3,017 s. A layout and a synthesis ran on the same
-       machine for its first ten minutes, and the load average stayed at 8
-       to 10 throughout, so the coverage stage alone took 2,371 s. An
-       earlier clean-clone run of release 1.3 on a quiet machine took
-       1,201 s. The run of this tree has not been repeated on a quiet
-       machine (test plan, Results).
+       eight cores, nothing else running) took 2,858 s, and its coverage
+       stage alone 2,322 s, against 1,201 s and 1,198 s for an earlier
+       release 1.3 tree. The coverage stage now repeats 266 runs, 35 more
+       than then, among them the one-cycle reset runs with traffic after
+       each reset, and we have not yet found where the rest of the time
+       went. A first run of this tree beside a layout took 3,017 s (test
+       plan, Results).
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop

@@ -184,12 +184,11 @@ test-deccore and test-il apart because their builds run eight compilers
 each.
 
 The clean-clone ``make ci`` of release 1.3 with the read-out stopped on an
-error of its job (``.ci/run``, eight cores, empty HOME) took 3,017 s, on a
-machine that also ran a layout and a synthesis for its first ten minutes and
-stayed at a load average of 8 to 10. Its coverage stage took 2,371 s, the
-mutant rows 9,807 CPU-s in all, and the longest proof was M44 (359 s). An
-earlier clean-clone run of release 1.3 on a quiet machine took 1,201 s, and
-one of release 1.2 957 s.
+error of its job (``.ci/run``, eight cores, empty HOME, nothing else
+running) took 2,858 s, past the half-hour aim (known issues). Its coverage
+stage took 2,322 s and the mutant rows 8,856 CPU-s in all. A first run of
+the same tree beside a layout and a synthesis took 3,017 s. An earlier
+clean-clone run of release 1.3 took 1,201 s, and one of release 1.2 957 s.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1658,9 +1657,9 @@ One ``make coverage`` inside the ``make ci`` of a clean clone of main on
 eight cores, on the release 1.3 RTL with the read-out stopped on an error of
 its job, ran all 266 coverage runs (250 top-level, 13 unit and three DMA
 seeds), with 265 passing and db_loopback_rv12 reported as KNOWN, and reached
-every cover point. Its report gives the figures below. The whole ``make ci``
-took 3,017 s, on a machine that also ran a layout and a synthesis for its
-first ten minutes.
+every cover point. Its report gives the figures below, and a second
+clean-clone run on a quiet machine gave the same coverage. The whole ``make
+ci`` took 3,017 s beside a layout and 2,858 s alone.
 
 .. list-table::
    :header-rows: 1
