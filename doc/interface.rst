@@ -550,20 +550,27 @@ either write client or of the burst's read. After an error response on a
 record payload or soft-output burst, the other writer sends no burst address
 after the fourth cycle that follows the error response's handshake, apart from
 a record payload that the record writer had already taken whole, which
-finishes and takes its header (below). An error response on the
-record header comes after the walk has ended, and the soft output still writes
-the bytes it holds. Read beats reach the read-out in order, so it sees an
-error response on the burst read only when its walk reaches the failed beat,
-and both writers stop within three cycles of that, a record payload taken
-whole again excepted. Until then the read-out
-writes the soft output and the record of every position before that beat. When
-the burst starts past position 0 this includes the positions outside the burst
-that the walk passes first, at eight positions per clock (two in the
-two-decoder build), however early the error response came. A job that exports,
-writes back, or both, ends within a few hundred cycles of a write error, or of
-its walk reaching a failed read beat. An error on the decoded output is
-reported once the decoded output's request has ended, and from that cycle the
-read-out stops as it does for an error of its own writers.
+finishes and takes its header (below). An error response on the record header
+comes after the walk has ended, and the soft output still writes the bytes it
+holds. The read-out takes the beats of its burst read in order, up to 64 bytes
+ahead of its walk, and sees an error response when it takes the failed beat.
+It takes a beat only while no more than 32 bytes before it wait for the walk,
+and the DMA holds up to 32 more for realignment, which are lost at the error.
+Both writers send no burst address after the second cycle that follows the one
+in which the read-out takes the failed beat. Until then the read-out writes
+the soft output and the record of positions that its walk has passed, except
+for the bytes still queued in it when it stops. These positions lie before the
+failed beat and can include positions outside the burst, which the walk passes
+at eight positions per clock (two in the two-decoder build), however early the
+error response came. A job that exports, writes back, or both, ends within a
+few hundred cycles of a write error, or of the cycle in which the read-out
+takes a failed read beat. An error on the decoded output is reported once the
+decoded output's request has ended. That is at the response of its last burst,
+or at the last byte of the output when the decoder hands it over later,
+because the request takes and drops the rest of the output after an error. The
+scheduler then stops the read-out, and its writers send no burst address after
+the ninth cycle that follows that response (the eighth that follows a last
+byte), a record payload taken whole again excepted.
 
 =========================================  =====================================
 fault in the read-out                      job ends with
@@ -642,8 +649,9 @@ positions per clock instead of eight, so its loads, repeated walks and
 write-back read-outs take four times as long and can exceed them. A fault on a
 soft-output or record write stops the read-out at its first error response, so
 it ends its job within 4,000 cycles in both builds. An error on the burst read
-of an export's read-out takes effect only when the walk reaches the failed
-beat, so in the two-decoder build it can end its job later.
+of an export's read-out takes effect only when the read-out takes the failed
+beat, no more than 64 bytes ahead of its walk, so in the two-decoder build it
+can end its job later.
 
 An error response to a completion write puts the queue in ERROR, and so does
 a completion write whose response is held (below). The queue

@@ -72,11 +72,16 @@ Missed or unmeasured targets
        CI, misses the rule at seeds 438 and 443 of eight tried (a
        DMA_WRITE_ERROR record 9,176 and 12,269 cycles after the fault). An
        error response on the burst re-read of a combining export's read-out
-       takes effect only when the walk reaches the failed beat, so at K=8192
-       with COMBINE, HARQ and EXPORT and an error on the third burst of the
-       re-read the job ended 4,365 to 7,609 cycles after the fault at two
-       decoders, and up to 2,035 cycles after it at eight (a probe outside the
-       suite on the release RTL, not kept as a test). The full build adds 3,352
+       takes effect only when the read-out takes the failed beat, no more
+       than 64 bytes ahead of its walk, so at K=8192 with COMBINE, HARQ and
+       EXPORT and an error on the third burst of the re-read the job ended
+       4,365 to 7,609 cycles after the fault at two decoders, and up to 2,035
+       cycles after it at eight (a probe outside the suite on the release
+       RTL, not kept as a test). A wider probe of the present RTL, also
+       outside the suite, with 1,710 runs a build (errors on the first three
+       and a late burst of each piece, both codes, K=512 and 8192, every rv)
+       saw the completion record's write response up to 7,682 cycles after
+       the fault at two decoders and 2,066 at eight. The full build adds 3,352
        cycles for the repeated walk (``make test-top``, ``harq_walk``).
    * - half an hour for ``make ci``
      - The clean-clone ``make ci`` of this tree (``.ci/run``, empty HOME,
