@@ -91,7 +91,11 @@ Missed or unmeasured targets
        than then, among them the one-cycle reset runs with traffic after
        each reset, and we have not yet found where the rest of the time
        went. A first run of this tree beside a layout took 3,017 s (test
-       plan, Results).
+       plan, Results). A later clean-clone run of the same RTL, with three
+       simulations beside it, took 1,224 s (coverage stage 1,150 s, mutant
+       rows 3,158 CPU-s against 8,856), so the time varies by more than a
+       factor of two between runs of one tree, and we have not found why.
+       The aim is met in one run of three.
    * - BICM-ID accuracy of the export in max-log mode
      - In the iterative-demapping runs (16-QAM with set-partitioning labels,
        K=1024, rate 1/2, four passes of four iterations) the fixed-point loop

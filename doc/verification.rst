@@ -187,8 +187,11 @@ The clean-clone ``make ci`` of release 1.3 with the read-out stopped on an
 error of its job (``.ci/run``, eight cores, empty HOME, nothing else
 running) took 2,858 s, past the half-hour aim (known issues). Its coverage
 stage took 2,322 s and the mutant rows 8,856 CPU-s in all. A first run of
-the same tree beside a layout and a synthesis took 3,017 s. An earlier
-clean-clone run of release 1.3 took 1,201 s, and one of release 1.2 957 s.
+the same tree beside a layout and a synthesis took 3,017 s. A later run of
+the same RTL, with only documents changed and three simulations running
+beside it, took 1,224 s, with 1,150 s in the coverage stage and 3,158 CPU-s
+in the mutant rows. An earlier clean-clone run of release 1.3 took 1,201 s,
+and one of release 1.2 957 s.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -1659,7 +1662,8 @@ its job, ran all 266 coverage runs (250 top-level, 13 unit and three DMA
 seeds), with 265 passing and db_loopback_rv12 reported as KNOWN, and reached
 every cover point. Its report gives the figures below, and a second
 clean-clone run on a quiet machine gave the same coverage. The whole ``make
-ci`` took 3,017 s beside a layout and 2,858 s alone.
+ci`` took 3,017 s beside a layout and 2,858 s alone, and a later one of the
+same RTL 1,224 s with the same coverage.
 
 .. list-table::
    :header-rows: 1
